@@ -313,8 +313,8 @@ Register list
      - TX_FLUSH_COUNT
      - RC
      - transmit beats flushed by a constellation apply
-   * - 0x080 to 0x0C4
-     - SAT_COUNT[0..17]
+   * - 0x080 to 0x0C8
+     - SAT_COUNT[0..18]
      - RC
      - saturation counters, one a point of the saturation point table
    * - 0x100
@@ -457,6 +457,22 @@ Register list
      - CFG_SEQ
      - RW
      - sequencer options
+   * - 0x18C
+     - CFG_EC_STEP
+     - RW
+     - echo canceller step taps
+   * - 0x190
+     - CFG_EC_STEP_WINDOW
+     - RW
+     - step-tap learning window
+   * - 0x194
+     - CFG_DITHER
+     - RW
+     - master phase dither at the end of phase 3a
+   * - 0x198
+     - CFG_SETTLE_TIME
+     - RW
+     - receive-alone tracking after the beta ramp before the stage may end
    * - 0x200 to 0x23C
      - CFG_BETA[0..15]
      - RW
@@ -1105,6 +1121,41 @@ The configuration path names the field of ``cfg_t`` that the register drives.
      - TRACK_MM_Z
      - 0
      - tracking stays on M&M on z instead of the equalizer detector (``cfg.seq.track_mm_z``)
+   * - CFG_EC_STEP
+     - 4:0
+     - LEARN_SHIFT
+     - 4
+     - coefficient increments reach the step taps this far down (``cfg.ec.step_learn_shift``)
+   * - CFG_EC_STEP
+     - 12:8
+     - LEAK_SHIFT
+     - 0x10
+     - step-tap leakage shift (``cfg.ec.step_leak_shift``)
+   * - CFG_EC_STEP
+     - 23:16
+     - LEAK_INTERVAL
+     - 0
+     - symbols between step-tap leakage steps, 0 off (``cfg.ec.step_leak_interval``)
+   * - CFG_EC_STEP_WINDOW
+     - 15:0
+     - VALUE
+     - 0x800
+     - receive symbols after a master step in which the step taps learn (``cfg.ec.step_learn_window``)
+   * - CFG_DITHER
+     - 7:0
+     - STEPS
+     - 8
+     - alternating single steps, even, 0 off (``cfg.tloop.dither_steps``)
+   * - CFG_DITHER
+     - 31:16
+     - INTERVAL
+     - 0x800
+     - receive symbols between dither steps (``cfg.tloop.dither_interval``)
+   * - CFG_SETTLE_TIME
+     - 19:0
+     - VALUE
+     - 0xFA0
+     - symbols (``cfg.seq.settle_time``)
    * - CFG_BETA
      - 15:0
      - VALUE
@@ -1159,5 +1210,7 @@ Saturation counter n counts the point below.
      - loop filter output
    * - 17 (SAT_MON)
      - monitor MSE output
+   * - 18 (SAT_EC_STEP)
+     - echo canceller step tap
 
 .. register tables end

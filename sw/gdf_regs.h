@@ -163,7 +163,7 @@
 
 /* SAT_COUNT: saturation counters, one a point of the saturation point table (RC) */
 #define GDF_SAT_COUNT_OFFSET(n) (0x080u + 4u * (n))
-#define GDF_SAT_COUNT_COUNT 18u
+#define GDF_SAT_COUNT_COUNT 19u
 #define GDF_SAT_COUNT_RESET 0x00000000u
 #define GDF_SAT_COUNT_COUNT_SHIFT 0u
 #define GDF_SAT_COUNT_COUNT_MASK 0x0000FFFFu
@@ -458,6 +458,36 @@
 #define GDF_CFG_SEQ_TRACK_MM_Z_SHIFT 0u
 #define GDF_CFG_SEQ_TRACK_MM_Z_MASK 0x00000001u
 
+/* CFG_EC_STEP: echo canceller step taps (RW) */
+#define GDF_CFG_EC_STEP_OFFSET 0x18Cu
+#define GDF_CFG_EC_STEP_RESET 0x00001004u
+#define GDF_CFG_EC_STEP_LEARN_SHIFT_SHIFT 0u
+#define GDF_CFG_EC_STEP_LEARN_SHIFT_MASK 0x0000001Fu
+#define GDF_CFG_EC_STEP_LEAK_SHIFT_SHIFT 8u
+#define GDF_CFG_EC_STEP_LEAK_SHIFT_MASK 0x00001F00u
+#define GDF_CFG_EC_STEP_LEAK_INTERVAL_SHIFT 16u
+#define GDF_CFG_EC_STEP_LEAK_INTERVAL_MASK 0x00FF0000u
+
+/* CFG_EC_STEP_WINDOW: step-tap learning window (RW) */
+#define GDF_CFG_EC_STEP_WINDOW_OFFSET 0x190u
+#define GDF_CFG_EC_STEP_WINDOW_RESET 0x00000800u
+#define GDF_CFG_EC_STEP_WINDOW_VALUE_SHIFT 0u
+#define GDF_CFG_EC_STEP_WINDOW_VALUE_MASK 0x0000FFFFu
+
+/* CFG_DITHER: master phase dither at the end of phase 3a (RW) */
+#define GDF_CFG_DITHER_OFFSET 0x194u
+#define GDF_CFG_DITHER_RESET 0x08000008u
+#define GDF_CFG_DITHER_STEPS_SHIFT 0u
+#define GDF_CFG_DITHER_STEPS_MASK 0x000000FFu
+#define GDF_CFG_DITHER_INTERVAL_SHIFT 16u
+#define GDF_CFG_DITHER_INTERVAL_MASK 0xFFFF0000u
+
+/* CFG_SETTLE_TIME: receive-alone tracking after the beta ramp before the stage may end (RW) */
+#define GDF_CFG_SETTLE_TIME_OFFSET 0x198u
+#define GDF_CFG_SETTLE_TIME_RESET 0x00000FA0u
+#define GDF_CFG_SETTLE_TIME_VALUE_SHIFT 0u
+#define GDF_CFG_SETTLE_TIME_VALUE_MASK 0x000FFFFFu
+
 /* CFG_BETA: beta table, one entry a register (RW) */
 #define GDF_CFG_BETA_OFFSET(n) (0x200u + 4u * (n))
 #define GDF_CFG_BETA_COUNT 16u
@@ -505,6 +535,7 @@
 #define GDF_SAT_TLOOP_INT 15u
 #define GDF_SAT_TLOOP_OUT 16u
 #define GDF_SAT_MON 17u
+#define GDF_SAT_EC_STEP 18u
 
 /* Snapshot word order */
 #define GDF_SNAP_EC_BASE 0u

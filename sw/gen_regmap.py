@@ -81,6 +81,7 @@ SAT_NAMES = [
     ("TLOOP_INT", "loop integrator"),
     ("TLOOP_OUT", "loop filter output"),
     ("MON", "monitor MSE output"),
+    ("EC_STEP", "echo canceller step tap"),
 ]
 
 IRQ_FIELDS = [
@@ -274,6 +275,21 @@ REGS = [
     Reg("CFG_SEQ", 0x188, "RW", "sequencer options", [
         f("TRACK_MM_Z", 0, 1, 0, "tracking stays on M&M on z instead of the equalizer detector", "seq.track_mm_z"),
     ]),
+    Reg("CFG_EC_STEP", 0x18C, "RW", "echo canceller step taps", [
+        f("LEARN_SHIFT", 0, 5, 4, "coefficient increments reach the step taps this far down", "ec.step_learn_shift"),
+        f("LEAK_SHIFT", 8, 5, 16, "step-tap leakage shift", "ec.step_leak_shift"),
+        f("LEAK_INTERVAL", 16, 8, 0, "symbols between step-tap leakage steps, 0 off", "ec.step_leak_interval"),
+    ]),
+    Reg("CFG_EC_STEP_WINDOW", 0x190, "RW", "step-tap learning window", [
+        f("VALUE", 0, 16, 2048, "receive symbols after a master step in which the step taps learn",
+          "ec.step_learn_window"),
+    ]),
+    Reg("CFG_DITHER", 0x194, "RW", "master phase dither at the end of phase 3a", [
+        f("STEPS", 0, 8, 8, "alternating single steps, even, 0 off", "tloop.dither_steps"),
+        f("INTERVAL", 16, 16, 2048, "receive symbols between dither steps", "tloop.dither_interval"),
+    ]),
+    timer("CFG_SETTLE_TIME", 0x198, "seq.settle_time", 4000,
+          "receive-alone tracking after the beta ramp before the stage may end"),
     Reg("CFG_BETA", 0x200, "RW", "beta table, one entry a register", [
         f("VALUE", 0, 16, 0, "beta, Q2.14, reset of entries 0 to 15: "
           + " ".join(f"0x{value:04X}" for value in BETA_RESET), "ted.beta_table"),

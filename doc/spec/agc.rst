@@ -25,7 +25,7 @@ Ports
    * - i_cfg, i_mode
      - in
      - cfg_t, mode_t
-     - ``agc.*``, and ``mode.phase``, ``tx_src``, ``agc_acquire``, ``agc_track``, ``agc_full_duplex``, ``norm_latch``
+     - ``agc.*``, and ``mode.phase``, ``tx_src``, ``agc_acquire``, ``agc_track``, ``atten_from_g``, ``norm_latch``
    * - i_rx_valid
      - in
      - 1
@@ -118,7 +118,7 @@ Attenuation
 The attenuation comes from the far-end signal only.
 In full duplex the ADC power is mostly our own echo, so an estimate from the PGA code and the ADC power would follow the hybrid balance and move beta wrongly.
 We therefore use the ADC power only while this end does not transmit, and the equalizer gain g with the normalization shift in full duplex.
-The unit counts a tick as receive-alone when ``mode.agc_full_duplex`` is clear and ``mode.tx_src`` is ``TXSRC_SILENT``.
+The unit counts a tick as receive-alone when ``mode.atten_from_g`` is clear and ``mode.tx_src`` is ``TXSRC_SILENT``.
 The second condition covers the phases in which this end sends alone (master phase 1, slave phase 2), where the ADC power is our own echo only.
 We write "full duplex" below for every other tick.
 

@@ -185,7 +185,7 @@ The mode vector
      - slave 3A, 3B and 4, master 3B and 4
    * - ``agc_acquire``, ``agc_track``, ``norm_latch``
      - as the stages and the table; ``agc_track`` in every phase from 2 (slave) and 3A (master) on
-   * - ``agc_full_duplex``
+   * - ``atten_from_g``
      - phases 3A, 3B and 4
    * - ``ted_sel``
      - ``TED_MM_X``, except ``TED_EQ`` in phase 3B at the ticks after its entry with c >= ``handover_time``, and in phase 4.

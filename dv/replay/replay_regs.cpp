@@ -118,6 +118,10 @@ void RegShadow::decode() {
   c.ec.leak_interval = FIELD(CFG_EC_LEAK, LEAK_INTERVAL);
   c.ec.step_boost_count = FIELD(CFG_EC_LEAK, BOOST_COUNT);
   c.ec.step_boost_gear = FIELD(CFG_EC_LEAK, BOOST_GEAR);
+  c.ec.step_learn_shift = FIELD(CFG_EC_STEP, LEARN_SHIFT);
+  c.ec.step_leak_shift = FIELD(CFG_EC_STEP, LEAK_SHIFT);
+  c.ec.step_leak_interval = FIELD(CFG_EC_STEP, LEAK_INTERVAL);
+  c.ec.step_learn_window = FIELD(CFG_EC_STEP_WINDOW, VALUE);
   c.ec.err_clip = FIELD(CFG_EC_CLIP, ERR_CLIP);
 
   // EQUALIZER
@@ -144,6 +148,8 @@ void RegShadow::decode() {
   c.tloop.ki_shift = {FIELD(CFG_KI, SHIFT_0), FIELD(CFG_KI, SHIFT_1), FIELD(CFG_KI, SHIFT_2), FIELD(CFG_KI, SHIFT_3)};
   c.tloop.dead_band = FIELD(CFG_TLOOP, DEAD_BAND);
   c.tloop.min_step_interval = FIELD(CFG_TLOOP, MIN_STEP_INTERVAL);
+  c.tloop.dither_steps = FIELD(CFG_DITHER, STEPS);
+  c.tloop.dither_interval = FIELD(CFG_DITHER, INTERVAL);
 
   // SEQUENCER
   c.seq.quiet_time = FIELD(CFG_QUIET_TIME, VALUE);
@@ -160,6 +166,7 @@ void RegShadow::decode() {
   c.seq.ready_count = FIELD(CFG_READY_COUNT, VALUE);
   c.seq.margin_time = FIELD(CFG_MARGIN_TIME, VALUE);
   c.seq.track_mm_z = FIELD(CFG_SEQ, TRACK_MM_Z);
+  c.seq.settle_time = FIELD(CFG_SETTLE_TIME, VALUE);
 
   // MONITOR
   c.mon.mse_shift = FIELD(CFG_MON0, MSE_SHIFT);

@@ -288,7 +288,7 @@ AgcTick AgcModel::tick(const Mode& mode, const Cfg& cfg, int adc_power, int g) {
   int64_t alone = 672 - 3 * int64_t{lp} + 12 * int64_t{c};
   int64_t full_duplex = 6 * (int64_t{log2_16(static_cast<uint64_t>(g))} + 16 * int64_t{shift_});
   int64_t estimate;
-  if (!mode.agc_full_duplex && mode.tx_src == kTxSilent) {
+  if (!mode.atten_from_g && mode.tx_src == kTxSilent) {
     offset_ = alone - full_duplex;
     estimate = alone;
   } else {

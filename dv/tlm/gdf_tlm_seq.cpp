@@ -332,7 +332,7 @@ void SeqModel::set_mode(const Sample& t, const Cfg& cfg, bool entered_phase, boo
     m.agc_track = !acquiring;
   }
   if ((p == kPhase2 && !master_) || full_duplex) m.agc_track = 1;
-  m.agc_full_duplex = full_duplex;
+  m.atten_from_g = full_duplex;
   bool equalizer_detector = (p == kPhase3b && !entered_phase && t.handover) || p == kPhase4;
   m.ted_sel = equalizer_detector ? (seq.track_mm_z ? 1 : 2) : 0;
   // A master's loop waits for gear 2 of its stage and stays off in phase 3A.

@@ -43,6 +43,10 @@ Bits pack(const Package& package, const Cfg& cfg) {
   field("ec.err_clip", cfg.ec.err_clip);
   field("ec.step_boost_count", cfg.ec.step_boost_count);
   field("ec.step_boost_gear", cfg.ec.step_boost_gear);
+  field("ec.step_learn_window", cfg.ec.step_learn_window);
+  field("ec.step_learn_shift", cfg.ec.step_learn_shift);
+  field("ec.step_leak_shift", cfg.ec.step_leak_shift);
+  field("ec.step_leak_interval", cfg.ec.step_leak_interval);
 
   // EQUALIZER
   for (int gear = 0; gear < 4; ++gear) {
@@ -71,6 +75,8 @@ Bits pack(const Package& package, const Cfg& cfg) {
   }
   field("tloop.dead_band", cfg.tloop.dead_band);
   field("tloop.min_step_interval", cfg.tloop.min_step_interval);
+  field("tloop.dither_steps", cfg.tloop.dither_steps);
+  field("tloop.dither_interval", cfg.tloop.dither_interval);
 
   // SEQUENCER
   field("seq.quiet_time", cfg.seq.quiet_time);
@@ -87,6 +93,7 @@ Bits pack(const Package& package, const Cfg& cfg) {
   field("seq.ready_count", cfg.seq.ready_count);
   field("seq.margin_time", cfg.seq.margin_time);
   field("seq.track_mm_z", cfg.seq.track_mm_z);
+  field("seq.settle_time", cfg.seq.settle_time);
 
   // MONITOR
   field("mon.mse_shift", cfg.mon.mse_shift);
@@ -118,6 +125,7 @@ Bits pack(const Package& package, const Mode& mode) {
   field("ec_adapt", mode.ec_adapt);
   field("ec_err_dfe", mode.ec_err_dfe);
   field("ec_gear", mode.ec_gear);
+  field("ec_step_en", mode.ec_step_en);
   field("ffe_adapt", mode.ffe_adapt);
   field("fbf_adapt", mode.fbf_adapt);
   field("g_adapt", mode.g_adapt);
@@ -125,12 +133,13 @@ Bits pack(const Package& package, const Mode& mode) {
   field("burst_arm", mode.burst_arm);
   field("agc_acquire", mode.agc_acquire);
   field("agc_track", mode.agc_track);
-  field("agc_full_duplex", mode.agc_full_duplex);
+  field("atten_from_g", mode.atten_from_g);
   field("norm_latch", mode.norm_latch);
   field("ted_sel", mode.ted_sel);
   field("tloop_enable", mode.tloop_enable);
   field("tloop_flywheel", mode.tloop_flywheel);
   field("tloop_int_freeze", mode.tloop_int_freeze);
+  field("tloop_dither", mode.tloop_dither);
   field("tloop_gear", mode.tloop_gear);
   return p.bits();
 }
@@ -164,6 +173,10 @@ Cfg unpack_cfg(const Package& package, const Bits& bits) {
   cfg.ec.err_clip = get("ec.err_clip");
   cfg.ec.step_boost_count = get("ec.step_boost_count");
   cfg.ec.step_boost_gear = get("ec.step_boost_gear");
+  cfg.ec.step_learn_window = get("ec.step_learn_window");
+  cfg.ec.step_learn_shift = get("ec.step_learn_shift");
+  cfg.ec.step_leak_shift = get("ec.step_leak_shift");
+  cfg.ec.step_leak_interval = get("ec.step_leak_interval");
   // EQUALIZER
   for (int gear = 0; gear < 4; ++gear) {
     cfg.dfe.ffe_mu_shift[gear] = get("dfe.ffe_mu_shift_" + std::to_string(gear));
@@ -186,6 +199,8 @@ Cfg unpack_cfg(const Package& package, const Bits& bits) {
   }
   cfg.tloop.dead_band = get("tloop.dead_band");
   cfg.tloop.min_step_interval = get("tloop.min_step_interval");
+  cfg.tloop.dither_steps = get("tloop.dither_steps");
+  cfg.tloop.dither_interval = get("tloop.dither_interval");
   // SEQUENCER
   cfg.seq.quiet_time = get("seq.quiet_time");
   cfg.seq.p1_time = get("seq.p1_time");
@@ -201,6 +216,7 @@ Cfg unpack_cfg(const Package& package, const Bits& bits) {
   cfg.seq.ready_count = get("seq.ready_count");
   cfg.seq.margin_time = get("seq.margin_time");
   cfg.seq.track_mm_z = get("seq.track_mm_z");
+  cfg.seq.settle_time = get("seq.settle_time");
   // MONITOR
   cfg.mon.mse_shift = get("mon.mse_shift");
   cfg.mon.margin_mse = get("mon.margin_mse");
@@ -237,6 +253,7 @@ Mode unpack_mode(const Package& package, const Bits& bits) {
   mode.ec_adapt = get("ec_adapt");
   mode.ec_err_dfe = get("ec_err_dfe");
   mode.ec_gear = get("ec_gear");
+  mode.ec_step_en = get("ec_step_en");
   mode.ffe_adapt = get("ffe_adapt");
   mode.fbf_adapt = get("fbf_adapt");
   mode.g_adapt = get("g_adapt");
@@ -244,12 +261,13 @@ Mode unpack_mode(const Package& package, const Bits& bits) {
   mode.burst_arm = get("burst_arm");
   mode.agc_acquire = get("agc_acquire");
   mode.agc_track = get("agc_track");
-  mode.agc_full_duplex = get("agc_full_duplex");
+  mode.atten_from_g = get("atten_from_g");
   mode.norm_latch = get("norm_latch");
   mode.ted_sel = get("ted_sel");
   mode.tloop_enable = get("tloop_enable");
   mode.tloop_flywheel = get("tloop_flywheel");
   mode.tloop_int_freeze = get("tloop_int_freeze");
+  mode.tloop_dither = get("tloop_dither");
   mode.tloop_gear = get("tloop_gear");
   return mode;
 }

@@ -67,6 +67,7 @@ struct CfgAgc {
 struct CfgEc {
   std::array<int, 4> mu_shift{};
   int leak_shift = 0, leak_interval = 0, err_clip = 0, step_boost_count = 0, step_boost_gear = 0;
+  int step_learn_window = 0, step_learn_shift = 0, step_leak_shift = 0, step_leak_interval = 0;
 };
 struct CfgDfe {
   std::array<int, 4> ffe_mu_shift{}, fbf_mu_shift{}, g_mu_shift{};
@@ -78,12 +79,12 @@ struct CfgTed {
 };
 struct CfgTloop {
   std::array<int, 4> kp_shift{}, ki_shift{};
-  int dead_band = 0, min_step_interval = 0;
+  int dead_band = 0, min_step_interval = 0, dither_steps = 0, dither_interval = 0;
 };
 struct CfgSeq {
   int quiet_time = 0, p1_time = 0, p1_limit = 0, p2_limit = 0, p3a_time = 0, p3b_limit = 0;
   int agc_time = 0, gear_time_1 = 0, gear_time_2 = 0, gear_time_3 = 0, handover_time = 0;
-  int ready_count = 0, margin_time = 0, track_mm_z = 0;
+  int ready_count = 0, margin_time = 0, track_mm_z = 0, settle_time = 0;
 };
 struct CfgMon {
   int mse_shift = 0, margin_mse = 0, echo_ratio = 0, los_level = 0, los_time = 0;
@@ -105,10 +106,10 @@ struct Cfg {
 struct Mode {
   int phase = kPhaseQuiet;
   int master = 0, loop_timed = 0, tx_src = 0, tx_pattern = 0, rx_invert = 0;
-  int ec_enable = 0, ec_adapt = 0, ec_err_dfe = 0, ec_gear = 0;
+  int ec_enable = 0, ec_adapt = 0, ec_err_dfe = 0, ec_gear = 0, ec_step_en = 0;
   int ffe_adapt = 0, fbf_adapt = 0, g_adapt = 0, dfe_gear = 0, burst_arm = 0;
-  int agc_acquire = 0, agc_track = 0, agc_full_duplex = 0, norm_latch = 0, ted_sel = 0;
-  int tloop_enable = 0, tloop_flywheel = 0, tloop_int_freeze = 0, tloop_gear = 0;
+  int agc_acquire = 0, agc_track = 0, atten_from_g = 0, norm_latch = 0, ted_sel = 0;
+  int tloop_enable = 0, tloop_flywheel = 0, tloop_int_freeze = 0, tloop_dither = 0, tloop_gear = 0;
 };
 
 // Packs into the layout that the package text gives; throws on a field that

@@ -71,7 +71,7 @@ module gdf_agc
           interval_count_r <= interval_count_r + 8'd1;
         end
         tick_acquire_r     <= i_mode.agc_acquire;
-        tick_full_duplex_r <= i_mode.agc_full_duplex || i_mode.tx_src != TXSRC_SILENT;
+        tick_full_duplex_r <= i_mode.atten_from_g || i_mode.tx_src != TXSRC_SILENT;
         tick_power_r       <= i_adc_power;
         tick_g_r           <= i_g;
         tick_code_r        <= o_pga_code;

@@ -176,9 +176,10 @@ package gdf_pkg;
     SAT_TED         = 5'd14,
     SAT_TLOOP_INT   = 5'd15,
     SAT_TLOOP_OUT   = 5'd16,
-    SAT_MON         = 5'd17
+    SAT_MON         = 5'd17,
+    SAT_EC_STEP     = 5'd18
   } sat_e;
-  localparam int SAT_NUM = 18;
+  localparam int SAT_NUM = 19;
   typedef logic [SAT_NUM-1:0] sat_vec_t;
 
   // ACTIVATION
@@ -281,6 +282,10 @@ package gdf_pkg;
     logic [15:0]        err_clip;          // error magnitude bound, line LSB
     logic [7:0]         step_boost_count;  // symbols at boost gear after a master phase step
     logic [GEAR_W-1:0]  step_boost_gear;
+    logic [15:0]        step_learn_window;   // receive symbols after a master step in which the step taps learn
+    logic [SHIFT_W-1:0] step_learn_shift;    // coefficient increments reach the step taps this far down
+    logic [SHIFT_W-1:0] step_leak_shift;
+    logic [7:0]         step_leak_interval;  // step-tap leakage, 0 turns it off
   } cfg_ec_t;
 
   typedef struct packed {
@@ -322,6 +327,8 @@ package gdf_pkg;
     logic [SHIFT_W-1:0] ki_shift_3;
     logic [7:0]         dead_band;          // master, phase error below this sends no step
     logic [7:0]         min_step_interval;  // master, symbols between steps
+    logic [7:0]         dither_steps;       // master, alternating single steps at the end of phase 3a
+    logic [15:0]        dither_interval;    // receive symbols between dither steps
   } cfg_tloop_t;
 
   typedef struct packed {
@@ -339,6 +346,7 @@ package gdf_pkg;
     logic [15:0]        ready_count;    // symbols of far-end ready before the marker
     logic [TIMER_W-1:0] margin_time;    // margin below threshold this long retrains
     logic               track_mm_z;     // seq, tracking stays on M&M on z instead of c[-1] + beta
+    logic [TIMER_W-1:0] settle_time;    // receive-alone tracking after the beta ramp before the stage may end
   } cfg_seq_t;
 
   typedef struct packed {
@@ -378,6 +386,7 @@ package gdf_pkg;
     logic ec_adapt;
     logic ec_err_dfe;  // 0: own residual, 1: (z - a) from the DFE
     logic [GEAR_W-1:0] ec_gear;
+    logic ec_step_en;  // master step taps compensate and learn
     logic ffe_adapt;
     logic fbf_adapt;
     logic g_adapt;
@@ -385,12 +394,13 @@ package gdf_pkg;
     logic burst_arm;  // large-error gating and burst freeze active
     logic agc_acquire;
     logic agc_track;
-    logic agc_full_duplex;  // attenuation from g instead of receive-alone power
+    logic atten_from_g;  // attenuation estimate from g and the held normalization shift
     logic norm_latch;  // take the normalization shift from the receive-alone power
     ted_sel_e ted_sel;
     logic tloop_enable;
     logic tloop_flywheel;
     logic tloop_int_freeze;
+    logic tloop_dither;  // master, alternating single steps for the step taps
     logic [GEAR_W-1:0] tloop_gear;
   } mode_t;
 

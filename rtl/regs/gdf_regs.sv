@@ -408,6 +408,10 @@ module gdf_regs
     o_cfg.ec.step_boost_count      = cfg_word_r[CFG_EC_LEAK_WORD][CFG_EC_LEAK_BOOST_COUNT_LSB+:CFG_EC_LEAK_BOOST_COUNT_W];
     o_cfg.ec.step_boost_gear       = cfg_word_r[CFG_EC_LEAK_WORD][CFG_EC_LEAK_BOOST_GEAR_LSB+:CFG_EC_LEAK_BOOST_GEAR_W];
     o_cfg.ec.err_clip              = cfg_word_r[CFG_EC_CLIP_WORD][CFG_EC_CLIP_ERR_CLIP_LSB+:CFG_EC_CLIP_ERR_CLIP_W];
+    o_cfg.ec.step_learn_shift = cfg_word_r[CFG_EC_STEP_WORD][CFG_EC_STEP_LEARN_SHIFT_LSB+:CFG_EC_STEP_LEARN_SHIFT_W];
+    o_cfg.ec.step_leak_shift = cfg_word_r[CFG_EC_STEP_WORD][CFG_EC_STEP_LEAK_SHIFT_LSB+:CFG_EC_STEP_LEAK_SHIFT_W];
+    o_cfg.ec.step_leak_interval = cfg_word_r[CFG_EC_STEP_WORD][CFG_EC_STEP_LEAK_INTERVAL_LSB+:CFG_EC_STEP_LEAK_INTERVAL_W];
+    o_cfg.ec.step_learn_window = cfg_word_r[CFG_EC_STEP_WINDOW_WORD][CFG_EC_STEP_WINDOW_VALUE_LSB+:CFG_EC_STEP_WINDOW_VALUE_W];
 
     o_cfg.dfe.ffe_mu_shift_0       = cfg_word_r[CFG_FFE_MU_WORD][CFG_FFE_MU_MU_SHIFT_0_LSB+:CFG_FFE_MU_MU_SHIFT_0_W];
     o_cfg.dfe.ffe_mu_shift_1       = cfg_word_r[CFG_FFE_MU_WORD][CFG_FFE_MU_MU_SHIFT_1_LSB+:CFG_FFE_MU_MU_SHIFT_1_W];
@@ -445,6 +449,8 @@ module gdf_regs
     o_cfg.tloop.ki_shift_3 = cfg_word_r[CFG_KI_WORD][CFG_KI_SHIFT_3_LSB+:CFG_KI_SHIFT_3_W];
     o_cfg.tloop.dead_band          = cfg_word_r[CFG_TLOOP_WORD][CFG_TLOOP_DEAD_BAND_LSB+:CFG_TLOOP_DEAD_BAND_W];
     o_cfg.tloop.min_step_interval  = cfg_word_r[CFG_TLOOP_WORD][CFG_TLOOP_MIN_STEP_INTERVAL_LSB+:CFG_TLOOP_MIN_STEP_INTERVAL_W];
+    o_cfg.tloop.dither_steps = cfg_word_r[CFG_DITHER_WORD][CFG_DITHER_STEPS_LSB+:CFG_DITHER_STEPS_W];
+    o_cfg.tloop.dither_interval = cfg_word_r[CFG_DITHER_WORD][CFG_DITHER_INTERVAL_LSB+:CFG_DITHER_INTERVAL_W];
 
     o_cfg.seq.quiet_time           = cfg_word_r[CFG_QUIET_TIME_WORD][CFG_QUIET_TIME_VALUE_LSB+:CFG_QUIET_TIME_VALUE_W];
     o_cfg.seq.p1_time = cfg_word_r[CFG_P1_TIME_WORD][CFG_P1_TIME_VALUE_LSB+:CFG_P1_TIME_VALUE_W];
@@ -460,6 +466,7 @@ module gdf_regs
     o_cfg.seq.ready_count          = cfg_word_r[CFG_READY_COUNT_WORD][CFG_READY_COUNT_VALUE_LSB+:CFG_READY_COUNT_VALUE_W];
     o_cfg.seq.margin_time          = cfg_word_r[CFG_MARGIN_TIME_WORD][CFG_MARGIN_TIME_VALUE_LSB+:CFG_MARGIN_TIME_VALUE_W];
     o_cfg.seq.track_mm_z = cfg_word_r[CFG_SEQ_WORD][CFG_SEQ_TRACK_MM_Z_LSB];
+    o_cfg.seq.settle_time = cfg_word_r[CFG_SETTLE_TIME_WORD][CFG_SETTLE_TIME_VALUE_LSB+:CFG_SETTLE_TIME_VALUE_W];
 
     o_cfg.mon.mse_shift = cfg_word_r[CFG_MON0_WORD][CFG_MON0_MSE_SHIFT_LSB+:CFG_MON0_MSE_SHIFT_W];
     o_cfg.mon.power_shift          = cfg_word_r[CFG_MON0_WORD][CFG_MON0_POWER_SHIFT_LSB+:CFG_MON0_POWER_SHIFT_W];

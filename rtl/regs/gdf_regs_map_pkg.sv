@@ -184,7 +184,7 @@ package gdf_regs_map_pkg;
 
   // SAT_COUNT
   localparam int SAT_COUNT_ADDR = 'h080;
-  localparam int SAT_COUNT_COUNT = 18;
+  localparam int SAT_COUNT_COUNT = 19;
   localparam int SAT_COUNT_COUNT_LSB = 0;
   localparam int SAT_COUNT_COUNT_W = 16;
   localparam int SAT_COUNT_COUNT_RESET = 'h0;
@@ -554,6 +554,43 @@ package gdf_regs_map_pkg;
   localparam int CFG_SEQ_TRACK_MM_Z_W = 1;
   localparam int CFG_SEQ_TRACK_MM_Z_RESET = 'h0;
 
+  // CFG_EC_STEP
+  localparam int CFG_EC_STEP_ADDR = 'h18C;
+  localparam int CFG_EC_STEP_WORD = 35;
+  localparam int CFG_EC_STEP_LEARN_SHIFT_LSB = 0;
+  localparam int CFG_EC_STEP_LEARN_SHIFT_W = 5;
+  localparam int CFG_EC_STEP_LEARN_SHIFT_RESET = 'h4;
+  localparam int CFG_EC_STEP_LEAK_SHIFT_LSB = 8;
+  localparam int CFG_EC_STEP_LEAK_SHIFT_W = 5;
+  localparam int CFG_EC_STEP_LEAK_SHIFT_RESET = 'h10;
+  localparam int CFG_EC_STEP_LEAK_INTERVAL_LSB = 16;
+  localparam int CFG_EC_STEP_LEAK_INTERVAL_W = 8;
+  localparam int CFG_EC_STEP_LEAK_INTERVAL_RESET = 'h0;
+
+  // CFG_EC_STEP_WINDOW
+  localparam int CFG_EC_STEP_WINDOW_ADDR = 'h190;
+  localparam int CFG_EC_STEP_WINDOW_WORD = 36;
+  localparam int CFG_EC_STEP_WINDOW_VALUE_LSB = 0;
+  localparam int CFG_EC_STEP_WINDOW_VALUE_W = 16;
+  localparam int CFG_EC_STEP_WINDOW_VALUE_RESET = 'h800;
+
+  // CFG_DITHER
+  localparam int CFG_DITHER_ADDR = 'h194;
+  localparam int CFG_DITHER_WORD = 37;
+  localparam int CFG_DITHER_STEPS_LSB = 0;
+  localparam int CFG_DITHER_STEPS_W = 8;
+  localparam int CFG_DITHER_STEPS_RESET = 'h8;
+  localparam int CFG_DITHER_INTERVAL_LSB = 16;
+  localparam int CFG_DITHER_INTERVAL_W = 16;
+  localparam int CFG_DITHER_INTERVAL_RESET = 'h800;
+
+  // CFG_SETTLE_TIME
+  localparam int CFG_SETTLE_TIME_ADDR = 'h198;
+  localparam int CFG_SETTLE_TIME_WORD = 38;
+  localparam int CFG_SETTLE_TIME_VALUE_LSB = 0;
+  localparam int CFG_SETTLE_TIME_VALUE_W = 20;
+  localparam int CFG_SETTLE_TIME_VALUE_RESET = 'hFA0;
+
   // CFG_BETA
   localparam int CFG_BETA_ADDR = 'h200;
   localparam int CFG_BETA_COUNT = 16;
@@ -606,10 +643,10 @@ package gdf_regs_map_pkg;
       32'hFFFFFFFF,
       32'h000FFFFF,
       32'h00000001,
-      32'h00000000,
-      32'h00000000,
-      32'h00000000,
-      32'h00000000,
+      32'h00FF1F1F,
+      32'h0000FFFF,
+      32'hFFFF00FF,
+      32'h000FFFFF,
       32'h00000000,
       32'h00000000,
       32'h00000000,
@@ -737,10 +774,10 @@ package gdf_regs_map_pkg;
       32'h03E80400,
       32'h000007D0,
       32'h00000000,
-      32'h00000000,
-      32'h00000000,
-      32'h00000000,
-      32'h00000000,
+      32'h00001004,
+      32'h00000800,
+      32'h08000008,
+      32'h00000FA0,
       32'h00000000,
       32'h00000000,
       32'h00000000,

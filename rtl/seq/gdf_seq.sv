@@ -486,7 +486,7 @@ module gdf_seq
         mode_nxt.ec_enable       = 1'b1;
         mode_nxt.ec_adapt        = 1'b1;
         mode_nxt.agc_track       = 1'b1;
-        mode_nxt.agc_full_duplex = 1'b1;
+        mode_nxt.atten_from_g = 1'b1;
         mode_nxt.dfe_gear        = GEAR_TRACK;
         mode_nxt.tloop_enable    = !role_nxt;
         mode_nxt.tloop_gear      = GEAR_TRACK;
@@ -513,7 +513,7 @@ module gdf_seq
         mode_nxt.dfe_gear        = GEAR_TRACK;
         mode_nxt.burst_arm       = 1'b1;
         mode_nxt.agc_track       = 1'b1;
-        mode_nxt.agc_full_duplex = 1'b1;
+        mode_nxt.atten_from_g = 1'b1;
         mode_nxt.tloop_enable    = 1'b1;
         mode_nxt.tloop_gear      = GEAR_TRACK;
         if (phase_nxt == PHASE_4) begin

@@ -83,7 +83,7 @@ int main(int argc, char** argv) {
         mode.phase = pick(0, 9) == 0 ? kPhaseQuiet : pick(1, 5);
         mode.agc_acquire = pick(0, 2) == 0;
         mode.agc_track = pick(0, 1);
-        mode.agc_full_duplex = pick(0, 1);
+        mode.atten_from_g = pick(0, 1);
         mode.tx_src = pick(0, 3);
         mode.norm_latch = pick(0, 3) == 0;
         residual_scale = std::exp(std::uniform_real_distribution<double>(2.0, 11.0)(rng));
