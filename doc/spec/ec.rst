@@ -4,6 +4,7 @@ gdf_ec
 gdf_ec is the echo canceller.
 It keeps a history of the symbols this end transmits, forms an echo estimate from 240 coefficients on that history for every receive symbol, and outputs the residual, which is the receive sample minus the estimate.
 The coefficients adapt by sign-data LMS, on the unit's own residual while it converges alone and on the equalizer error in full duplex.
+Beside every coefficient sits a step tap, the change of that coefficient per master phase step of +1/128 UI, which the unit adds to the coefficients when a master step reaches the receive samples and learns from what the coefficients still move after it.
 
 Every receive symbol starts one pass.
 Twelve lanes each take one coefficient a clock, update it and multiply it by its transmit symbol in the same read-modify-write step, so the 240 taps take 20 clocks.
@@ -55,10 +56,10 @@ Ports
      - in
      - 1, 1
      - realign pulse from gdf_tloop and its direction (high: the receive sampling moved one UI later)
-   * - i_step_done
+   * - i_step_done, i_step_dir
      - in
-     - 1
-     - pulse for every acknowledged phase step
+     - 1, 1
+     - pulse for every acknowledged phase step, and its direction (high: later), valid with the pulse
    * - o_res_valid, o_residual, o_res_idx
      - out
      - 1, line_t, idx_t
@@ -73,12 +74,12 @@ Ports
      - pulse for a realign beyond the range
    * - i_snap_rd, i_snap_addr, o_snap_data
      - in, in, out
-     - 1, 9, 32
-     - coefficient read port
-   * - o_sat_coef, o_sat_resid, o_sat_err_clip
+     - 1, SNAP_ADDR_W, 32
+     - coefficient and step tap read port
+   * - o_sat_coef, o_sat_step, o_sat_resid, o_sat_err_clip
      - out
-     - 1, 1, 1
-     - saturation pulses (SAT_EC_COEF, SAT_EC_RESID, SAT_EC_ERR_CLIP)
+     - 1, 1, 1, 1
+     - saturation pulses (SAT_EC_COEF, SAT_EC_STEP, SAT_EC_RESID, SAT_EC_ERR_CLIP)
 
 Number formats
 --------------
@@ -114,6 +115,18 @@ Number formats
      - 17, signed
      - coefficient LSB
      - exact
+   * - step tap S
+     - 24, signed
+     - 2^-4 coefficient LSB per 1/128 UI
+     - -2^23 .. 2^23 - 1, saturating
+   * - compensation move M
+     - 21, signed
+     - coefficient LSB
+     - exact
+   * - learning step q
+     - 21, signed
+     - step tap LSB
+     - exact
 
 We chose the coefficient format for 50 dB of echo return loss enhancement with room to spare.
 
@@ -121,6 +134,13 @@ We chose the coefficient format for 50 dB of echo return loss enhancement with r
 - Rounding 240 coefficients to 2^-8 line LSB per level unit, with a level RMS of 16 to 18, leaves about 0.3 line LSB of noise. That is about 58 dB below the 50 dB residual.
 - The integer part reaches 2^15 line LSB per level unit, so one tap can carry a full-scale echo of a 2-PAM symbol (16 * 2^15 = 2^19 line LSB).
 - The smallest update is one coefficient LSB, which lets the last gear make steps of 2^-8 line LSB per level unit.
+
+The step tap format follows from the slope of the echo.
+
+- The echo path is band-limited by the front end's low-pass filters (corner 0.6 times the symbol rate), so one 1/128 UI step changes a tap by at most 2 pi 0.6 / 128 (about 2^-5.1) of the largest tap value. A coefficient at full scale (2^23 LSB) can therefore need up to about 2^17.9 coefficient LSB a step.
+- Nineteen bits above the coefficient LSB cover that with a factor of two to spare. On reference loop 1 at 4 MBd the largest step tap is about 4,200 coefficient LSB (2^12), so a real echo sits far inside the range.
+- Four fractional bits below the coefficient LSB let S learn from the last gears. There an update is mostly one coefficient LSB or nothing, and a learning shift of up to 4 still passes it on exactly.
+- The compensation rounds S to the coefficient LSB. The rounding error is at most half an LSB on each tap and step, which is about 0.5 line LSB of estimate error over 240 taps, far below the 50 dB residual. A step and its reverse use the same rounded value, so they cancel exactly in the coefficients when S did not change between them.
 
 Transmit history
 ----------------
@@ -160,7 +180,7 @@ A pass of symbol k takes these steps, in this order.
 
 1. Mode and controls are sampled (next section).
 2. The pairing is set or advanced, and a pending realign is applied, which shifts the logical taps and zeroes the entering one.
-3. Every coefficient is updated with the selected error and its own regressor sign, with leakage on a leakage pass.
+3. Every coefficient is updated with the selected error and its own regressor sign, with leakage on a leakage pass, and with the compensation of master steps on a compensating pass. Every step tap is updated in the same clock from the same regressor sign.
 4. The estimate is formed from the updated coefficients, so the filter of pass k already carries the update with the error of k - D.
 5. The residual is formed and saturated.
 
@@ -168,7 +188,8 @@ Sampled controls
 ----------------
 
 The pass of symbol k uses ``i_mode``, ``i_freeze``, ``i_snap_hold`` and ``i_cfg`` as they stand in the cycle of its ``i_rx_valid``.
-A pulse on ``i_realign`` or ``i_step_done`` in that cycle or earlier belongs to pass k, and a later one to pass k + 1.
+A pulse on ``i_realign`` in that cycle or earlier belongs to pass k, and a later one to pass k + 1.
+The same holds for ``i_step_done`` as it loads the boost counter. Its compensation follows the later rule of the step taps section.
 
 A pass is one of three kinds.
 
@@ -180,7 +201,7 @@ A pass is one of three kinds.
      - effect
    * - clear
      - ``mode.phase`` is PHASE_QUIET, or no pairing exists and no transmit symbol has been written since reset
-     - every coefficient becomes 0, the pairing is dropped, the realign position goes to 0, the leak counter to 0, a pending realign is dropped
+     - every coefficient and step tap becomes 0, the pairing is dropped, the realign position goes to 0, both leak counters to 0, a pending realign, every step not yet compensated and the learning window are dropped
    * - adapting
      - not clear, and ``ec_enable``, ``ec_adapt`` high, ``i_freeze`` and ``i_snap_hold`` low
      - update and leakage as below
@@ -188,7 +209,7 @@ A pass is one of three kinds.
      - any other
      - coefficients unchanged
 
-So a retrain clears the coefficients, because every retrain passes through the quiet state and the first pass there clears them.
+So a retrain clears the coefficients and step taps, because every retrain passes through the quiet state and the first pass there clears them.
 Reset clears them too.
 Nothing else clears them, and a change of ``ec_enable`` or of the error source keeps them.
 
@@ -207,6 +228,7 @@ With d = +1 for ``i_realign_dir`` high and d = -1 for low, and R the realign pos
 - If R + d lies in -4 .. 4, then R becomes R + d, O becomes O + d, and the logical coefficients shift by one.
   For d = +1, C[j] takes C[j - 1] for j = 239 down to 1, and C[0] becomes 0.
   For d = -1, C[j] takes C[j + 1] for j = 0 to 238, and C[239] becomes 0.
+  The step taps S[j] move in the same way, and the entering one becomes 0.
 - Otherwise nothing changes and ``o_realign_overrun`` pulses in the cycle after that ``i_rx_valid``. gdf_seq retrains on it.
 
 Each coefficient keeps multiplying the same transmit symbol, so the estimate loses only the tap that leaves the window, which sits in the echo tail.
@@ -293,17 +315,26 @@ On an adapting pass every coefficient becomes
 
    L  = C >> leak_shift       (arithmetic, toward minus infinity) on a leakage pass, else 0
    U  = sgn(a) * step          on a pass with an update, else 0
-   C' = sat24(C - L + U)
+   M  = n * floor((S + 8) / 16) on a compensating pass with n steps, else 0
+   C' = sat24(C - L + U + M)
+
+   Ls = S >> step_leak_shift  (arithmetic) on a step leakage pass, else 0
+   Q  = sgn(a) * d_m * q       on a learning pass, else 0
+   S' = sat24(S - Ls + Q)
+
+M and Q are defined in the step taps section. Both C' and S' use the values of C and S before the pass, so the compensation uses the step tap as it stood before this pass's learning.
+A holding pass that compensates makes C' = sat24(C + M) and leaves S unchanged.
 
 Leakage.
 A leak counter counts adapting passes.
-With ``cfg.ec.leak_interval`` = 0 there is no leakage.
+With ``cfg.ec.leak_interval`` = 0 there is no leakage, and the counter holds its value, so a later nonzero interval continues from it.
 Otherwise an adapting pass is a leakage pass when the counter is at or above ``leak_interval`` - 1, and the counter then returns to 0, else it counts up by one.
 So one adapting pass in every ``leak_interval`` leaks.
+The step taps have a counter of their own that works the same way on ``cfg.ec.step_leak_interval`` and ``step_leak_shift``.
 ``leak_shift`` = 0 makes L = C, which clears every coefficient on each leakage pass, and the normal range is 10 and above.
 Leakage does not depend on whether an error was available.
 
-``o_sat_coef`` pulses with ``o_res_valid`` of a pass in which at least one coefficient saturated.
+``o_sat_coef`` pulses with ``o_res_valid`` of a pass in which at least one coefficient saturated, and ``o_sat_step`` of a pass in which at least one step tap saturated.
 
 Step size.
 A step shift mu moves a coefficient by 2^-(mu + 8) line LSB per level unit for each line LSB of error, so with 2-PAM (level 16) the mean of every tap converges with a time constant of about 2^(mu + 4) symbols while the error is not clipped.
@@ -316,8 +347,68 @@ A boost counter B is loaded with ``cfg.ec.step_boost_count`` by every ``i_step_d
 A pass is boosted when B is not 0, and it then counts B down by one.
 A step_done in the cycle of the pass's ``i_rx_valid`` loads B first, so that pass is already boosted.
 Reset clears B.
-Each master step moves the echo sampling instant by 1/128 UI, about -37 dB of the echo, and the boost lets the canceller follow at a larger step.
-The canceller has no correction of its own for the step, so the step rate and the boost set the echo return loss enhancement a master keeps in tracking (see the gdf_tloop specification, master step rate).
+Each master step moves the echo sampling instant by 1/128 UI, about -37 dB of the echo.
+The step taps remove most of that, and the boost lets the canceller follow the rest at a larger step and makes the learning window more effective.
+
+Step taps
+---------
+
+Each coefficient C[j] has a step tap S[j], an estimate of the change of C[j] when the master's receive phase moves by +1/128 UI.
+A master step changes the echo by about -37 dB, and the canceller alone needs thousands of symbols to follow it.
+So the unit adds the step taps to the coefficients in the pass where the step reaches the receive samples, and it learns S from what the coefficients still move in a window after each step.
+Compensation and learning act only while ``mode.ec_step_en`` is high, which the sequencer sets for a master from its phase 3A dither onward.
+The slave never sets it, because its steps move its DAC and ADC together.
+
+Step timing.
+The front end moves every ADC strobe after the cycle of ``i_phase_ack``, and gdf_tloop pulses ``o_step_done`` one cycle after the ack.
+So with ``i_step_done`` in cycle s, the ADC strobes from cycle s on are at the new phase.
+gdf_rxfe gives a symbol 13 cycles after the strobe of its selected sample (EC_STEP_RX_DELAY), and gdf_top wires that pulse straight to ``i_rx_valid``.
+
+- The first pass whose ``i_rx_valid`` comes in cycle s + 13 or later (pass k1) is the first symbol whose selected sample is at the new phase. Its matched-filter window of 16 samples holds 1 to 4 samples at the new phase, depending on where the step fell among the four strobes of a symbol.
+- Pass k1 + 1 holds 5 to 8 new samples, and pass k1 + 2 holds 9 to 12.
+- The shaping filter is symmetric, so the matched filter output is the sample at the centre of its window, between taps h[7] and h[8]. Pass k1 + 2 is the first whose two centre taps are both at the new phase, for every position of the step.
+
+The compensation rule is therefore: a step with ``i_step_done`` in cycle s is compensated in pass k1 + 2 (EC_STEP_PASS_DELAY after k1), where k1 is the first pass with its ``i_rx_valid`` in cycle s + 13 or later.
+
+On loop 1 at 4 MBd the window with 5 to 8 new samples leaves up to about a third of the step's error power for one symbol, and the one with 9 to 12 up to about a fifth after the compensation.
+That is one or two symbols at -42 dB of the echo or less, which vanishes in the residual averaged over the symbols after a step.
+
+Compensation.
+Let n be the net count of steps (+1 later, -1 earlier) that this rule assigns to pass k, clamped to -3 .. 3.
+Pass k is a compensating pass when it is not a clear pass, ``mode.ec_step_en`` is high, ``i_snap_hold`` is low and n is not 0.
+It then adds M = n * floor((S[j] + 8) / 16) to every C[j], merged into its update. This happens on holding passes too, because the echo moved whether or not the canceller adapts.
+
+- Under ``i_snap_hold`` no coefficient may change, so the count is held and added to the count of the next pass.
+- With ``mode.ec_step_en`` low the count is dropped, and so is it on a clear pass.
+- Steps come at most one a receive symbol, so two steps can share one pass only when their acknowledges fall into one symbol gap. The clamp at 3 never acts in normal operation, and an assertion checks it.
+
+Learning.
+A compensating pass opens a learning window of W = ``cfg.ec.step_learn_window`` receive symbols with direction d = sign(n), starting with its own symbol.
+Every receive symbol m inside the window is marked with d.
+A later compensation restarts the window with its own direction, and a clear pass closes it.
+W = 0 turns learning off.
+
+An adapting pass that makes an update with the error of symbol m learns when ``mode.ec_step_en`` is high in that pass and symbol m is marked.
+It adds Q = sgn(a) * d_m * q to every S[j], where sgn(a) is the regressor sign of the same coefficient's update and q is the update step scaled by v = ``cfg.ec.step_learn_shift``:
+
+.. code-block:: text
+
+   q = step * 2^(4 - v)                                          for v <= 4, exact
+   q = sign(step) * floor((|step| + 2^(v - 5)) / 2^(v - 4))      for v > 4, half away from zero
+
+So S takes every LMS increment of C in the window, times d, at 2^-v of its size.
+Rounding half away from zero keeps increments of both signs symmetric, so the rounding adds no drift.
+Because the window marks symbols by their index, the learning follows the error of each symbol, 2 passes later for the own error and 26 for the DFE error.
+
+S converges on the true step change without bias.
+If S is off by e on a tap, each step leaves d e on that tap for the LMS to remove, and a fraction f of that is removed within the window.
+S then moves by f e 2^-v, so its error shrinks by a factor 1 - f 2^-v a step.
+Noise in the coefficients reaches S at 2^-v of its size, which is why v is kept above 0.
+
+Leakage.
+S gets input only after master steps, and minutes can pass between them in data mode.
+So S has its own leak (``step_leak_shift``, ``step_leak_interval``), off by default, and is bounded by its saturation.
+A leak tied to that of the coefficients would empty S between steps, and the next step would go uncompensated.
 
 Estimate and residual
 ---------------------
@@ -352,8 +443,10 @@ Clocks are counted from the cycle of ``i_rx_valid`` (T).
      - history row and bank of every lane computed
    * - T + 4 .. T + 23
      - history read for taps 12 t .. 12 t + 11 (t = 0..19)
+   * - T + 5
+     - compensation move of slot 0 formed
    * - T + 6 .. T + 25
-     - lanes update the coefficients, one a clock
+     - lanes update the coefficients and step taps, one slot a clock, and form the move of the next slot
    * - T + 7 .. T + 26
      - products
    * - T + 8 .. T + 29
@@ -370,8 +463,9 @@ Lanes
 -----
 
 Physical coefficient p (0 to 239) sits in lane p mod 12, slot p div 12.
-Each lane keeps its 20 coefficients in a ring of flops that turns once a clock during the update clocks, so slot t reaches the lane's update logic at T + 6 + t and the ring is back in place after the pass.
-A ring has no read mux and no write decoder, and it needs a read and a write every clock, so it stays in flops (480 bits a lane, 5,760 in all, against the 4,096-bit limit for a macro).
+Each lane keeps its 20 coefficients and their 20 step taps in two rings of flops that turn together once a clock during the update clocks, so slot t reaches the lane's update logic at T + 6 + t and the rings are back in place after the pass.
+A ring has no read mux and no write decoder, and it needs a read and a write every clock, so it stays in flops (960 bits a lane, 11,520 in all, against the 4,096-bit limit for a macro).
+The compensation move of a slot is rounded and multiplied by n in the clock before the slot reaches the update logic, from the step tap at the next ring position, so the update clock adds one more registered operand and no carry chain in series.
 
 Logical tap j is physical p = (j + b) mod 240, with the base b = -R mod 240.
 A realign moves the base and the pairing together, so a coefficient never moves between lanes, and the entering tap is the physical coefficient whose logical index wraps.
@@ -385,19 +479,20 @@ Ten lanes would need 24 clocks, which does not fit the 23-clock spacing at 4 MBd
 Snapshot read port
 ------------------
 
-``i_snap_addr`` is the logical tap j.
-A read in cycle t returns in cycle t + 3 (SNAP_READ_LATENCY) the value C[j] held in cycle t + 1, sign-extended to 32 bits.
-Addresses 240 to 511 return zero.
+Address j from 0 to 239 reads coefficient C[j], and address 240 + j reads step tap S[j], both by logical tap.
+A read in cycle t returns in cycle t + 3 (SNAP_READ_LATENCY) the value held in cycle t + 1, sign-extended to 32 bits.
+S is returned as its raw 24-bit word, in its own LSB.
+Every other address returns zero.
 ``o_snap_data`` changes only in the return cycle of a read and holds its value otherwise.
 A read may be issued every cycle, and the port has its own muxes, so it never delays or changes a pass.
 A read during the update clocks of a pass may see a coefficient before or after that pass's update, so the monitor holds the updates with ``i_snap_hold`` while it reads.
-A realign or a clear still acts during the hold, and ``o_realign_count`` tells whether one did.
+A compensation waits for the end of the hold, but a realign or a clear still acts during it, and ``o_realign_count`` tells whether one did.
 
 Reset
 -----
 
 The unit has one synchronous reset, the datapath reset of the block (hard or soft).
-Reset clears every coefficient, the history, the pairing, R, the pending realign, the leak and boost counters, the stored errors, the snapshot output and every output.
+Reset clears every coefficient and step tap, the history, the pairing, R, the pending realign, both leak counters, the boost counter, every step not yet compensated, the learning window and its marks, the stored errors, the snapshot output and every output.
 While reset is asserted, ``i_rx_valid``, ``i_tx_valid``, ``i_dfe_err_valid``, ``i_realign``, ``i_step_done`` and ``i_snap_rd`` are ignored and a pass in flight is dropped without ``o_res_valid``.
 A receive symbol in the first cycle after reset starts a pass, a clear one if no transmit symbol has come yet.
 A transmit symbol in the first cycle after reset is written as t = 0.
@@ -414,6 +509,8 @@ Assertions
 - Tap 0 is never more than one symbol ahead of the newest transmit symbol written.
 - At most one realign is pending.
 - A DFE error arrives in time for its pass.
+- The net step count of a pass stays within -3 .. 3, and the count is constant over the update clocks of a pass.
+- A pass learns only when it makes an update, so the step taps pair errors and regressors as the coefficients do.
 
 Configuration
 -------------
@@ -435,6 +532,12 @@ Configuration
      - boosted passes after each master phase step, 0 turns the boost off
    * - ``cfg.ec.step_boost_gear``
      - gear used during the boost when it is lower than ``mode.ec_gear``
+   * - ``cfg.ec.step_learn_window``
+     - receive symbols of a learning window, 0 turns learning off
+   * - ``cfg.ec.step_learn_shift``
+     - learning shift v, 0 to 31
+   * - ``cfg.ec.step_leak_shift``, ``step_leak_interval``
+     - step tap leakage, interval 0 turns it off
 
 The reset values of the steps follow from the update's time constant, about 2^(mu + 4) symbols, and its misadjustment, about 240 2^-(mu + 5) of the error power.
 
@@ -442,8 +545,11 @@ The reset values of the steps follow from the update's time constant, about 2^(m
   In phase 3A the master's residual still holds the far-end signal, and gear 2 leaves the residual echo about 15 dB below it by the end of the phase.
   Gear 3 then converges on the DFE error within phase 3B.
 * ``err_clip`` = 32768 bounds impulse errors at half the line word. A clip near the slicer's half spacing would turn the update into a sign-sign update with a far smaller step while the DFE error is still large.
+* ``step_learn_window`` = 4096 covers about one time constant of the update at gear 3 (2^(8 + 4) symbols), after the 255 boosted passes that follow each master step. One window then takes in most of what the coefficients still move after a compensation, and a longer one would only stretch the dither. S converges without bias for any window length, so the window sets the rate of learning, not its end point. ``cfg.tloop.dither_interval`` must be at least this window, so that every dither step's window closes before the next step.
+* ``step_learn_shift`` = 2 passes a quarter of each window's movement to S. The coefficient noise then reaches S at a quarter of its size, and eight dither steps still bring S close enough that a later step leaves the residual within 3 dB.
+* ``step_leak_interval`` = 0 keeps S without leakage, and ``step_leak_shift`` = 16 is there for a loop that needs it.
 
-Mode fields read: ``phase`` (PHASE_QUIET clears), ``master`` (boost), ``ec_enable``, ``ec_adapt``, ``ec_err_dfe``, ``ec_gear`` and ``burst_arm``.
+Mode fields read: ``phase`` (PHASE_QUIET clears), ``master`` (boost), ``ec_enable``, ``ec_adapt``, ``ec_err_dfe``, ``ec_gear``, ``ec_step_en`` and ``burst_arm``.
 
 Design review cases
 -------------------
@@ -469,3 +575,9 @@ Design review cases
    * - ten lanes need 24 clocks
      - twelve lanes, 20 clocks, 22-clock spacing
      - shortest-spacing test at 4 MBd
+   * - a master step after a long step-free interval, with step taps that leaked away (R19)
+     - the step taps have their own leak, off by reset, and saturate
+     - ``ec_step_taps``, a step after 40,000 step-free symbols with the coefficient leak running
+   * - step taps learned at a stale receive phase (R20)
+     - learning after every master step, the dither at the tracking point
+     - ``ec_step_taps``, the loop model's echo sampled at moving phases
