@@ -2,6 +2,7 @@
 #include "gdf_tlm_ec.h"
 
 #include <algorithm>
+#include <cstdlib>
 
 namespace gdf_tlm {
 
@@ -11,6 +12,7 @@ constexpr int kLineBits = 20;
 void EcModel::reset() {
   history_.clear();
   coef_.fill(0);
+  step_.fill(0);
   records_.clear();
   dfe_errors_.clear();
   passes_ = 0;
@@ -21,7 +23,13 @@ void EcModel::reset() {
   realign_ = 0;
   pending_ = false;
   leak_count_ = 0;
+  step_leak_count_ = 0;
   boost_ = 0;
+  steps_due_.clear();
+  step_passes_.fill(0);
+  held_steps_ = 0;
+  window_ = 0;
+  window_dir_ = 0;
   read_ahead_ = false;
 }
 
@@ -42,8 +50,15 @@ void EcModel::realign(bool later) {
   pending_later_ = later;
 }
 
-void EcModel::step_done(const Mode& mode, const CfgEc& cfg) {
+void EcModel::step_done(int64_t cycle, const Mode& mode, const CfgEc& cfg, bool later) {
   if (mode.master) boost_ = cfg.step_boost_count;
+  steps_due_.push_back({cycle + kEcStepRxDelay, later ? 1 : -1});
+}
+
+uint32_t EcModel::snap_word(int address) const {
+  if (address < kEcTaps) return static_cast<uint32_t>(static_cast<int32_t>(coef_[address]));
+  if (address < 2 * kEcTaps) return static_cast<uint32_t>(static_cast<int32_t>(step_[address - kEcTaps]));
+  return 0;
 }
 
 void EcModel::clip(int64_t v, int64_t bound, int64_t& error, bool& clipped) {
@@ -88,13 +103,34 @@ EcPass EcModel::receive(int64_t cycle, int64_t sample, const Mode& mode, const C
   out.boosted = boost_ != 0;
   if (boost_ != 0) --boost_;
 
+  // MASTER STEPS
+  // A step belongs to the first symbol sampled after it and is compensated two passes later.
+  int first_new = 0;
+  for (auto due = steps_due_.begin(); due != steps_due_.end();) {
+    if (due->cycle <= cycle) {
+      first_new += due->dir;
+      due = steps_due_.erase(due);
+    } else {
+      ++due;
+    }
+  }
+  int steps = step_passes_[kEcStepPassDelay - 1] + held_steps_;
+  for (int i = kEcStepPassDelay - 1; i > 0; --i) step_passes_[i] = step_passes_[i - 1];
+  step_passes_[0] = std::min(std::max(first_new, -kEcHeldSteps), kEcHeldSteps);
+
   // KIND, PAIRING AND REALIGN
   out.clear = mode.phase == kPhaseQuiet || (!paired_ && history_.empty());
   if (out.clear) {
     coef_.fill(0);
+    step_.fill(0);
     paired_ = false;
     realign_ = 0;
     leak_count_ = 0;
+    step_leak_count_ = 0;
+    step_passes_.fill(0);
+    steps = 0;
+    held_steps_ = 0;
+    window_ = 0;
     pending_ = false;
   } else if (!paired_) {
     offset_ = newest - kEcPairMargin - static_cast<int64_t>(k);
@@ -109,26 +145,59 @@ EcPass EcModel::receive(int64_t cycle, int64_t sample, const Mode& mode, const C
       realign_ += d;
       offset_ += d;
       if (d > 0) {
-        for (int j = kEcTaps - 1; j > 0; --j) coef_[j] = coef_[j - 1];
+        for (int j = kEcTaps - 1; j > 0; --j) {
+          coef_[j] = coef_[j - 1];
+          step_[j] = step_[j - 1];
+        }
         coef_[0] = 0;
+        step_[0] = 0;
       } else {
-        for (int j = 0; j < kEcTaps - 1; ++j) coef_[j] = coef_[j + 1];
+        for (int j = 0; j < kEcTaps - 1; ++j) {
+          coef_[j] = coef_[j + 1];
+          step_[j] = step_[j + 1];
+        }
         coef_[kEcTaps - 1] = 0;
+        step_[kEcTaps - 1] = 0;
       }
     } else {
       out.overrun = true;
     }
   }
 
+  // COMPENSATION AND LEARNING WINDOW
+  // The snapshot hold defers the compensation, since no coefficient may change under it.
+  steps = std::min(std::max(steps, -kEcHeldSteps), kEcHeldSteps);
+  held_steps_ = 0;
+  if (!out.clear && mode.ec_step_en && snap_hold) {
+    held_steps_ = steps;
+  } else if (!out.clear && mode.ec_step_en && steps != 0) {
+    out.compensation = steps;
+    window_ = cfg.step_learn_window;
+    window_dir_ = steps > 0 ? 1 : -1;
+  }
+  record.learn = window_ != 0;
+  record.learn_dir = window_dir_;
+  if (window_ != 0) --window_;
+
   // UPDATE
   out.adapting = !out.clear && mode.ec_enable && mode.ec_adapt && !freeze && !snap_hold;
+  bool step_leak = false;
   if (out.adapting) {
+    // A zero interval holds each leak counter where it is.
     if (cfg.leak_interval != 0) {
       if (leak_count_ >= cfg.leak_interval - 1) {
         out.leak = true;
         leak_count_ = 0;
       } else {
         ++leak_count_;
+      }
+    }
+    if (cfg.step_leak_interval != 0) {
+      if (step_leak_count_ >= cfg.step_leak_interval - 1) {
+        step_leak = true;
+        step_leak_count_ = 0;
+      } else {
+        ++step_leak_count_;
       }
     }
 
@@ -166,18 +235,47 @@ EcPass EcModel::receive(int64_t cycle, int64_t sample, const Mode& mode, const C
     out.updated = have;
     out.sat_err_clip = have && clipped;
 
+    // Step taps learn the increments of updates whose error falls in a window, rounded half
+    // away from zero below the step tap LSB.
+    const int learn_dir = have && mode.ec_step_en && records_[m].learn ? records_[m].learn_dir : 0;
+    out.learned = learn_dir != 0;
+    int64_t learn_step = 0;
+    const int down = cfg.step_learn_shift - kEcStepFrac;
+    if (down <= 0) {
+      learn_step = step * (int64_t{1} << -down);
+    } else if (down < 18) {
+      int64_t magnitude = (std::abs(step) + (int64_t{1} << (down - 1))) >> down;
+      learn_step = step < 0 ? -magnitude : magnitude;
+    }
+
     for (int j = 0; j < kEcTaps; ++j) {
       int64_t c = coef_[j];
+      int64_t s = step_[j];
       int64_t leak = out.leak ? asr(c, cfg.leak_shift) : 0;
+      int64_t s_leak = step_leak ? asr(s, cfg.step_leak_shift) : 0;
       int64_t update = 0;
+      int64_t learn = 0;
       if (have) {
         const PassRecord& past = records_[m];
         int shifted = ((j - realign_ + past.realign) % kEcTaps + kEcTaps) % kEcTaps;
         int64_t t = static_cast<int64_t>(m) + past.offset - shifted;
-        update = sign(level(t, past.newest)) * step;
+        int a = sign(level(t, past.newest));
+        update = a * step;
+        learn = a * learn_dir * learn_step;
       }
+      int64_t moved = out.compensation * asr(s + (int64_t{1} << (kEcStepFrac - 1)), kEcStepFrac);
       bool hit = false;
-      coef_[j] = sat_signed(c - leak + update, kCoefBits, hit);
+      coef_[j] = sat_signed(c - leak + update + moved, kCoefBits, hit);
+      out.sat_coef = out.sat_coef || hit;
+      hit = false;
+      step_[j] = sat_signed(s - s_leak + learn, kEcStepBits, hit);
+      out.sat_step = out.sat_step || hit;
+    }
+  } else if (out.compensation != 0) {
+    for (int j = 0; j < kEcTaps; ++j) {
+      int64_t moved = out.compensation * asr(step_[j] + (int64_t{1} << (kEcStepFrac - 1)), kEcStepFrac);
+      bool hit = false;
+      coef_[j] = sat_signed(coef_[j] + moved, kCoefBits, hit);
       out.sat_coef = out.sat_coef || hit;
     }
   }

@@ -15,6 +15,7 @@ struct EcPass {
   bool sat_coef = false;
   bool sat_resid = false;
   bool sat_err_clip = false;
+  bool sat_step = false;
   bool overrun = false;
   int realign_count = 0;
   // Extra facts for tests, not seen at the ports
@@ -23,8 +24,16 @@ struct EcPass {
   bool updated = false;
   bool leak = false;
   bool boosted = false;
+  int compensation = 0;  // master steps added to the coefficients
+  bool learned = false;  // the step taps took this pass's increments
   int64_t estimate = 0;
 };
+
+constexpr int kEcStepBits = 24;
+constexpr int kEcStepFrac = 4;      // EC_STEP_FRAC
+constexpr int kEcStepRxDelay = 13;  // EC_STEP_RX_DELAY
+constexpr int kEcStepPassDelay = 2;  // EC_STEP_PASS_DELAY
+constexpr int kEcHeldSteps = 3;      // net steps one compensation carries
 
 // Calls come in cycle order, and within one cycle in the order
 // step_done, realign, dfe_error, residual_out, receive, transmit, which is
@@ -36,7 +45,8 @@ class EcModel {
 
   void transmit(int level);
   void realign(bool later);
-  void step_done(const Mode& mode, const CfgEc& cfg);
+  // later is i_step_dir, the direction of the acknowledged step.
+  void step_done(int64_t cycle, const Mode& mode, const CfgEc& cfg, bool later);
   // freeze is i_freeze in the cycle the error is formed.
   void dfe_error(int64_t cycle, int idx, int64_t e, bool large, int g_exp, int norm_shift,
                  const CfgEc& cfg, bool freeze);
@@ -47,6 +57,9 @@ class EcModel {
 
   uint64_t passes() const { return passes_; }
   int64_t coef(int tap) const { return coef_[tap]; }
+  int64_t step_tap(int tap) const { return step_[tap]; }
+  // Word of the snapshot read port at an address.
+  uint32_t snap_word(int address) const;
   int realign_count() const { return realign_; }
   bool paired() const { return paired_; }
   int64_t pairing_offset() const { return offset_; }
@@ -68,6 +81,8 @@ class EcModel {
     int64_t own_error = 0;
     bool own_clipped = false;
     bool own_frozen = false;
+    bool learn = false;  // inside a learning window
+    int learn_dir = 0;
   };
   struct DfeError {
     int64_t cycle = 0;
@@ -84,6 +99,7 @@ class EcModel {
 
   std::vector<int> history_;
   std::array<int64_t, kEcTaps> coef_{};
+  std::array<int64_t, kEcTaps> step_{};
   std::vector<PassRecord> records_;
   std::map<int, DfeError> dfe_errors_;
   uint64_t passes_ = 0;
@@ -95,7 +111,17 @@ class EcModel {
   bool pending_ = false;
   bool pending_later_ = false;
   int leak_count_ = 0;
+  int step_leak_count_ = 0;
   int boost_ = 0;
+  struct StepDue {
+    int64_t cycle;  // first i_rx_valid cycle whose symbol was sampled after the step
+    int dir;
+  };
+  std::vector<StepDue> steps_due_;
+  std::array<int, kEcStepPassDelay> step_passes_{};  // net steps of the last passes, newest first
+  int held_steps_ = 0;
+  int window_ = 0;
+  int window_dir_ = 0;
   bool read_ahead_ = false;
 };
 

@@ -138,7 +138,7 @@ InstanceOut InstanceModel::clock(const InstanceIn& in) {
   bool rx_now = due(rx_symbols_, c);
   bool dec_now = !decisions_.empty() && decisions_.front() == c;
   bool res_now = due(residuals_, c);
-  if (out.step_done) ec_.step_done(mode, cfg.ec);
+  if (out.step_done) ec_.step_done(static_cast<int64_t>(c), mode, cfg.ec, out.phase_dir);
   if (out.realign) ec_.realign(out.realign_dir);
   DfeDecision decision;
   if (dec_now) {
@@ -261,7 +261,7 @@ InstanceOut InstanceModel::clock(const InstanceIn& in) {
     if (mon_out_.snap_rd) {
       // Coefficients do not move under the hold, so the words can be taken now.
       int address = mon_out_.snap_addr;
-      uint32_t ec_word = address < kEcTaps ? static_cast<uint32_t>(static_cast<int32_t>(ec_.coef(address))) : 0u;
+      uint32_t ec_word = ec_.snap_word(address);
       snap_data_.push_back({c + kSnapReadLatency, {ec_word, dfe_.snap_word(address)}});
     }
     if (due(snap_data_, c)) {
