@@ -31,5 +31,6 @@ rtl/ec/gdf_ec_lane.sv
 rtl/ec/gdf_ec_hist.sv
 rtl/ec/gdf_ec_err.sv
 rtl/ec/gdf_ec_sum.sv
+rtl/ec/gdf_ec_step.sv
 rtl/ec/gdf_ec.sv
 rtl/top/gdf_top.sv

@@ -31,6 +31,7 @@ module gdf_ec
     input logic i_realign,
     input logic i_realign_dir,
     input logic i_step_done,
+    input logic i_step_dir,
 
     output logic              o_res_valid,
     output line_t             o_residual,
@@ -44,6 +45,7 @@ module gdf_ec
     output logic [     SNAP_W-1:0] o_snap_data,
 
     output logic o_sat_coef,
+    output logic o_sat_step,
     output logic o_sat_resid,
     output logic o_sat_err_clip
 );
@@ -66,8 +68,10 @@ module gdf_ec
   localparam int RECIP = 171;  // floor(x * 171 / 2048) = floor(x / 12) for x < 288
   localparam int RECIP_SHIFT = 11;
   localparam int SPACE_W = 5;
+  localparam int LEARN_W = ERR_W + EC_STEP_FRAC;
 
   typedef logic signed [3:0] pos_t;
+  typedef logic signed [EC_STEPS_W-1:0] steps_t;
 
   // PASS START
   logic               quiet;
@@ -82,9 +86,10 @@ module gdf_ec
   logic               pend_up_r;
   logic [        7:0] boost_r;
   logic [        7:0] leak_count_r;
-  pos_t               record_r      [RECORDS];
-  logic               record_en_r   [RECORDS];  // the pass subtracted its estimate
-  logic               record_ahead_r[RECORDS];  // tap 0 of the pass was not sent yet
+  logic [        7:0] step_leak_count_r;
+  pos_t               record_r          [RECORDS];
+  logic               record_en_r       [RECORDS];  // the pass subtracted its estimate
+  logic               record_ahead_r    [RECORDS];  // tap 0 of the pass was not sent yet
 
   logic               pend;
   logic               pend_up;
@@ -109,6 +114,8 @@ module gdf_ec
   logic               adapt;
   logic               leak_on;
   logic               leak_pass;
+  logic               step_leak_on;
+  logic               step_leak_pass;
   logic [        4:0] delay;
 
   assign quiet   = i_mode.phase == PHASE_QUIET;
@@ -171,28 +178,32 @@ module gdf_ec
     adapt = !pass_clear && i_mode.ec_enable && i_mode.ec_adapt && !i_freeze && !i_snap_hold;
     leak_on = adapt && i_cfg.ec.leak_interval != '0;
     leak_pass = leak_on && (leak_count_r >= i_cfg.ec.leak_interval - 8'd1);
+    step_leak_on = adapt && i_cfg.ec.step_leak_interval != '0;
+    step_leak_pass = step_leak_on && (step_leak_count_r >= i_cfg.ec.step_leak_interval - 8'd1);
 
     delay = i_mode.ec_err_dfe ? 5'(EC_DFE_ERR_DELAY) : 5'(EC_OWN_ERR_DELAY);
   end
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      paired_r      <= 1'b0;
-      pair_addr_r   <= '0;
-      realign_pos_r <= '0;
-      pass_count_r  <= '0;
-      pend_r        <= 1'b0;
-      pend_up_r     <= 1'b0;
-      boost_r       <= '0;
-      leak_count_r  <= '0;
+      paired_r          <= 1'b0;
+      pair_addr_r       <= '0;
+      realign_pos_r     <= '0;
+      pass_count_r      <= '0;
+      pend_r            <= 1'b0;
+      pend_up_r         <= 1'b0;
+      boost_r           <= '0;
+      leak_count_r      <= '0;
+      step_leak_count_r <= '0;
     end else if (i_rx_valid) begin
       pend_r  <= 1'b0;
       boost_r <= boosted ? boost_eff - 8'd1 : boost_eff;
       if (pass_clear) begin
-        paired_r      <= 1'b0;
-        realign_pos_r <= '0;
-        pass_count_r  <= '0;
-        leak_count_r  <= '0;
+        paired_r          <= 1'b0;
+        realign_pos_r     <= '0;
+        pass_count_r      <= '0;
+        leak_count_r      <= '0;
+        step_leak_count_r <= '0;
       end else begin
         paired_r      <= 1'b1;
         pair_addr_r   <= addr_new;
@@ -200,6 +211,9 @@ module gdf_ec
         pass_count_r  <= count_new;
         if (leak_on) begin
           leak_count_r <= leak_pass ? '0 : leak_count_r + 8'd1;
+        end
+        if (step_leak_on) begin
+          step_leak_count_r <= step_leak_pass ? '0 : step_leak_count_r + 8'd1;
         end
       end
     end else begin
@@ -212,6 +226,11 @@ module gdf_ec
       end
     end
   end
+
+  // MASTER STEPS
+  steps_t comp;
+  logic   err_learn;
+  logic   err_up;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -258,9 +277,32 @@ module gdf_ec
     logic               realign;
     logic               realign_up;
     logic               ahead;
+    steps_t             comp;
+    logic               step_en;
+    logic               step_leak;
+    logic [SHIFT_W-1:0] step_leak_shift;
+    logic [SHIFT_W-1:0] learn_shift;
   } stage1_t;
 
   stage1_t s1_r;
+
+  gdf_ec_step u_step (
+      .i_clk         (i_clk),
+      .i_rst_n       (i_rst_n),
+      .i_step_done   (i_step_done),
+      .i_step_dir    (i_step_dir),
+      .i_rx_valid    (i_rx_valid),
+      .i_rx_slot     (i_rx_idx[REC_W-1:0]),
+      .i_clear       (pass_clear),
+      .i_step_en     (i_mode.ec_step_en),
+      .i_snap_hold   (i_snap_hold),
+      .i_window      (i_cfg.ec.step_learn_window),
+      .o_comp        (comp),
+      .i_lookup_slot (s1_r.err_idx[REC_W-1:0]),
+      .o_lookup_learn(err_learn),
+      .o_lookup_up   (err_up)
+  );
+
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -268,24 +310,29 @@ module gdf_ec
     end else begin
       s1_r.valid <= i_rx_valid;
       if (i_rx_valid) begin
-        s1_r.idx        <= i_rx_idx;
-        s1_r.rx         <= i_rx_sample;
-        s1_r.subtract   <= i_mode.ec_enable;
-        s1_r.clear      <= pass_clear;
-        s1_r.adapt      <= adapt;
-        s1_r.leak       <= leak_pass;
-        s1_r.leak_shift <= i_cfg.ec.leak_shift;
-        s1_r.mu_shift   <= mu_shift;
-        s1_r.src_dfe    <= i_mode.ec_err_dfe;
-        s1_r.burst_arm  <= i_mode.burst_arm;
-        s1_r.err_idx    <= i_rx_idx - idx_t'(delay);
-        s1_r.delay      <= delay;
-        s1_r.count_ok   <= count_new > COUNT_W'(delay);
-        s1_r.addr       <= addr_new;
-        s1_r.pos        <= pos_new;
-        s1_r.realign    <= realign_ok;
-        s1_r.realign_up <= pend_up;
-        s1_r.ahead      <= ahead;
+        s1_r.idx             <= i_rx_idx;
+        s1_r.rx              <= i_rx_sample;
+        s1_r.subtract        <= i_mode.ec_enable;
+        s1_r.clear           <= pass_clear;
+        s1_r.adapt           <= adapt;
+        s1_r.leak            <= leak_pass;
+        s1_r.leak_shift      <= i_cfg.ec.leak_shift;
+        s1_r.mu_shift        <= mu_shift;
+        s1_r.src_dfe         <= i_mode.ec_err_dfe;
+        s1_r.burst_arm       <= i_mode.burst_arm;
+        s1_r.err_idx         <= i_rx_idx - idx_t'(delay);
+        s1_r.delay           <= delay;
+        s1_r.count_ok        <= count_new > COUNT_W'(delay);
+        s1_r.addr            <= addr_new;
+        s1_r.pos             <= pos_new;
+        s1_r.realign         <= realign_ok;
+        s1_r.realign_up      <= pend_up;
+        s1_r.ahead           <= ahead;
+        s1_r.comp            <= comp;
+        s1_r.step_en         <= i_mode.ec_step_en;
+        s1_r.step_leak       <= step_leak_pass;
+        s1_r.step_leak_shift <= i_cfg.ec.step_leak_shift;
+        s1_r.learn_shift     <= i_cfg.ec.step_learn_shift;
       end
     end
   end
@@ -332,6 +379,8 @@ module gdf_ec
     pos_t    err_pos;
     logic    err_pass_en;
     logic    err_ahead;
+    logic    err_learn;
+    logic    err_up;
   } stage2_t;
 
   stage2_t s2_r;
@@ -348,6 +397,8 @@ module gdf_ec
         s2_r.err_pos     <= s1_r.count_ok ? record_r[s1_r.err_idx[REC_W-1:0]] : s1_r.pos;
         s2_r.err_pass_en <= record_en_r[s1_r.err_idx[REC_W-1:0]];
         s2_r.err_ahead   <= record_ahead_r[s1_r.err_idx[REC_W-1:0]];
+        s2_r.err_learn   <= err_learn;
+        s2_r.err_up      <= err_up;
       end
     end
   end
@@ -420,45 +471,85 @@ module gdf_ec
     logic                    upd_mask;
     idx_t                    err_idx;
     idx_t                    err_found_idx;
+    steps_t                  comp;
+    logic                    learn_en;
+    logic                    step_leak;
+    logic [SHIFT_W-1:0]      step_leak_shift;
   } pass_t;
 
-  logic               s3_valid_r;
-  logic  [ADDR_W-1:0] s3_addr_r;
-  logic  [ADDR_W-1:0] s3_upd_addr_r;
-  pass_t              s3_r;
-  pass_t              ctx_r;
+  logic                s3_valid_r;
+  logic                s3_learn_up_r;
+  logic  [SHIFT_W-1:0] s3_learn_shift_r;
+  logic  [ ADDR_W-1:0] s3_addr_r;
+  logic  [ ADDR_W-1:0] s3_upd_addr_r;
+  pass_t               s3_r;
+  pass_t               ctx_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      s3_valid_r    <= 1'b0;
-      s3_addr_r     <= '0;
-      s3_upd_addr_r <= '0;
-      s3_r          <= '0;
+      s3_valid_r       <= 1'b0;
+      s3_learn_up_r    <= 1'b0;
+      s3_learn_shift_r <= '0;
+      s3_addr_r        <= '0;
+      s3_upd_addr_r    <= '0;
+      s3_r             <= '0;
     end else begin
       s3_valid_r <= s2_r.base.valid;
       if (s2_r.base.valid) begin
-        s3_addr_r          <= s2_r.base.addr;
-        s3_upd_addr_r      <= upd_addr;
-        s3_r.idx           <= s2_r.base.idx;
-        s3_r.rx            <= s2_r.base.rx;
-        s3_r.subtract      <= s2_r.base.subtract;
-        s3_r.clear         <= s2_r.base.clear;
-        s3_r.upd_en        <= upd_en;
-        s3_r.step          <= step;
-        s3_r.leak          <= s2_r.base.leak;
-        s3_r.leak_shift    <= s2_r.base.leak_shift;
-        s3_r.clip_event    <= upd_en && err_clipped;
-        s3_r.pos           <= s2_r.base.pos;
-        s3_r.upd_pos       <= s2_r.err_pos;
-        s3_r.zero          <= s2_r.base.realign;
-        s3_r.zero_slot     <= zero_slot;
-        s3_r.zero_lane     <= zero_lane;
-        s3_r.filt_mask     <= s2_r.base.ahead;
-        s3_r.upd_mask      <= s2_r.err_ahead;
-        s3_r.err_idx       <= s2_r.base.err_idx;
-        s3_r.err_found_idx <= err_found_idx;
+        s3_addr_r            <= s2_r.base.addr;
+        s3_learn_up_r        <= s2_r.err_up;
+        s3_learn_shift_r     <= s2_r.base.learn_shift;
+        s3_upd_addr_r        <= upd_addr;
+        s3_r.idx             <= s2_r.base.idx;
+        s3_r.rx              <= s2_r.base.rx;
+        s3_r.subtract        <= s2_r.base.subtract;
+        s3_r.clear           <= s2_r.base.clear;
+        s3_r.upd_en          <= upd_en;
+        s3_r.step            <= step;
+        s3_r.leak            <= s2_r.base.leak;
+        s3_r.leak_shift      <= s2_r.base.leak_shift;
+        s3_r.clip_event      <= upd_en && err_clipped;
+        s3_r.pos             <= s2_r.base.pos;
+        s3_r.upd_pos         <= s2_r.err_pos;
+        s3_r.zero            <= s2_r.base.realign;
+        s3_r.zero_slot       <= zero_slot;
+        s3_r.zero_lane       <= zero_lane;
+        s3_r.filt_mask       <= s2_r.base.ahead;
+        s3_r.upd_mask        <= s2_r.err_ahead;
+        s3_r.err_idx         <= s2_r.base.err_idx;
+        s3_r.err_found_idx   <= err_found_idx;
+        s3_r.comp            <= s2_r.base.comp;
+        s3_r.learn_en        <= upd_en && s2_r.base.step_en && s2_r.err_learn;
+        s3_r.step_leak       <= s2_r.base.step_leak;
+        s3_r.step_leak_shift <= s2_r.base.step_leak_shift;
       end
     end
+  end
+
+  // LEARNING STEP
+  // The step taps take the coefficient step 2^(EC_STEP_FRAC - learn_shift) times, exact up
+  // to a shift of EC_STEP_FRAC and rounded half away from zero above it, so that increments
+  // of opposite sign stay symmetric.
+  logic        [  SHIFT_W:0] learn_down;
+  logic        [  ERR_W-1:0] step_abs;
+  logic        [LEARN_W-1:0] learn_abs;
+  logic        [  ERR_W-1:0] learn_half;
+  logic signed [LEARN_W-1:0] learn_step;
+  logic signed [LEARN_W-1:0] learn_step_r;
+
+  always_comb begin
+    learn_down = (SHIFT_W + 1)'(s3_learn_shift_r) - (SHIFT_W + 1)'(EC_STEP_FRAC);
+    step_abs   = s3_r.step[ERR_W-1] ? ERR_W'(-s3_r.step) : ERR_W'(s3_r.step);
+    learn_half = '0;
+    if (learn_down[SHIFT_W] || learn_down == '0) begin
+      learn_abs = LEARN_W'(step_abs) << (SHIFT_W'(EC_STEP_FRAC) - s3_learn_shift_r);
+    end else if (learn_down >= (SHIFT_W + 1)'(ERR_W)) begin
+      learn_abs = '0;
+    end else begin
+      learn_half = ERR_W'(1) << (learn_down - 1'b1);
+      learn_abs  = (LEARN_W'(step_abs) + LEARN_W'(learn_half)) >> learn_down;
+    end
+    learn_step = (s3_r.step[ERR_W-1] ^ !s3_learn_up_r) ? -learn_abs : learn_abs;
   end
 
   // ISSUE
@@ -476,6 +567,7 @@ module gdf_ec
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       ctx_r        <= '0;
+      learn_step_r <= '0;
       iss_active_r <= 1'b0;
       iss_slot_r   <= '0;
       rd_valid_r   <= 1'b0;
@@ -489,6 +581,7 @@ module gdf_ec
     end else begin
       if (s3_valid_r) begin
         ctx_r        <= s3_r;
+        learn_step_r <= learn_step;
         iss_active_r <= 1'b1;
         iss_slot_r   <= '0;
       end else if (iss_active_r) begin
@@ -542,10 +635,12 @@ module gdf_ec
   // every lane, and stage C picks the lane.
   logic                     snap_a_valid_r;
   logic                     snap_a_hit_r;
+  logic                     snap_a_step_r;
   logic        [SLOT_W-1:0] snap_a_slot_r;
   logic        [LANE_W-1:0] snap_a_lane_r;
   logic                     snap_b_valid_r;
   logic                     snap_b_hit_r;
+  logic                     snap_b_step_r;
   logic        [LANE_W-1:0] snap_b_lane_r;
   logic signed [ TAP_W+1:0] snap_tap_calc;
   logic        [ TAP_W-1:0] snap_tap;
@@ -555,9 +650,16 @@ module gdf_ec
   logic        [ POS_W-1:0] snap_pos;
   logic signed [SLOT_W+1:0] snap_pos_calc;
   logic        [SLOT_W-1:0] rotations;
+  logic                     snap_step;
+  logic                     snap_hit;
+  logic        [ TAP_W-1:0] snap_addr_tap;
 
+  // Addresses 0 to 239 read the coefficients and 240 to 479 the step taps.
   always_comb begin
-    snap_tap_calc = (TAP_W + 2)'(i_snap_addr) - (TAP_W + 2)'(realign_pos_r);
+    snap_step     = i_snap_addr >= SNAP_ADDR_W'(TAPS) && i_snap_addr < SNAP_ADDR_W'(2 * TAPS);
+    snap_hit      = i_snap_addr < SNAP_ADDR_W'(2 * TAPS);
+    snap_addr_tap = snap_step ? TAP_W'(i_snap_addr - SNAP_ADDR_W'(TAPS)) : TAP_W'(i_snap_addr);
+    snap_tap_calc = (TAP_W + 2)'(snap_addr_tap) - (TAP_W + 2)'(realign_pos_r);
     if (snap_tap_calc < 0) begin
       snap_tap_calc = snap_tap_calc + (TAP_W + 2)'(TAPS);
     end else if (snap_tap_calc >= (TAP_W + 2)'(TAPS)) begin
@@ -567,7 +669,7 @@ module gdf_ec
     snap_prod = (TAP_W + 8)'(snap_tap) * (TAP_W + 8)'(RECIP);
     snap_slot = SLOT_W'(snap_prod >> RECIP_SHIFT);
     snap_lane = LANE_W'(snap_tap - TAP_W'(snap_slot) * TAP_W'(LANES));
-    if (i_snap_addr >= SNAP_ADDR_W'(TAPS)) begin
+    if (!snap_hit) begin
       snap_slot = '0;
       snap_lane = '0;
     end
@@ -584,18 +686,22 @@ module gdf_ec
     if (!i_rst_n) begin
       snap_a_valid_r <= 1'b0;
       snap_a_hit_r   <= 1'b0;
+      snap_a_step_r  <= 1'b0;
       snap_a_slot_r  <= '0;
       snap_a_lane_r  <= '0;
       snap_b_valid_r <= 1'b0;
       snap_b_hit_r   <= 1'b0;
+      snap_b_step_r  <= 1'b0;
       snap_b_lane_r  <= '0;
     end else begin
       snap_a_valid_r <= i_snap_rd;
-      snap_a_hit_r   <= i_snap_addr < SNAP_ADDR_W'(TAPS);
+      snap_a_hit_r   <= snap_hit;
+      snap_a_step_r  <= snap_step;
       snap_a_slot_r  <= snap_slot;
       snap_a_lane_r  <= snap_lane;
       snap_b_valid_r <= snap_a_valid_r;
       snap_b_hit_r   <= snap_a_hit_r;
+      snap_b_step_r  <= snap_a_step_r;
       snap_b_lane_r  <= snap_a_lane_r;
     end
   end
@@ -604,6 +710,8 @@ module gdf_ec
   logic signed [   PROD_W-1:0] product        [LANES];
   logic                        lane_sat       [LANES];
   logic signed [EC_COEF_W-1:0] snap_coef      [LANES];
+  logic signed [EC_STEP_W-1:0] snap_step_tap  [LANES];
+  logic                        lane_step_sat  [LANES];
 
   // Logical tap 0 sits in slot 0 of lane -R for R <= 0, and in slot 19 of lane 12 - R above.
   logic        [   LANE_W-1:0] filt_tap0_lane;
@@ -653,20 +761,27 @@ module gdf_ec
         .i_leak_en(ctx_r.leak),
         .i_leak_shift(ctx_r.leak_shift),
         .i_filt_level(filt_in[l]),
+        .i_comp(ctx_r.comp),
+        .i_learn_en(ctx_r.learn_en),
+        .i_learn_step(learn_step_r),
+        .i_step_leak_en(ctx_r.step_leak),
+        .i_step_leak_shift(ctx_r.step_leak_shift),
         .o_product(product[l]),
         .o_sat(lane_sat[l]),
+        .o_sat_step(lane_step_sat[l]),
         .i_snap_pos(snap_pos),
-        .o_snap_coef(snap_coef[l])
+        .o_snap_coef(snap_coef[l]),
+        .o_snap_step(snap_step_tap[l])
     );
   end
 
-  logic signed [EC_COEF_W-1:0] snap_pick;
+  logic signed [SNAP_W-1:0] snap_pick;
 
   always_comb begin
     snap_pick = '0;
     for (int l = 0; l < LANES; l++) begin
       if (snap_b_hit_r && snap_b_lane_r == LANE_W'(l)) begin
-        snap_pick = snap_coef[l];
+        snap_pick = snap_b_step_r ? SNAP_W'(snap_step_tap[l]) : SNAP_W'(snap_coef[l]);
       end
     end
   end
@@ -688,6 +803,7 @@ module gdf_ec
       .i_last        (sum_slot_r == SLOT_W'(SLOTS - 1)),
       .i_product     (product),
       .i_sat         (lane_sat),
+      .i_sat_step    (lane_step_sat),
       .i_rx_sample   (ctx_r.rx),
       .i_rx_idx      (ctx_r.idx),
       .i_subtract    (ctx_r.subtract),
@@ -696,6 +812,7 @@ module gdf_ec
       .o_residual    (residual),
       .o_res_idx     (res_idx),
       .o_sat_coef    (o_sat_coef),
+      .o_sat_step    (o_sat_step),
       .o_sat_resid   (o_sat_resid),
       .o_sat_err_clip(o_sat_err_clip)
   );
@@ -859,6 +976,9 @@ module gdf_ec
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
                    dfe_store && paired_r && i_mode.ec_enable && i_mode.ec_err_dfe |->
                    idx_t'(last_start_r - dfe_store_idx) < idx_t'(EC_DFE_ERR_DELAY));
+  a_learn_with_update :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) lane_valid_r && ctx_r.learn_en |->
+                   ctx_r.upd_en);
   a_snap_latency :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
                    snap_a_valid_r |-> snap_a_slot_r < SLOT_W'(SLOTS));

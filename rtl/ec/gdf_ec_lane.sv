@@ -1,12 +1,16 @@
-// One echo canceller lane: a ring of coefficients with its update and shift-add product.
+// One echo canceller lane: rings of coefficients and step taps with their update and product.
 module gdf_ec_lane
   import gdf_pkg::*;
 #(
-    parameter int SLOTS  = EC_SLOTS,
-    parameter int COEF_W = EC_COEF_W,
-    parameter int STEP_W = EC_ERR_W,
-    parameter int PROD_W = EC_COEF_W + LEVEL_W,
-    parameter int POS_W  = $clog2(SLOTS)
+    parameter int SLOTS   = EC_SLOTS,
+    parameter int COEF_W  = EC_COEF_W,
+    parameter int STEP_W  = EC_ERR_W,
+    parameter int TAP_W   = EC_STEP_W,
+    parameter int FRAC    = EC_STEP_FRAC,
+    parameter int LEARN_W = EC_ERR_W + EC_STEP_FRAC,
+    parameter int COMP_W  = 3,
+    parameter int PROD_W  = EC_COEF_W + LEVEL_W,
+    parameter int POS_W   = $clog2(SLOTS)
 ) (
     input logic i_clk,
     input logic i_rst_n,
@@ -21,32 +25,86 @@ module gdf_ec_lane
     input logic                      i_leak_en,
     input logic        [SHIFT_W-1:0] i_leak_shift,
     input level_t                    i_filt_level,
+    input logic signed [ COMP_W-1:0] i_comp,            // master steps to add, stable over the pass
+    input logic                      i_learn_en,
+    input logic signed [LEARN_W-1:0] i_learn_step,
+    input logic                      i_step_leak_en,
+    input logic        [SHIFT_W-1:0] i_step_leak_shift,
 
     // Product stage, one clock after the update
     output logic signed [PROD_W-1:0] o_product,
     output logic                     o_sat,
+    output logic                     o_sat_step,
 
     // Snapshot
     input  logic        [ POS_W-1:0] i_snap_pos,
-    output logic signed [COEF_W-1:0] o_snap_coef
+    output logic signed [COEF_W-1:0] o_snap_coef,
+    output logic signed [ TAP_W-1:0] o_snap_step
 );
 
   localparam int SUM_W = COEF_W + 2;
+  localparam int TAP_SUM_W = TAP_W + 2;
+  localparam int MOVE_W = TAP_W - FRAC + COMP_W;
   localparam logic signed [SUM_W-1:0] COEF_MAX = SUM_W'((64'(1) << (COEF_W - 1)) - 1);
   localparam logic signed [SUM_W-1:0] COEF_MIN = -(SUM_W'(64'(1) << (COEF_W - 1)));
+  localparam logic signed [TAP_SUM_W-1:0] TAP_MAX = TAP_SUM_W'((64'(1) << (TAP_W - 1)) - 1);
+  localparam logic signed [TAP_SUM_W-1:0] TAP_MIN = -(TAP_SUM_W'(64'(1) << (TAP_W - 1)));
   localparam int DIGITS = LEVEL_W / 2;
 
-  // RING
+  // RINGS
   // Slot t sits at ring_r[(t - rotations) mod SLOTS], and the last entry takes the updated value.
-  logic signed [COEF_W-1:0] ring_r   [SLOTS];
-  logic signed [COEF_W-1:0] coef_new;
-  logic                     sat_new;
+  logic signed [  COEF_W-1:0] ring_r       [SLOTS];
+  logic signed [   TAP_W-1:0] step_ring_r  [SLOTS];
+  logic signed [  COEF_W-1:0] coef_new;
+  logic signed [   TAP_W-1:0] step_new;
+  logic                       sat_new;
+  logic                       step_sat_new;
+
+  // COMPENSATION, ONE CLOCK AHEAD
+  // The move of the slot that reaches the update logic next is formed from the step tap a
+  // clock early, which keeps the rounding and the multiple out of the update path.
+  logic        [  COMP_W-2:0] comp_abs;
+  logic signed [   TAP_W-1:0] move_src;
+  logic signed [TAP_W-FRAC:0] move_round;
+  logic signed [  MOVE_W-1:0] move_abs;
+  logic signed [  MOVE_W-1:0] move_nxt;
+  logic signed [  MOVE_W-1:0] move_r;
+
+  always_comb begin
+    move_src = i_rotate ? step_ring_r[1] : step_ring_r[0];
+    move_round = (TAP_W - FRAC + 1)'(((TAP_W + 1)'(move_src) + (TAP_W + 1)'(1 << (FRAC - 1))) >>> FRAC);
+    comp_abs = i_comp[COMP_W-1] ? (COMP_W - 1)'(-i_comp) : (COMP_W - 1)'(i_comp);
+    move_abs = '0;
+    if (comp_abs[0]) begin
+      move_abs = MOVE_W'(move_round);
+    end
+    if (comp_abs[1]) begin
+      move_abs = move_abs + (MOVE_W'(move_round) <<< 1);
+    end
+    move_nxt = move_abs;
+    if (i_comp[COMP_W-1]) begin
+      move_nxt = -move_abs;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      move_r <= '0;
+    end else begin
+      move_r <= move_nxt;
+    end
+  end
 
   // UPDATE
-  logic signed [ SUM_W-1:0] coef_in;
-  logic signed [ SUM_W-1:0] leak;
-  logic signed [ SUM_W-1:0] delta;
-  logic signed [ SUM_W-1:0] sum;
+  logic signed [    SUM_W-1:0] coef_in;
+  logic signed [    SUM_W-1:0] leak;
+  logic signed [    SUM_W-1:0] delta;
+  logic signed [    SUM_W-1:0] move;
+  logic signed [    SUM_W-1:0] sum;
+  logic signed [TAP_SUM_W-1:0] step_in;
+  logic signed [TAP_SUM_W-1:0] step_leak;
+  logic signed [TAP_SUM_W-1:0] learn;
+  logic signed [TAP_SUM_W-1:0] step_sum;
 
   always_comb begin
     coef_in = (i_clear || i_zero) ? '0 : SUM_W'(ring_r[0]);
@@ -55,15 +113,17 @@ module gdf_ec_lane
       leak = coef_in >>> i_leak_shift;
     end
 
-    if (!i_upd_en || i_upd_level == '0) begin
-      delta = '0;
-    end else if (i_upd_level[LEVEL_W-1]) begin
-      delta = -SUM_W'(i_step);
-    end else begin
-      delta = SUM_W'(i_step);
+    delta = '0;
+    learn = '0;
+    if (i_upd_en && i_upd_level != '0) begin
+      delta = i_upd_level[LEVEL_W-1] ? -SUM_W'(i_step) : SUM_W'(i_step);
+      if (i_learn_en) begin
+        learn = i_upd_level[LEVEL_W-1] ? -TAP_SUM_W'(i_learn_step) : TAP_SUM_W'(i_learn_step);
+      end
     end
 
-    sum = coef_in - leak + delta;
+    move = (i_clear || i_zero) ? '0 : SUM_W'(move_r);
+    sum  = coef_in - leak + delta + move;
 
     if (i_clear) begin
       coef_new = '0;
@@ -78,18 +138,42 @@ module gdf_ec_lane
       coef_new = sum[COEF_W-1:0];
       sat_new  = 1'b0;
     end
+
+    step_in   = (i_clear || i_zero) ? '0 : TAP_SUM_W'(step_ring_r[0]);
+    step_leak = '0;
+    if (i_step_leak_en) begin
+      step_leak = step_in >>> i_step_leak_shift;
+    end
+    step_sum = step_in - step_leak + learn;
+
+    if (i_clear) begin
+      step_new     = '0;
+      step_sat_new = 1'b0;
+    end else if (step_sum > TAP_MAX) begin
+      step_new     = TAP_MAX[TAP_W-1:0];
+      step_sat_new = 1'b1;
+    end else if (step_sum < TAP_MIN) begin
+      step_new     = TAP_MIN[TAP_W-1:0];
+      step_sat_new = 1'b1;
+    end else begin
+      step_new     = step_sum[TAP_W-1:0];
+      step_sat_new = 1'b0;
+    end
   end
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       for (int i = 0; i < SLOTS; i++) begin
-        ring_r[i] <= '0;
+        ring_r[i]      <= '0;
+        step_ring_r[i] <= '0;
       end
     end else if (i_rotate) begin
       for (int i = 0; i < SLOTS - 1; i++) begin
-        ring_r[i] <= ring_r[i+1];
+        ring_r[i]      <= ring_r[i+1];
+        step_ring_r[i] <= step_ring_r[i+1];
       end
-      ring_r[SLOTS-1] <= coef_new;
+      ring_r[SLOTS-1]      <= coef_new;
+      step_ring_r[SLOTS-1] <= step_new;
     end
   end
 
@@ -97,16 +181,19 @@ module gdf_ec_lane
   level_t level_r;
   logic   rotated_r;
   logic   sat_r;
+  logic   step_sat_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      level_r   <= '0;
-      rotated_r <= 1'b0;
-      sat_r     <= 1'b0;
+      level_r    <= '0;
+      rotated_r  <= 1'b0;
+      sat_r      <= 1'b0;
+      step_sat_r <= 1'b0;
     end else begin
-      level_r   <= i_rotate ? i_filt_level : '0;
-      rotated_r <= i_rotate;
-      sat_r     <= i_rotate && sat_new;
+      level_r    <= i_rotate ? i_filt_level : '0;
+      rotated_r  <= i_rotate;
+      sat_r      <= i_rotate && sat_new;
+      step_sat_r <= i_rotate && step_sat_new;
     end
   end
 
@@ -136,22 +223,27 @@ module gdf_ec_lane
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      o_product <= '0;
-      o_sat     <= 1'b0;
+      o_product  <= '0;
+      o_sat      <= 1'b0;
+      o_sat_step <= 1'b0;
     end else begin
-      o_product <= rotated_r ? product : '0;
-      o_sat     <= sat_r;
+      o_product  <= rotated_r ? product : '0;
+      o_sat      <= sat_r;
+      o_sat_step <= step_sat_r;
     end
   end
 
   // SNAPSHOT SLOT SELECT
   logic signed [COEF_W-1:0] snap_pick;
+  logic signed [ TAP_W-1:0] snap_step_pick;
 
   always_comb begin
-    snap_pick = '0;
+    snap_pick      = '0;
+    snap_step_pick = '0;
     for (int i = 0; i < SLOTS; i++) begin
       if (i_snap_pos == POS_W'(i)) begin
-        snap_pick = ring_r[i];
+        snap_pick      = ring_r[i];
+        snap_step_pick = step_ring_r[i];
       end
     end
   end
@@ -159,8 +251,10 @@ module gdf_ec_lane
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       o_snap_coef <= '0;
+      o_snap_step <= '0;
     end else begin
       o_snap_coef <= snap_pick;
+      o_snap_step <= snap_step_pick;
     end
   end
 
@@ -169,7 +263,14 @@ module gdf_ec_lane
   a_snap_pos_range :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_snap_pos < POS_W'(SLOTS));
   a_clear_no_sat :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_rotate && i_clear |-> !sat_new);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   i_rotate && i_clear |-> !sat_new && !step_sat_new);
+  a_comp_stable_in_pass :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_rotate && $past(
+      i_rotate
+  ) |-> i_comp == $past(
+      i_comp
+  ));
 `endif
 
 endmodule

@@ -14,8 +14,9 @@ module gdf_ec_sum
     input logic                     i_valid,
     input logic                     i_first,
     input logic                     i_last,
-    input logic signed [PROD_W-1:0] i_product[LANES],
-    input logic                     i_sat    [LANES],
+    input logic signed [PROD_W-1:0] i_product [LANES],
+    input logic                     i_sat     [LANES],
+    input logic                     i_sat_step[LANES],
 
     // Pass data, taken with the first slot
     input line_t i_rx_sample,
@@ -27,6 +28,7 @@ module gdf_ec_sum
     output line_t o_residual,
     output idx_t  o_res_idx,
     output logic  o_sat_coef,
+    output logic  o_sat_step,
     output logic  o_sat_resid,
     output logic  o_sat_err_clip
 );
@@ -49,25 +51,31 @@ module gdf_ec_sum
     logic  subtract;
     logic  clip_event;
     logic  sat_coef;
+    logic  sat_step;
   } pass_t;
 
   pass_t head_r;
   pass_t tail_r;
   logic  sat_seen_r;
+  logic  step_sat_seen_r;
   logic  lane_sat;
+  logic  lane_step_sat;
 
   always_comb begin
-    lane_sat = 1'b0;
+    lane_sat      = 1'b0;
+    lane_step_sat = 1'b0;
     for (int l = 0; l < LANES; l++) begin
-      lane_sat = lane_sat | i_sat[l];
+      lane_sat      = lane_sat | i_sat[l];
+      lane_step_sat = lane_step_sat | i_sat_step[l];
     end
   end
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      head_r     <= '0;
-      tail_r     <= '0;
-      sat_seen_r <= 1'b0;
+      head_r          <= '0;
+      tail_r          <= '0;
+      sat_seen_r      <= 1'b0;
+      step_sat_seen_r <= 1'b0;
     end else if (i_valid) begin
       if (i_first) begin
         head_r.rx         <= i_rx_sample;
@@ -75,11 +83,14 @@ module gdf_ec_sum
         head_r.subtract   <= i_subtract;
         head_r.clip_event <= i_clip_event;
         head_r.sat_coef   <= 1'b0;
+        head_r.sat_step   <= 1'b0;
       end
-      sat_seen_r <= (sat_seen_r && !i_first) || lane_sat;
+      sat_seen_r      <= (sat_seen_r && !i_first) || lane_sat;
+      step_sat_seen_r <= (step_sat_seen_r && !i_first) || lane_step_sat;
       if (i_last) begin
         tail_r          <= head_r;
         tail_r.sat_coef <= sat_seen_r || lane_sat;
+        tail_r.sat_step <= step_sat_seen_r || lane_step_sat;
       end
     end
   end
@@ -224,11 +235,13 @@ module gdf_ec_sum
       o_residual     <= '0;
       o_res_idx      <= '0;
       o_sat_coef     <= 1'b0;
+      o_sat_step     <= 1'b0;
       o_sat_resid    <= 1'b0;
       o_sat_err_clip <= 1'b0;
     end else begin
       o_res_valid    <= d_valid_r;
       o_sat_coef     <= d_valid_r && tail_r.sat_coef;
+      o_sat_step     <= d_valid_r && tail_r.sat_step;
       o_sat_resid    <= d_valid_r && resid_sat;
       o_sat_err_clip <= d_valid_r && tail_r.clip_event;
       if (d_valid_r) begin

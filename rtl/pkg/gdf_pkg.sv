@@ -104,6 +104,11 @@ package gdf_pkg;
   localparam int EC_DFE_ERR_DELAY = 26;  // symbols from the DFE error index to the pass using it
   localparam int EC_RES_LATENCY = 32;  // clocks from i_rx_valid to o_res_valid
   localparam int EC_MIN_SPACING = 22;  // clocks between receive symbols the unit accepts
+  localparam int EC_STEP_W = 24;
+  localparam int EC_STEP_FRAC = 4;  // step tap LSB is 2^-4 coefficient LSB
+  localparam int EC_STEP_RX_DELAY = 13;  // clocks from an ADC strobe to its symbol's i_rx_valid
+  localparam int EC_STEP_PASS_DELAY = 2;  // passes from the first new-phase symbol to compensation
+  localparam int EC_STEPS_W = 3;  // net master steps of one compensation, -3 to 3
 
   // Snapshot word order: EC taps, FFE precursor taps c[-23]..c[-1], FBF taps b[1]..b[96], g.
   localparam int SNAP_W = 32;

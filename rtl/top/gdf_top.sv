@@ -304,6 +304,7 @@ module gdf_top
       .i_realign        (realign),
       .i_realign_dir    (realign_dir),
       .i_step_done      (step_done),
+      .i_step_dir       (o_phase_dir),
       .o_res_valid      (res_valid),
       .o_residual       (residual),
       .o_res_idx        (res_idx),
@@ -313,6 +314,7 @@ module gdf_top
       .i_snap_addr      (snap_addr),
       .o_snap_data      (ec_snap_data),
       .o_sat_coef       (events.sat[SAT_EC_COEF]),
+      .o_sat_step       (events.sat[SAT_EC_STEP]),
       .o_sat_resid      (events.sat[SAT_EC_RESID]),
       .o_sat_err_clip   (events.sat[SAT_EC_ERR_CLIP])
   );
