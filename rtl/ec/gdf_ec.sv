@@ -529,27 +529,28 @@ module gdf_ec
   // LEARNING STEP
   // The step taps take the coefficient step 2^(EC_STEP_FRAC - learn_shift) times, exact up
   // to a shift of EC_STEP_FRAC and rounded half away from zero above it, so that increments
-  // of opposite sign stay symmetric.
+  // of opposite sign stay symmetric. A negative step adds one less than the half before the
+  // arithmetic shift, which gives that rounding without taking the magnitude.
   logic        [  SHIFT_W:0] learn_down;
-  logic        [  ERR_W-1:0] step_abs;
-  logic        [LEARN_W-1:0] learn_abs;
-  logic        [  ERR_W-1:0] learn_half;
+  logic signed [  ERR_W-1:0] learn_half;
+  logic signed [    ERR_W:0] learn_sum;
   logic signed [LEARN_W-1:0] learn_step;
   logic signed [LEARN_W-1:0] learn_step_r;
+  logic                      learn_up_r;
 
   always_comb begin
     learn_down = (SHIFT_W + 1)'(s3_learn_shift_r) - (SHIFT_W + 1)'(EC_STEP_FRAC);
-    step_abs   = s3_r.step[ERR_W-1] ? ERR_W'(-s3_r.step) : ERR_W'(s3_r.step);
     learn_half = '0;
+    learn_sum  = '0;
     if (learn_down[SHIFT_W] || learn_down == '0) begin
-      learn_abs = LEARN_W'(step_abs) << (SHIFT_W'(EC_STEP_FRAC) - s3_learn_shift_r);
+      learn_step = LEARN_W'(s3_r.step) <<< (SHIFT_W'(EC_STEP_FRAC) - s3_learn_shift_r);
     end else if (learn_down >= (SHIFT_W + 1)'(ERR_W)) begin
-      learn_abs = '0;
+      learn_step = '0;
     end else begin
       learn_half = ERR_W'(1) << (learn_down - 1'b1);
-      learn_abs  = (LEARN_W'(step_abs) + LEARN_W'(learn_half)) >> learn_down;
+      learn_sum  = (ERR_W + 1)'(s3_r.step) + (ERR_W + 1)'(learn_half) - (ERR_W + 1)'(s3_r.step[ERR_W-1]);
+      learn_step = LEARN_W'(learn_sum >>> learn_down);
     end
-    learn_step = (s3_r.step[ERR_W-1] ^ !s3_learn_up_r) ? -learn_abs : learn_abs;
   end
 
   // ISSUE
@@ -568,6 +569,7 @@ module gdf_ec
     if (!i_rst_n) begin
       ctx_r        <= '0;
       learn_step_r <= '0;
+      learn_up_r   <= 1'b0;
       iss_active_r <= 1'b0;
       iss_slot_r   <= '0;
       rd_valid_r   <= 1'b0;
@@ -582,6 +584,7 @@ module gdf_ec
       if (s3_valid_r) begin
         ctx_r        <= s3_r;
         learn_step_r <= learn_step;
+        learn_up_r   <= s3_learn_up_r;
         iss_active_r <= 1'b1;
         iss_slot_r   <= '0;
       end else if (iss_active_r) begin
@@ -764,6 +767,7 @@ module gdf_ec
         .i_comp(ctx_r.comp),
         .i_learn_en(ctx_r.learn_en),
         .i_learn_step(learn_step_r),
+        .i_learn_up(learn_up_r),
         .i_step_leak_en(ctx_r.step_leak),
         .i_step_leak_shift(ctx_r.step_leak_shift),
         .o_product(product[l]),

@@ -28,6 +28,7 @@ module gdf_ec_lane
     input logic signed [ COMP_W-1:0] i_comp,            // master steps to add, stable over the pass
     input logic                      i_learn_en,
     input logic signed [LEARN_W-1:0] i_learn_step,
+    input logic                      i_learn_up,
     input logic                      i_step_leak_en,
     input logic        [SHIFT_W-1:0] i_step_leak_shift,
 
@@ -118,7 +119,8 @@ module gdf_ec_lane
     if (i_upd_en && i_upd_level != '0) begin
       delta = i_upd_level[LEVEL_W-1] ? -SUM_W'(i_step) : SUM_W'(i_step);
       if (i_learn_en) begin
-        learn = i_upd_level[LEVEL_W-1] ? -TAP_SUM_W'(i_learn_step) : TAP_SUM_W'(i_learn_step);
+        learn = (i_upd_level[LEVEL_W-1] ^ !i_learn_up) ? -TAP_SUM_W'(i_learn_step) :
+            TAP_SUM_W'(i_learn_step);
       end
     end
 
