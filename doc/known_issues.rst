@@ -35,14 +35,17 @@ Missed targets
 Design weaknesses
 -----------------
 
-* A master phase step spoils echo cancellation for thousands of symbols, and a slave's echo path moves for a few symbols after each of its steps. Correction taps that learn the echo change per step are not built.
+* A master phase step spoils echo cancellation for thousands of symbols unless the canceller's step taps compensate it, which they do only while ``mode.ec_step_en`` is set. A slave's echo path moves for a few symbols after each of its steps, and nothing compensates that.
+* At the reset step shift of gear 3 (``mu_shift_3`` = 8) the canceller's rounding makes no update for residual errors below 128 line LSB. On the echo of reference loop 1 at 4 MBd that holds the echo return loss enhancement near 49 to 50 dB in the canceller testbench, and ``test-ec_step_taps`` therefore runs gear 3 at shift 7 (54.8 dB).
+* The canceller places a master step by the rule that the front end moves every ADC strobe after the cycle of ``i_phase_ack``. The interface's front end section says only that a step moves every later strobe, so a front end that also moves the strobe of the acknowledge cycle makes the compensation one symbol late in some cases.
+* A snapshot hold defers a master step's compensation to the first pass after the hold, so the echo error of the step stays in the residual for the length of the hold.
 * Beats that one end's transmit port accepts before the far end enters data mode are never delivered. In one run the slave entered data mode 5,100 symbols before the master and lost the beats it accepted in that gap. The specification does not yet say which beats of a session start arrive, and the link scoreboard skips any number of sent beats at a session start.
 * ``margin_mse`` is one threshold for every constellation, so software must change it with the constellation.
 * The burst detector's large-error threshold (8 levels) cannot fire in PAM-16, whose half spacing is 2 levels.
 * The receive stream delays beats by 64 decisions, so a burst window above 64 is marked for its last 64 decisions only.
 * Synthesis reports that an unknown value can reach ``o_sym_level`` of ``gdf_tx`` and from there the echo canceller's lanes. Inside ``gdf_tx`` the equivalence check covers it, and the path between units is not checked.
 * The monitor's SNR reads 217 for a few cycles after a reset before it settles, and the specification does not define it there.
-* Several cycle-level details are not yet in the specifications: the cycle at which ``cfg.agc`` fields are read, the leak counter of the canceller at a zero interval, ``ted_sel`` code 3, and the cycle of ``o_sat_dac``.
+* Several cycle-level details are not yet in the specifications: the cycle at which ``cfg.agc`` fields are read, ``ted_sel`` code 3, and the cycle of ``o_sat_dac``.
 * The model's package reader cannot read typed constants such as ``SCR_TAPS``, so the scrambler test takes the taps from the specification.
 
 Not built or not run

@@ -43,6 +43,7 @@ TESTS += ec_controls
 TESTS += ec_reset
 TESTS += ec_random
 TESTS += ec_bounds
+TESTS += ec_step_taps
 include dv/ec/ec.mk
 
 TESTS += dfe_converge

@@ -82,6 +82,11 @@ Taps 0 to 3 of the path are zero, as the shaping filter delays the echo, and the
 A smooth path evaluated at a fractional delay lets a test move the receive timing by fractions of a UI; crossing a transmit strobe leaves out one receive strobe (later) or one transmit strobe (earlier), and the echo stays continuous in time.
 The DFE error, where a test uses it, is made from the model's residual of index m scaled by the exponent of g and the normalization shift, and arrives 53 to 56 clocks after receive symbol m + 23, as in the block.
 
+The step tap test builds its receive samples in the testbench from the loop model's echo pulse (loop 1 at 4 MBd, 512 points a symbol), which ``ec-model`` writes with ``dv/model/channel.py``.
+The transmit symbols go through the shaping filter and DAC word of the transmitter specification, and the pulse is sampled four times a symbol at the receive phase, with 0.5 ADC LSB of Gaussian noise, 12-bit quantization at PGA code 16, the gain undo and the 16-tap matched filter, all written in the testbench from the specifications.
+A master step moves the phase by 4 points and applies to every strobe from its ``i_step_done`` cycle on, and each symbol's ``i_rx_valid`` comes 13 clocks after the strobe of its selected sample, so the windows that straddle a step are mixed as in the block.
+The echo return loss enhancement is taken against the noiseless echo through the same filter.
+
 .. list-table::
    :header-rows: 1
 
@@ -104,9 +109,41 @@ The DFE error, where a test uses it, is made from the model's residual of index 
    * - ``ec_reset``
      - reset at clocks 1 to 32 of a pass, a receive symbol in the first cycle after reset (a clear pass, as no transmit symbol was counted) and a transmit symbol in the same cycle
    * - ``ec_random``
-     - 60 blocks of random spacing, constellation, gear, error source, enables, leakage, clip, boost, phase, freeze and hold, with realigns, timing moves and resets; the stimulus keeps tap 0 within one symbol of the newest transmit symbol, as the specification requires
+     - 60 blocks of random spacing, constellation, gear, error source, enables, leakage, clip, boost, step taps (enable, window, learning shift, leakage), phase, freeze and hold, with realigns, master steps of both directions, timing moves, resets and coefficient reads between passes; the stimulus keeps tap 0 within one symbol of the newest transmit symbol, as the specification requires; at the end every coefficient and step tap is read under hold, and compensating and learning passes and a nonzero step tap must have been seen
    * - ``ec_bounds``
-     - own residuals of 65534, +-65535 and +-65536 from zero coefficients, and DFE errors with v of 999, +-1000 and +-1001 against an ``err_clip`` of 1000, each with its count of clip pulses; then every regressor at +16 and a step of -2^15, so a coefficient lands exactly on -2^23 with no saturation pulse before the one past it
+     - own residuals of 65534, +-65535 and +-65536 from zero coefficients, and DFE errors with v of 999, +-1000 and +-1001 against an ``err_clip`` of 1000, each with its count of clip pulses; then every regressor at +16 and a step of -2^15, so a coefficient lands exactly on -2^23 with no saturation pulse before the one past it; then the same update learned by the step taps at a shift of 0 after one master step, so a step tap lands exactly on -2^23 after 16 updates, again with no pulse before the one past it
+   * - ``ec_step_taps``
+     - the loop model's echo at moving phases: 24,000 symbols of convergence, a window without a step for scale, the dither of 8 alternating steps 4,096 symbols apart (first one later), six single steps both ways, a step later and one earlier each with a realign in its step_done cycle, and a step after 40,000 step-free symbols with the coefficient leakage running; after every step past the dither the residual power over the 4,096 symbols after the step must be within 3 dB of that over the 4,096 before it, with an echo return loss enhancement of at least 50 dB; the step tap settings are the register reset values, and gear 3 uses shift 7
+
+``ec_step_taps`` on seed 1 gave the figures below, each over the 4,096 symbols after the event against the 4,096 before it.
+The first dither step meets step taps that are still zero, so it shows an uncompensated step.
+
+.. list-table::
+   :header-rows: 1
+
+   * - event
+     - residual change
+     - echo return loss enhancement
+   * - no step (end of convergence)
+     - -0.1 dB
+     - 54.8 dB
+   * - dither step 1 (step taps still zero)
+     - +9.6 dB
+     - 45.2 dB
+   * - dither steps 2 to 8
+     - -2.9 to +0.4 dB
+     - 48.2 to 54.0 dB
+   * - six single steps, both ways
+     - -1.0 to +2.4 dB
+     - 52.9 to 55.2 dB
+   * - step later with a realign, step earlier with a realign
+     - -1.6 dB, +0.2 dB
+     - 54.4 dB, 54.3 dB
+   * - step after 40,000 step-free symbols
+     - -0.7 dB
+     - 54.9 dB
+
+The unit and the model agreed on all 137,728 residuals and on every coefficient and step tap read at the end.
 
 Equalizer tests
 ---------------
@@ -196,5 +233,5 @@ Running
 
 ``make test-ec_converge`` builds the harness under ``build/test/ec`` and runs one test, and ``make test-tlm_ted`` one model check.
 ``EC_SEED`` and ``DFE_SEED`` change the seed, and ``EC_CYCLES`` and ``DFE_CYCLES`` the watchdog budget.
-Every test runs in well under a minute.
+Every test runs in well under a minute, except ``ec_step_taps`` (3.3 million clocks, about 70 seconds).
 The harnesses also build with the project simulator's Verilator-compatible front end (``SIM`` in the Makefile), which counts no coverage.

@@ -2,12 +2,15 @@
 #include <algorithm>
 #include <cmath>
 #include <cstdio>
+#include <cstring>
 #include <deque>
+#include <fstream>
 #include <functional>
 #include <map>
 #include <memory>
 #include <random>
 #include <string>
+#include <type_traits>
 #include <vector>
 
 #include "Vgdf_ec.h"
@@ -26,6 +29,10 @@ constexpr int kClockSteps[] = {24, 32, 40, 48, 64, 96, 128, 192};
 constexpr int kUnitSpacing = 22;   // shortest receive spacing the unit takes
 constexpr double kErleTarget = 50.0;  // requirement, dB after activation
 constexpr int kLineMax = (1 << 19) - 1;
+// Step tap settings at their register reset values, and the dither of the timing loop
+constexpr int kStepLearnWindow = 4096;
+constexpr int kStepLearnShift = 2;
+constexpr int kDitherSteps = 8;
 
 // Shortest receive spacing of the block at N clocks a symbol.
 int block_spacing(int clocks) {
@@ -37,6 +44,7 @@ struct Options {
   std::string package = "rtl/pkg/gdf_pkg.sv";
   uint64_t seed = 1;
   uint64_t max_cycles = 0;
+  std::string channel;  // folder of the loop model's response files
 };
 
 // ECHO PATH
@@ -76,6 +84,162 @@ struct EchoPath {
   }
 };
 
+// ECHO AT MOVING PHASES
+// The loop model's echo pulse on its fine grid (512 points a symbol, so a 1/128 UI step is
+// 4 points), driven by the transmit shaping filter, sampled by the ADC four times a symbol at
+// the receive phase and taken through the PGA, its undo and the matched filter.
+class PhaseEcho {
+ public:
+  static constexpr int kPoints = 512;
+  static constexpr int kSamplePoints = kPoints / 4;
+  static constexpr int kStepPoints = kPoints / 128;
+  static constexpr int kClocks = 24;   // 4 MBd
+  static constexpr int kRxDelay = 13;  // ADC strobe to receive symbol in the front end
+  static constexpr int kSelected = 3;  // sample phase of the matched filter output
+  static constexpr int kTxGain = 111;
+  static constexpr int kPgaCode = 16;
+  // SHAPE_COEF as the specification gives it
+  static constexpr int kShape[16] = {9, -6, -29, -36, 0, 83, 185, 255, 255, 185, 83, 0, -36, -29, -6, 9};
+
+  bool load(const std::string& path, std::string& error) {
+    std::ifstream in(path, std::ios::binary);
+    if (!in) {
+      error = path + ": cannot open";
+      return false;
+    }
+    char header[64];
+    if (!in.read(header, sizeof(header)) || std::memcmp(header, "GDFRESP1", 8) != 0) {
+      error = path + ": not a response file";
+      return false;
+    }
+    uint32_t kind = 0, points = 0;
+    uint64_t count = 0;
+    std::memcpy(&kind, header + 8, 4);
+    std::memcpy(&points, header + 12, 4);
+    std::memcpy(&count, header + 16, 8);
+    if (kind != 2 || points != kPoints) {
+      error = path + ": not an echo pulse at 512 points a symbol";
+      return false;
+    }
+    pulse_.resize(count);
+    if (!in.read(reinterpret_cast<char*>(pulse_.data()), static_cast<std::streamsize>(count * sizeof(double)))) {
+      error = path + ": short file";
+      return false;
+    }
+    return true;
+  }
+
+  void start(uint64_t seed, double noise_adc) {
+    rng_.seed(seed);
+    noise_ = noise_adc;
+    levels_.clear();
+    samples_.clear();
+    clean_.clear();
+    steps_.clear();
+    phase_ = 0;
+    double undo = std::pow(10.0, -0.75 * kPgaCode / 20.0);
+    undo_exp_ = 0;
+    while (undo * (1 << undo_exp_) < 0.5) ++undo_exp_;
+    undo_mant_ = std::llround(undo * (int64_t{1} << (15 + undo_exp_)));
+    pga_ = 1.0 / undo;
+  }
+
+  static int64_t cycle_of(int64_t points) { return points * kClocks / kPoints; }
+  int64_t tx_cycle(int64_t k) const { return cycle_of(k * kPoints) + 2; }
+  int64_t rx_cycle(int64_t k) { return cycle_of(strobe_time(4 * k + kSelected)) + kRxDelay; }
+
+  // A step of dir steps in step_done cycle s moves every strobe from cycle s on. Moving a
+  // strobe earlier must not take it back before s, so such a cycle is passed over.
+  int64_t add_step(int64_t s, int dir) {
+    int64_t near = s * kPoints / kClocks / kSamplePoints;
+    for (int64_t j = std::max<int64_t>(0, near - 4); j <= near + 4; ++j) {
+      int64_t t = j * kSamplePoints + phase_at(j);
+      if (dir < 0 && cycle_of(t) == s && cycle_of(t - kStepPoints) < s) ++s;
+    }
+    steps_.push_back({s, dir * kStepPoints});
+    phase_ += dir;
+    return s;
+  }
+  int phase() const { return phase_; }
+
+  void transmit(int level) { levels_.push_back(level); }
+
+  // Matched filter output of symbol k and its noiseless echo.
+  int64_t receive(int64_t k, double& clean) {
+    int64_t acc = 0;
+    double exact = 0.0;
+    for (int i = 0; i < 16; ++i) {
+      int64_t j = 4 * k + kSelected - i;
+      if (j < 0) continue;
+      acc += kShape[i] * line_sample(j);
+      exact += kShape[i] * clean_.at(j);
+    }
+    clean = exact / 1024.0;
+    bool hit = false;
+    return sat_signed(asr(acc + 512, 10), 20, hit);
+  }
+
+ private:
+  struct Step {
+    int64_t cycle;
+    int points;
+  };
+
+  int phase_at(int64_t j) const {
+    int points = 0;
+    for (const Step& step : steps_) {
+      if (cycle_of(j * kSamplePoints + points) < step.cycle) break;
+      points += step.points;
+    }
+    return points;
+  }
+  int64_t strobe_time(int64_t j) const { return j * kSamplePoints + phase_at(j); }
+
+  int dac(int64_t n) const {
+    int64_t k = n / 4;
+    int p = static_cast<int>(n % 4);
+    int64_t sum = 0;
+    for (int i = 0; i < 4; ++i) {
+      int64_t t = k - 1 - i;
+      if (t >= 0 && t < static_cast<int64_t>(levels_.size())) sum += kShape[p + 4 * i] * levels_[t];
+    }
+    int64_t w = asr(sum * kTxGain + 64, 7);
+    return static_cast<int>(std::min<int64_t>(std::max<int64_t>(w, -8192), 8191));
+  }
+
+  // Line-referred ADC sample j, computed once in strobe order.
+  int64_t line_sample(int64_t j) {
+    while (static_cast<int64_t>(samples_.size()) <= j) {
+      int64_t index = static_cast<int64_t>(samples_.size());
+      int64_t t = strobe_time(index);
+      double volts = 0.0;
+      for (int64_t n = std::max<int64_t>(0, (t - static_cast<int64_t>(pulse_.size())) / kSamplePoints); n * kSamplePoints <= t; ++n) {
+        int64_t offset = t - n * kSamplePoints;
+        if (offset < static_cast<int64_t>(pulse_.size())) volts += dac(n) / 8192.0 * pulse_[offset];
+      }
+      double adc_exact = volts * 2048.0 * pga_;
+      double adc = std::nearbyint(adc_exact + std::normal_distribution<double>(0.0, noise_)(rng_));
+      adc = std::min(2047.0, std::max(-2048.0, adc));
+      int64_t a = static_cast<int64_t>(adc);
+      samples_.push_back(asr(a * undo_mant_ + (int64_t{1} << (6 + undo_exp_)), 7 + undo_exp_));
+      clean_.push_back(adc_exact * undo_mant_ / static_cast<double>(int64_t{1} << (7 + undo_exp_)));
+    }
+    return samples_[j];
+  }
+
+  std::vector<double> pulse_;
+  std::vector<int> levels_;
+  std::vector<int64_t> samples_;
+  std::vector<double> clean_;
+  std::vector<Step> steps_;
+  std::mt19937_64 rng_;
+  double noise_ = 0.0;
+  double pga_ = 1.0;
+  int64_t undo_mant_ = 0;
+  int undo_exp_ = 0;
+  int phase_ = 0;
+};
+
 // TESTBENCH
 class EcBench {
  public:
@@ -83,6 +247,7 @@ class EcBench {
       : options_(options), package_(options.package), rng_(options.seed) {
     context_.commandArgs(argc, argv);
     dut_ = std::make_unique<Vgdf_ec>(&context_);
+    snap_words_ = 1 << package_.constant("SNAP_ADDR_W");
     default_cfg();
   }
 
@@ -138,6 +303,7 @@ class EcBench {
   uint64_t passes() const { return model_.passes(); }
   const EcModel& model() const { return model_; }
   bool failed() const { return checks.failed > 0 || watchdog_; }
+  const Options& options() const { return options_; }
 
   // One clock with the given pulses; level inputs come from the members.
   struct Pulses {
@@ -148,6 +314,7 @@ class EcBench {
     bool realign = false;
     bool realign_later = false;
     bool step_done = false;
+    bool step_later = false;
     bool reset = false;
   };
 
@@ -178,9 +345,8 @@ class EcBench {
     if (snap_reads && !in.reset && !in_reset_ && snap_window(in)) {
       snap_rd = true;
       snap_addr = snap_next_;
-      snap_next_ = (snap_next_ + 1) % 256;
-      int64_t value = snap_addr < kEcTaps ? model_.coef(snap_addr) : 0;
-      snap_queue_.push_back({cycle_ + kSnapReadLatency, static_cast<uint32_t>(value), snap_addr});
+      snap_next_ = (snap_next_ + 1) % snap_words_;
+      snap_queue_.push_back({cycle_ + kSnapReadLatency, model_.snap_word(snap_addr), snap_addr});
     }
 
     // MODEL, IN THE UNIT'S ORDER WITHIN A CYCLE
@@ -199,7 +365,7 @@ class EcBench {
       echoes_.clear();
       seen_.clear();
     } else {
-      if (in.step_done) model_.step_done(mode, cfg.ec);
+      if (in.step_done) model_.step_done(static_cast<int64_t>(cycle_), mode, cfg.ec, in.step_later);
       if (in.realign) model_.realign(in.realign_later);
       if (err_valid)
         model_.dfe_error(cycle_, err_idx, err_value, err_large, g_exp, norm_shift, cfg.ec, freeze);
@@ -221,8 +387,18 @@ class EcBench {
     }
 
     // DRIVE
-    drive(dut_->i_cfg, pack(package_, cfg));
-    drive(dut_->i_mode, pack(package_, mode));
+    // Packing by field name is slow, so it is redone only when a field changed.
+    static_assert(std::is_trivially_copyable<Cfg>::value && std::is_trivially_copyable<Mode>::value);
+    if (!packed_ || std::memcmp(&cfg, &packed_cfg_, sizeof(Cfg)) != 0 ||
+        std::memcmp(&mode, &packed_mode_, sizeof(Mode)) != 0) {
+      packed_cfg_ = cfg;
+      packed_mode_ = mode;
+      cfg_bits_ = pack(package_, cfg);
+      mode_bits_ = pack(package_, mode);
+      packed_ = true;
+    }
+    drive(dut_->i_cfg, cfg_bits_);
+    drive(dut_->i_mode, mode_bits_);
     dut_->i_rst_n = !in.reset;
     dut_->i_tx_valid = in.tx;
     dut_->i_tx_level = static_cast<uint8_t>(in.tx_level) & 0x3f;
@@ -241,6 +417,9 @@ class EcBench {
     dut_->i_realign = in.realign;
     dut_->i_realign_dir = in.realign_later;
     dut_->i_step_done = in.step_done;
+    // The timing loop holds the direction of the last request between steps.
+    if (in.step_done) step_dir_ = in.step_later;
+    dut_->i_step_dir = step_dir_;
     dut_->i_snap_rd = snap_rd;
     dut_->i_snap_addr = snap_addr;
     dut_->i_clk = 0;
@@ -278,6 +457,7 @@ class EcBench {
     bool realign = false;
     bool realign_later = false;
     bool step_done = false;
+    bool step_later = false;
   };
 
   void slot(const Slot& s) {
@@ -294,7 +474,10 @@ class EcBench {
         p.realign = true;
         p.realign_later = s.realign_later;
       }
-      if (s.step_done && i == step_at) p.step_done = true;
+      if (s.step_done && i == step_at) {
+        p.step_done = true;
+        p.step_later = s.step_later;
+      }
       if (s.tx && i == gap - before) {
         p.tx = true;
         p.tx_level = random_level();
@@ -354,7 +537,7 @@ class EcBench {
     snap_reads = true;
     snap_any_time = true;
     snap_next_ = 0;
-    for (int i = 0; i < 256 + kSnapReadLatency + 1; ++i) idle();
+    for (int i = 0; i < snap_words_ + kSnapReadLatency + 1; ++i) idle();
     snap_reads = old_reads;
     snap_any_time = old_any;
   }
@@ -366,6 +549,9 @@ class EcBench {
   uint64_t clip_pulses() const { return clip_pulses_; }
   uint64_t coef_sat_pulses() const { return coef_sat_pulses_; }
   uint64_t overruns() const { return overruns_; }
+  uint64_t step_sat_pulses() const { return step_sat_pulses_; }
+  uint64_t compensations() const { return compensations_; }
+  uint64_t learned_passes() const { return learned_passes_; }
 
   void finish() {
     // Drain the residuals in flight.
@@ -470,15 +656,19 @@ class EcBench {
         checks.equal(seen, r.expected.residual, "residual, " + at);
         checks.equal(dut_->o_res_idx, r.idx & 0xff, "residual index, " + at);
         checks.equal(dut_->o_sat_coef, r.expected.sat_coef, "coefficient saturation, " + at);
+        checks.equal(dut_->o_sat_step, r.expected.sat_step, "step tap saturation, " + at);
         checks.equal(dut_->o_sat_resid, r.expected.sat_resid, "residual saturation, " + at);
         checks.equal(dut_->o_sat_err_clip, r.expected.sat_err_clip, "error clip pulse, " + at);
         if (dut_->o_sat_err_clip) ++clip_pulses_;
         if (dut_->o_sat_coef) ++coef_sat_pulses_;
+        if (dut_->o_sat_step) ++step_sat_pulses_;
+        if (r.expected.compensation != 0) ++compensations_;
+        if (r.expected.learned) ++learned_passes_;
         seen_.push_back({r.pass, seen});
       }
     } else {
       checks.expect(!valid, "no unexpected residual, cycle " + std::to_string(cycle_));
-      checks.expect(!dut_->o_sat_coef && !dut_->o_sat_resid && !dut_->o_sat_err_clip,
+      checks.expect(!dut_->o_sat_coef && !dut_->o_sat_step && !dut_->o_sat_resid && !dut_->o_sat_err_clip,
                     "saturation pulses only with a residual, cycle " + std::to_string(cycle_));
     }
 
@@ -530,6 +720,14 @@ class EcBench {
   int64_t out_pass_ = -1;  // pass whose residual is due this cycle
   uint64_t mismatches_ = 0, compared_ = 0, snaps_ = 0;
   uint64_t clip_pulses_ = 0, coef_sat_pulses_ = 0, overruns_ = 0;
+  uint64_t step_sat_pulses_ = 0, compensations_ = 0, learned_passes_ = 0;
+  bool step_dir_ = false;
+  int snap_words_ = 1 << 9;
+  bool packed_ = false;
+  Cfg packed_cfg_;
+  Mode packed_mode_;
+  Bits cfg_bits_;
+  Bits mode_bits_;
 };
 
 std::string fixed(double value) {
@@ -929,9 +1127,205 @@ void ec_bounds(EcBench& bench) {
   }
   bench.checks.expect(exact, "a coefficient reached exactly -2^23 before any saturation pulse");
   bench.checks.expect(bench.coef_sat_pulses() > 0, "coefficient saturation pulsed past -2^23");
+
+  // The same update learned by the step taps at 16 times its size after one master step, so
+  // a step tap lands exactly on -2^23 after 16 updates.
+  bench.reset();
+  bench.mode.ec_step_en = 1;
+  bench.cfg.ec.step_learn_window = 65535;
+  bench.cfg.ec.step_learn_shift = 0;
+  bench.run(40);
+  EcBench::Slot step;
+  step.step_done = true;
+  step.step_later = true;
+  bench.slot(step);
+  const int64_t step_min = -(int64_t{1} << 23);
+  exact = false;
+  for (int i = 0; i < 100; ++i) {
+    bench.run(1);
+    for (int j = 0; j < kEcTaps && !exact; ++j) {
+      exact = bench.model().step_tap(j) == step_min && bench.step_sat_pulses() == 0;
+    }
+  }
+  bench.checks.expect(exact, "a step tap reached exactly -2^23 before any saturation pulse");
+  bench.checks.expect(bench.step_sat_pulses() > 0, "step tap saturation pulsed past -2^23");
+  bench.mode.ec_step_en = 0;
   bench.level_fixed = false;
   bench.sample_fixed = false;
   bench.error_fixed = false;
+}
+
+// Drives the unit from the echo at moving phases, one clock at a time, with master steps and
+// realigns placed in their step_done cycles.
+class PhaseRun {
+ public:
+  PhaseRun(EcBench& bench, PhaseEcho& echo) : bench_(bench), echo_(echo) {}
+
+  void start() {
+    bench_.reset();
+    base_ = static_cast<int64_t>(bench_.cycle()) + 4;
+    echo_.start(bench_.options().seed, 0.5);
+    next_tx_ = next_rx_ = 0;
+    clean_.clear();
+    events_.clear();
+  }
+
+  void run(int symbols, const std::function<void(int)>& each = nullptr) {
+    int64_t stop = next_rx_ + symbols;
+    while (next_rx_ < stop && !bench_.failed()) {
+      int64_t c = static_cast<int64_t>(bench_.cycle()) - base_;
+      EcBench::Pulses p;
+      if (c == echo_.tx_cycle(next_tx_)) {
+        p.tx = true;
+        p.tx_level = bit_(rng_) ? 16 : -16;
+        echo_.transmit(p.tx_level);
+        ++next_tx_;
+      }
+      if (c == echo_.rx_cycle(next_rx_)) {
+        if (each) each(static_cast<int>(next_rx_));
+        double clean = 0.0;
+        p.rx = true;
+        p.rx_sample = echo_.receive(next_rx_, clean);
+        clean_.push_back(clean);
+        ++next_rx_;
+      }
+      auto event = events_.find(c);
+      if (event != events_.end()) {
+        p.step_done = true;
+        p.step_later = event->second.later;
+        p.realign = event->second.realign;
+        p.realign_later = event->second.later;
+      }
+      bench_.tick(p);
+    }
+  }
+
+  // A master step three clocks from now, with a realign pulse beside it when asked; returns
+  // the number of passes before it.
+  size_t step(bool later, bool realign = false) {
+    int64_t c = static_cast<int64_t>(bench_.cycle()) - base_ + 3;
+    c = echo_.add_step(c, later ? 1 : -1);
+    events_[c] = {later, realign};
+    return bench_.pass_count();
+  }
+
+  double echo_power(size_t from, size_t to) const {
+    double power = 0.0;
+    for (size_t i = from; i < to; ++i) power += clean_[i] * clean_[i];
+    return power / static_cast<double>(std::max<size_t>(1, to - from));
+  }
+  double erle(size_t from, size_t to) const {
+    return 10.0 * std::log10(echo_power(from, to) / std::max(bench_.residual_power(from, to), 1e-9));
+  }
+
+ private:
+  struct Event {
+    bool later;
+    bool realign;
+  };
+  EcBench& bench_;
+  PhaseEcho& echo_;
+  int64_t base_ = 0;
+  int64_t next_tx_ = 0;
+  int64_t next_rx_ = 0;
+  std::vector<double> clean_;
+  std::map<int64_t, Event> events_;
+  std::mt19937_64 rng_{7};
+  std::bernoulli_distribution bit_{0.5};
+};
+
+// Step taps on the loop model's echo at moving phases: converge, learn by the master's dither,
+// then single steps both ways, a step with a realign and a step after a long quiet spell. Every
+// step after the dither must leave the residual within 3 dB of its level before the step, with
+// the echo return loss enhancement at the target.
+void ec_step_taps(EcBench& bench) {
+  PhaseEcho echo;
+  std::string error;
+  if (bench.options().channel.empty() ||
+      !echo.load(bench.options().channel + "/loop1_rate0_echo.f64", error)) {
+    bench.checks.expect(false, "loop model echo pulse: " + (error.empty() ? "no +channel folder" : error));
+    return;
+  }
+  const int window = kStepLearnWindow;
+  // Gear 3 at shift 7, because the reset shift of 8 rounds this echo's residual errors to no
+  // step at all near 49 dB.
+  bench.cfg.ec.mu_shift = {6, 7, 8, 7};
+  bench.cfg.ec.leak_shift = 16;
+  bench.cfg.ec.leak_interval = 64;
+  bench.cfg.ec.err_clip = 32768;
+  bench.cfg.ec.step_boost_count = 255;
+  bench.cfg.ec.step_boost_gear = 1;
+  bench.cfg.ec.step_learn_window = window;
+  bench.cfg.ec.step_learn_shift = kStepLearnShift;
+  bench.cfg.ec.step_leak_shift = 16;
+  bench.cfg.ec.step_leak_interval = 0;
+  bench.mode.phase = kPhase3a;
+
+  PhaseRun run(bench, echo);
+  run.start();
+  const int converge_symbols = 24000;
+  run.run(converge_symbols, [&](int i) {
+    bench.mode.ec_gear = std::min(3, i / (converge_symbols / 6));
+    if (i > 0 && i % 2000 == 0)
+      std::printf("pass %d, gear %d, ERLE %.1f dB\n", i, bench.mode.ec_gear, run.erle(i - 1000, i));
+  });
+  size_t now = bench.pass_count();
+  double converged = run.erle(now - 2000, now);
+  bench.checks.expect(converged >= kErleTarget, "ERLE after convergence " + fixed(converged) + " dB");
+
+  // Measures the residual over the window after a step against the window before it.
+  auto measure = [&](const std::string& what, size_t at, bool checked) {
+    run.run(window);
+    size_t end = bench.pass_count();
+    double before = bench.residual_power(at - window, at);
+    double after = bench.residual_power(at, end);
+    double rise = 10.0 * std::log10(std::max(after, 1e-9) / std::max(before, 1e-9));
+    double erle = run.erle(at, end);
+    std::string figures = what + ": residual " + fixed(rise) + " dB against the window before, ERLE " +
+                          fixed(erle) + " dB, phase " + std::to_string(echo.phase());
+    bench.checks.note(figures);
+    if (checked) {
+      bench.checks.expect(rise <= 3.0, what + ": residual within 3 dB of the window before");
+      bench.checks.expect(erle >= kErleTarget, what + ": ERLE at the target");
+    }
+  };
+
+  // The same figures over a window without a step, for scale
+  measure("no step", bench.pass_count(), false);
+
+  // Dither, first step up, ending where it started
+  bench.mode.ec_step_en = 1;
+  for (int i = 0; i < kDitherSteps; ++i) {
+    size_t at = run.step(i % 2 == 0);
+    measure("dither step " + std::to_string(i + 1), at, false);
+  }
+
+  // Single steps both ways
+  const bool singles[] = {true, true, false, false, false, true};
+  for (bool later : singles) {
+    size_t at = run.step(later);
+    measure(std::string("single step ") + (later ? "later" : "earlier"), at, true);
+  }
+
+  // Steps that carry a realign, as the step completing a UI does
+  size_t at = run.step(true, true);
+  measure("step later with a realign", at, true);
+  bench.checks.equal(bench.model().realign_count(), 1, "realign position after the step later");
+  at = run.step(false, true);
+  measure("step earlier with a realign", at, true);
+  bench.checks.equal(bench.model().realign_count(), 0, "realign position after the step earlier");
+
+  // A long step-free spell with the coefficient leakage running
+  run.run(40000);
+  at = run.step(true);
+  measure("step after 40,000 step-free symbols", at, true);
+
+  bench.checks.expect(bench.compensations() > 0, "compensating passes seen");
+  bench.checks.expect(bench.learned_passes() > 0, "learning passes seen");
+  bench.snap_hold = true;
+  bench.idle(kEcResLatency);
+  bench.snapshot_all();
+  bench.snap_hold = false;
 }
 
 // Random valid timing, modes, controls and realigns over a long run.
@@ -957,6 +1351,13 @@ void ec_random(EcBench& bench) {
     bench.cfg.ec.err_clip = pick(rng) < 30 ? std::uniform_int_distribution<int>(0, 65535)(rng) : 65535;
     bench.cfg.ec.step_boost_count = std::uniform_int_distribution<int>(0, 30)(rng);
     bench.cfg.ec.step_boost_gear = std::uniform_int_distribution<int>(0, 3)(rng);
+    bench.mode.ec_step_en = pick(rng) < 60;
+    bench.cfg.ec.step_learn_window = pick(rng) < 10 ? 0 : std::uniform_int_distribution<int>(1, 400)(rng);
+    bench.cfg.ec.step_learn_shift =
+        pick(rng) < 80 ? std::uniform_int_distribution<int>(0, 8)(rng) : std::uniform_int_distribution<int>(9, 31)(rng);
+    bench.cfg.ec.step_leak_interval = pick(rng) < 30 ? std::uniform_int_distribution<int>(1, 40)(rng) : 0;
+    bench.cfg.ec.step_leak_shift = std::uniform_int_distribution<int>(0, 20)(rng);
+    bench.snap_reads = pick(rng) < 50;
     bench.g_exp = std::uniform_int_distribution<int>(8, 15)(rng);
     bench.norm_shift = std::uniform_int_distribution<int>(0, 8)(rng);
     bench.mode.phase = pick(rng) < 5 ? kPhaseQuiet : std::uniform_int_distribution<int>(1, 5)(rng);
@@ -964,7 +1365,8 @@ void ec_random(EcBench& bench) {
       EcBench::Slot s;
       bench.freeze = pick(rng) < 5;
       bench.snap_hold = pick(rng) < 3;
-      s.step_done = pick(rng) < 3;
+      s.step_done = pick(rng) < 4;
+      s.step_later = pick(rng) < 50;
       // Timing moves that keep tap 0 within a symbol of its pairing margin
       int64_t margin = bench.margin();
       int position = bench.model().realign_count();
@@ -994,6 +1396,18 @@ void ec_random(EcBench& bench) {
   }
   bench.freeze = false;
   bench.snap_hold = false;
+  bench.snap_reads = false;
+  bench.checks.expect(bench.compensations() > 0, "compensating passes seen");
+  bench.checks.expect(bench.learned_passes() > 0, "learning passes seen");
+
+  // Every coefficient and step tap through the read port under hold.
+  bench.snap_hold = true;
+  bench.idle(kEcResLatency);
+  bench.snapshot_all();
+  bench.snap_hold = false;
+  bool step_taps_set = false;
+  for (int j = 0; j < kEcTaps; ++j) step_taps_set = step_taps_set || bench.model().step_tap(j) != 0;
+  bench.checks.expect(step_taps_set, "step taps learned a nonzero value");
 }
 
 }  // namespace
@@ -1006,13 +1420,14 @@ int main(int argc, char** argv) {
     if (plusarg(argv[i], "package", value)) options.package = value;
     if (plusarg(argv[i], "seed", value)) options.seed = std::stoull(value);
     if (plusarg(argv[i], "max_cycles", value)) options.max_cycles = std::stoull(value);
+    if (plusarg(argv[i], "channel", value)) options.channel = value;
   }
 
   std::map<std::string, std::function<void(EcBench&)>> tests = {
       {"ec_rates", ec_rates},       {"ec_spacing", ec_spacing}, {"ec_converge", ec_converge},
       {"ec_realign", ec_realign},   {"ec_error_source", ec_error_source},
       {"ec_impulse", ec_impulse},   {"ec_controls", ec_controls}, {"ec_reset", ec_reset},
-      {"ec_random", ec_random},     {"ec_bounds", ec_bounds},
+      {"ec_random", ec_random},     {"ec_bounds", ec_bounds},   {"ec_step_taps", ec_step_taps},
   };
   auto found = tests.find(options.test);
   if (found == tests.end()) {
