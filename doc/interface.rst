@@ -1124,7 +1124,7 @@ The configuration path names the field of ``cfg_t`` that the register drives.
    * - CFG_EC_STEP
      - 4:0
      - LEARN_SHIFT
-     - 4
+     - 2
      - coefficient increments reach the step taps this far down (``cfg.ec.step_learn_shift``)
    * - CFG_EC_STEP
      - 12:8
@@ -1139,7 +1139,7 @@ The configuration path names the field of ``cfg_t`` that the register drives.
    * - CFG_EC_STEP_WINDOW
      - 15:0
      - VALUE
-     - 0x800
+     - 0x1000
      - receive symbols after a master step in which the step taps learn (``cfg.ec.step_learn_window``)
    * - CFG_DITHER
      - 7:0

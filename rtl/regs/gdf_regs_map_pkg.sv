@@ -559,7 +559,7 @@ package gdf_regs_map_pkg;
   localparam int CFG_EC_STEP_WORD = 35;
   localparam int CFG_EC_STEP_LEARN_SHIFT_LSB = 0;
   localparam int CFG_EC_STEP_LEARN_SHIFT_W = 5;
-  localparam int CFG_EC_STEP_LEARN_SHIFT_RESET = 'h4;
+  localparam int CFG_EC_STEP_LEARN_SHIFT_RESET = 'h2;
   localparam int CFG_EC_STEP_LEAK_SHIFT_LSB = 8;
   localparam int CFG_EC_STEP_LEAK_SHIFT_W = 5;
   localparam int CFG_EC_STEP_LEAK_SHIFT_RESET = 'h10;
@@ -572,7 +572,7 @@ package gdf_regs_map_pkg;
   localparam int CFG_EC_STEP_WINDOW_WORD = 36;
   localparam int CFG_EC_STEP_WINDOW_VALUE_LSB = 0;
   localparam int CFG_EC_STEP_WINDOW_VALUE_W = 16;
-  localparam int CFG_EC_STEP_WINDOW_VALUE_RESET = 'h800;
+  localparam int CFG_EC_STEP_WINDOW_VALUE_RESET = 'h1000;
 
   // CFG_DITHER
   localparam int CFG_DITHER_ADDR = 'h194;
@@ -774,8 +774,8 @@ package gdf_regs_map_pkg;
       32'h03E80400,
       32'h000007D0,
       32'h00000000,
-      32'h00001004,
-      32'h00000800,
+      32'h00001002,
+      32'h00001000,
       32'h08000008,
       32'h00000FA0,
       32'h00000000,
