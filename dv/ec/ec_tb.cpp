@@ -1117,14 +1117,18 @@ void ec_bounds(EcBench& bench) {
   bench.mode.ec_gear = 0;
   bench.norm_shift = 3;
   bench.fixed_error = 16384;
-  const int64_t coef_min = -(int64_t{1} << 23);
-  bool exact = false;
-  for (int i = 0; i < 700; ++i) {
-    bench.run(1);
-    for (int j = 0; j < kEcTaps && !exact; ++j) {
-      exact = bench.model().coef(j) == coef_min && bench.coef_sat_pulses() == 0;
+  // Runs passes until some tap of the array reads exactly -2^23 with no saturation pulse yet.
+  auto lands_on_limit = [&](int passes, const std::function<int64_t(int)>& tap,
+                            const std::function<uint64_t()>& pulses) {
+    bool exact = false;
+    for (int i = 0; i < passes; ++i) {
+      bench.run(1);
+      for (int j = 0; j < kEcTaps && !exact; ++j) exact = tap(j) == -(int64_t{1} << 23) && pulses() == 0;
     }
-  }
+    return exact;
+  };
+  bool exact = lands_on_limit(700, [&](int j) { return bench.model().coef(j); },
+                              [&] { return bench.coef_sat_pulses(); });
   bench.checks.expect(exact, "a coefficient reached exactly -2^23 before any saturation pulse");
   bench.checks.expect(bench.coef_sat_pulses() > 0, "coefficient saturation pulsed past -2^23");
 
@@ -1139,14 +1143,8 @@ void ec_bounds(EcBench& bench) {
   step.step_done = true;
   step.step_later = true;
   bench.slot(step);
-  const int64_t step_min = -(int64_t{1} << 23);
-  exact = false;
-  for (int i = 0; i < 100; ++i) {
-    bench.run(1);
-    for (int j = 0; j < kEcTaps && !exact; ++j) {
-      exact = bench.model().step_tap(j) == step_min && bench.step_sat_pulses() == 0;
-    }
-  }
+  exact = lands_on_limit(100, [&](int j) { return bench.model().step_tap(j); },
+                         [&] { return bench.step_sat_pulses(); });
   bench.checks.expect(exact, "a step tap reached exactly -2^23 before any saturation pulse");
   bench.checks.expect(bench.step_sat_pulses() > 0, "step tap saturation pulsed past -2^23");
   bench.mode.ec_step_en = 0;
