@@ -189,7 +189,7 @@ Sampled controls
 
 The pass of symbol k uses ``i_mode``, ``i_freeze``, ``i_snap_hold`` and ``i_cfg`` as they stand in the cycle of its ``i_rx_valid``.
 A pulse on ``i_realign`` in that cycle or earlier belongs to pass k, and a later one to pass k + 1.
-The same holds for ``i_step_done`` as it loads the boost counter. Its compensation follows the later rule of the step taps section.
+The same holds for ``i_step_done`` as it loads the boost counter, while its compensation follows the rule of the step taps section.
 
 A pass is one of three kinds.
 
