@@ -120,7 +120,7 @@ Number formats
      - 2^-4 coefficient LSB per 1/128 UI
      - -2^23 .. 2^23 - 1, saturating
    * - compensation move M
-     - 21, signed
+     - 22, signed
      - coefficient LSB
      - exact
    * - learning step q
