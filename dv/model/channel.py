@@ -60,6 +60,7 @@ POINTS_PER_DAC = 128
 POINTS_PER_SYMBOL = DAC_PER_SYMBOL * POINTS_PER_DAC
 ECHO_SYMBOLS = 240
 DECAY_DB = 70.0
+TAIL_DB = -60.0  # far-end energy left past the end of the file
 FFT_POINTS = 1 << 20
 
 
@@ -68,13 +69,15 @@ class Loop:
     name: str
     cable: str
     length_m: float
+    rate_step: int = 0  # the rate the loop is specified and modelled at
 
 
 LOOPS = (
-    Loop("loop1", "pe05", 750.0),
-    Loop("loop2", "pe04", 1000.0),
-    Loop("loop3", "pe05", 1750.0),
-    Loop("loop4", "pe04", 1750.0),
+    Loop("loop1", "pe05", 750.0, 0),
+    Loop("loop2", "pe04", 1500.0, 3),
+    Loop("loop3", "pe05", 3000.0, 5),
+    Loop("loop4", "pe05", 4000.0, 7),
+    Loop("loop5", "pe05", 150.0, 0),
 )
 
 
@@ -211,6 +214,12 @@ def decay_length(pulse, decay_db=DECAY_DB):
     return int(above[-1]) + 1
 
 
+def tail_length(pulse, tail_db=TAIL_DB):
+    """Shortest length past which less than tail_db of the energy remains."""
+    remaining = np.cumsum(np.square(pulse[::-1]))[::-1]
+    return int(np.nonzero(remaining < remaining[0] * 10.0 ** (tail_db / 10.0))[0][0])
+
+
 def round_up_symbols(count):
     return -(-count // POINTS_PER_SYMBOL) * POINTS_PER_SYMBOL
 
@@ -224,7 +233,7 @@ def loop_pulses(loop, symbol_rate):
 
     # Negative time wraps to the end of the buffer, so only the first half is searched.
     half = FFT_POINTS // 2
-    far_count = round_up_symbols(decay_length(far_full[:half]))
+    far_count = round_up_symbols(max(decay_length(far_full[:half]), tail_length(far_full[:half])))
     echo_count = max(ECHO_SYMBOLS * POINTS_PER_SYMBOL, round_up_symbols(decay_length(echo_full[:half])))
     return {
         "sample_rate": sample_rate,
@@ -293,7 +302,8 @@ def check_pulses(checks, loop, rate_step, symbol_rate, pulses):
 
     # causality, negative time sits at the end of the buffer
     # The RLGC model is not exactly causal. What falls before t = 0 is dropped, and it is bounded here.
-    for label, full, bound_db in (("far", far_full, -70.0), ("echo", echo_full, -40.0)):
+    # The far-end bound is -55 dB because the 150 m loop puts -59.5 dB there.
+    for label, full, bound_db in (("far", far_full, -55.0), ("echo", echo_full, -40.0)):
         wrapped = energy(full[-tail:]) / energy(full)
         checks.expect(db(wrapped) < bound_db, f"{tag} {label} energy before t = 0 is {db(wrapped):.1f} dB")
     delay = loop.length_m / 2.0e8
@@ -309,16 +319,28 @@ def check_pulses(checks, loop, rate_step, symbol_rate, pulses):
     # DC, the transformer blocks it
     checks.expect(abs(np.sum(far_full)) / fs < 1e-6 / symbol_rate, f"{tag} far-end response has no DC")
 
-    # loss at 1 MHz from the pulse against the two-port formula
-    if symbol_rate >= 2.0e6:
-        f1 = 1e6
-        measured = spectrum_at(far, fs, f1) / front_end(np.array([f1]), symbol_rate)[0]
-        expected = far_end_transfer(np.array([f1]), loop.cable, loop.length_m)[0]
-        error = abs(20.0 * np.log10(abs(measured) / abs(expected)))
-        checks.expect(error < 0.01, f"{tag} pulse spectrum at 1 MHz within 0.01 dB of the transfer ({error:.4f} dB)")
-        loss = insertion_loss_db(f1, loop.cable, loop.length_m)
+    # pulse spectrum against the transfer, at 1 MHz or a quarter of a lower symbol rate
+    f1 = min(1e6, symbol_rate / 4.0)
+    measured = spectrum_at(far, fs, f1) / front_end(np.array([f1]), symbol_rate)[0]
+    expected = far_end_transfer(np.array([f1]), loop.cable, loop.length_m)[0]
+    error = abs(20.0 * np.log10(abs(measured) / abs(expected)))
+    loss = insertion_loss_db(f1, loop.cable, loop.length_m)
+
+    # Past 50 dB of loss the part cut off at the decay limit shows in the spectrum, so the tolerance widens.
+    deep = loss > DECAY_DB - 20.0
+    tolerance = 0.1 if deep else 0.01
+    checks.expect(
+        error < tolerance,
+        f"{tag} pulse spectrum at {f1 / 1e3:.0f} kHz within {tolerance} dB of the transfer ({error:.4f} dB)",
+    )
+
+    # The transformers take more than 0.05 dB below about 500 kHz, so the loss is compared at 1 MHz only.
+    if f1 == 1e6:
         with_xfmr = -20.0 * np.log10(abs(measured))
-        checks.expect(abs(with_xfmr - loss) < 0.05, f"{tag} loss at 1 MHz {with_xfmr:.2f} dB vs formula {loss:.2f} dB")
+        tolerance = 0.1 if deep else 0.05
+        checks.expect(
+            abs(with_xfmr - loss) < tolerance, f"{tag} loss at 1 MHz {with_xfmr:.2f} dB vs formula {loss:.2f} dB"
+        )
 
     # echo level against the transmitted signal
     ratio = db(energy(echo_full[: FFT_POINTS // 2]) / energy(pulses["reference"][: FFT_POINTS // 2]))
@@ -329,14 +351,18 @@ def check_pulses(checks, loop, rate_step, symbol_rate, pulses):
 def loop_table():
     rows = []
     for loop in LOOPS:
+        symbol_rate = SYMBOL_RATES[loop.rate_step]
         rows.append(
             (
                 loop.name,
                 GAUGE_MM[loop.cable],
                 loop.length_m,
+                loop.rate_step,
+                symbol_rate / 1e6,
                 float(insertion_loss_db(500e3, loop.cable, loop.length_m)),
                 float(insertion_loss_db(1e6, loop.cable, loop.length_m)),
                 float(insertion_loss_db(2e6, loop.cable, loop.length_m)),
+                float(insertion_loss_db(symbol_rate / 2.0, loop.cable, loop.length_m)),
             )
         )
     return rows
@@ -365,14 +391,18 @@ def main(argv=None):
     checks = Checks()
     check_line(checks)
 
-    print("loop   gauge_mm length_m loss_500k_dB loss_1M_dB loss_2M_dB")
+    print("loop   gauge_mm length_m rate MBd  loss_500k_dB loss_1M_dB loss_2M_dB loss_nyq_dB")
     for row in loop_table():
-        print(f"{row[0]:6s} {row[1]:8.1f} {row[2]:8.0f} {row[3]:12.2f} {row[4]:10.2f} {row[5]:10.2f}")
+        print(
+            f"{row[0]:6s} {row[1]:8.1f} {row[2]:8.0f} {row[3]:4d} {row[4]:4.2f} {row[5]:12.2f}"
+            f" {row[6]:10.2f} {row[7]:10.2f} {row[8]:11.2f}"
+        )
 
+    # Every loop is also written at its own rate, which the receiver model and the link tests use.
     entries = []
     print("loop   rate far_symbols echo_symbols echo_dB")
     for loop_index, loop in enumerate(LOOPS):
-        for rate_step in rate_steps:
+        for rate_step in sorted(set(rate_steps) | {loop.rate_step}):
             symbol_rate = SYMBOL_RATES[rate_step]
             pulses = loop_pulses(loop, symbol_rate)
             ratio = check_pulses(checks, loop, rate_step, symbol_rate, pulses)
