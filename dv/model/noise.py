@@ -59,16 +59,25 @@ def next_coupling(freq, disturbers=NEXT_DISTURBERS):
     return NEXT_COUPLING * scale * np.abs(freq) ** NEXT_EXPONENT
 
 
+SHAPE_TAPS = np.array(pkgconst.require(["SHAPE_COEF"])["SHAPE_COEF"], dtype=float)
+
+
+def fir_response(taps, freq, spacing):
+    """Sum of taps[n] exp(-j 2 pi f n spacing), by Horner's rule."""
+    delay = np.exp(-2j * np.pi * np.asarray(freq, dtype=float) * spacing)
+    out = np.zeros(delay.shape, dtype=complex)
+    for tap in taps[::-1]:
+        out = out * delay + tap
+    return out
+
+
 def word_rms(gain_code=TX_GAIN_CODE, level_power=LEVEL_POWER):
-    taps = np.array(pkgconst.require(["SHAPE_COEF"])["SHAPE_COEF"], dtype=float)
-    return gain_code / 128.0 * np.sqrt(level_power * np.sum(taps**2) / 4.0)
+    return gain_code / 128.0 * np.sqrt(level_power * np.sum(SHAPE_TAPS**2) / 4.0)
 
 
 def shaping_response(freq, symbol_rate):
-    taps = np.array(pkgconst.require(["SHAPE_COEF"])["SHAPE_COEF"], dtype=float)
     spacing = 1.0 / (channel.DAC_PER_SYMBOL * symbol_rate)
-    n = np.arange(taps.size)
-    return np.exp(-2j * np.pi * np.outer(freq, n) * spacing) @ taps, taps
+    return fir_response(SHAPE_TAPS, freq, spacing), SHAPE_TAPS
 
 
 def transmit_psd(freq, symbol_rate, rms=None):
@@ -109,8 +118,7 @@ def design_fir(target_psd, sample_rate, taps=FIR_TAPS):
 
 
 def fir_psd(fir, sample_rate, freq):
-    n = np.arange(fir.size)
-    response = np.exp(-2j * np.pi * np.outer(freq, n) / sample_rate) @ fir
+    response = fir_response(fir, freq, 1.0 / sample_rate)
     return 2.0 / sample_rate * np.abs(response) ** 2
 
 
