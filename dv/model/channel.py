@@ -258,6 +258,12 @@ def db(x):
     return 10.0 * np.log10(x)
 
 
+def echo_level_db(pulses):
+    """Echo energy over that of the own transmit pulse at the line port of a matched loop."""
+    half = FFT_POINTS // 2
+    return db(energy(pulses["echo_full"][:half]) / energy(pulses["reference"][:half]))
+
+
 # CHECKS
 class Checks:
     def __init__(self):
@@ -343,7 +349,7 @@ def check_pulses(checks, loop, rate_step, symbol_rate, pulses):
         )
 
     # echo level against the transmitted signal
-    ratio = db(energy(echo_full[: FFT_POINTS // 2]) / energy(pulses["reference"][: FFT_POINTS // 2]))
+    ratio = echo_level_db(pulses)
     checks.expect(-20.5 <= ratio <= -9.5, f"{tag} echo {ratio:.1f} dB relative to transmit")
     return ratio
 

@@ -7,6 +7,8 @@ from dataclasses import dataclass
 sys.dont_write_bytecode = True
 sys.path.insert(0, os.path.dirname(os.path.abspath(__file__)))
 
+import math  # noqa: E402
+
 import numpy as np  # noqa: E402
 
 import channel  # noqa: E402
@@ -19,12 +21,20 @@ ACTIVATION_WORD_RMS = float(noise.word_rms(noise.TX_GAIN_CODE, noise.level_power
 FULL_SCALE_SINE_MS = channel.ADC_FULL_SCALE_V**2 / 2.0  # the AGC's attenuation reference at PGA code 0
 POWER_TARGET = pkgconst.register_default("CFG_AGC0", "POWER_TARGET")  # ADC mean square, 128 LSB^2 units
 ERLE_DB = 50.0  # echo left after the canceller, relative to the echo at its input
+ACTIVATION_LEVEL_POWER = noise.level_power(0)
+DATA_LEVEL_POWER = noise.LEVEL_POWER
 NYQUIST_LOSS_STEP_DB = 4.0
+TARGET_SER = 1e-7  # symbol error rate that sets the SNR a constellation needs
+MARGIN_DB = 3.0  # 0.5 dB link window plus the margin monitor's 2.5 dB
+DECISION_SER = 1e-4  # 2-PAM error rate still good enough for decision-directed adaptation
+X_RMS_LOW = 2.0**12  # lowest equalizer input RMS the normalization shift leaves
+G_LIMIT = 16.0  # unsigned Q4.12
+B_LIMIT = 64.0  # 16-bit b in z LSB, 512 to the level unit
 BETA_RATE_STEP = 0
 SWEEP_STEP_M = 50.0
 SWEEP_MAX_LOSS_DB = 68.0
 CORRELATION_POINTS = 1 << 14
-MONTE_CARLO_SYMBOLS = 40000
+MONTE_CARLO_SYMBOLS = 400000
 BOUND_LAGS = 512  # noise autocorrelation kept for the infinite-length bound
 BOUND_POINTS = 4096
 
@@ -65,9 +75,10 @@ def load_receiver():
 
 
 # SIGNAL PATH
-def symbol_gain(rx):
+def symbol_gain(rx, word_rms=None):
     """Line volts of a DAC word of 1 LSB times the level scale k for unit-variance symbols."""
-    k = 2.0 * TRANSMIT_WORD_RMS / np.sqrt(np.sum(rx.shape**2))
+    word_rms = TRANSMIT_WORD_RMS if word_rms is None else word_rms
+    k = 2.0 * word_rms / np.sqrt(np.sum(rx.shape**2))
     return k * channel.DAC_FULL_SCALE_V / channel.DAC_FULL_SCALE_LSB
 
 
@@ -80,23 +91,22 @@ def dac_rate_filter(pulse, taps):
     return out
 
 
-def mean_square_at_adc(pulse_fine, rx):
+def mean_square_at_adc(pulse_fine, rx, word_rms=None):
     """ADC input variance of unit-variance symbols through shaping and this pulse, averaged over phase."""
-    at_adc = dac_rate_filter(pulse_fine, rx.shape) * symbol_gain(rx)
+    at_adc = dac_rate_filter(pulse_fine, rx.shape) * symbol_gain(rx, word_rms)
     return float(np.sum(at_adc**2)) / channel.POINTS_PER_SYMBOL
 
 
-def symbol_response(pulse_fine, rx):
+def symbol_response(pulse_fine, rx, word_rms=None):
     """Matched filter output for one unit symbol, fine grid, volts times filter gain."""
     combined = np.convolve(rx.shape, rx.matched)
-    return dac_rate_filter(pulse_fine, combined) * symbol_gain(rx)
+    return dac_rate_filter(pulse_fine, combined) * symbol_gain(rx, word_rms)
 
 
 # NOISE AT THE MATCHED FILTER OUTPUT
 def adc_rate_autocorrelation(psd_one_sided, sample_rate, rx):
     freq = np.fft.rfftfreq(CORRELATION_POINTS, 1.0 / sample_rate)
-    n = np.arange(rx.matched.size)
-    mf = np.exp(-2j * np.pi * np.outer(freq, n) / sample_rate) @ rx.matched
+    mf = noise.fir_response(rx.matched, freq, 1.0 / sample_rate)
     return np.fft.irfft(psd_one_sided(freq) * np.abs(mf) ** 2 / 2.0, CORRELATION_POINTS) * sample_rate
 
 
@@ -130,18 +140,22 @@ class LoopSetup:
     echo_power: float
     residual_echo: float
     far_power: float
+    symbol_power: float  # level power of the symbols the model's unit variance stands for
+    norm_power: float  # receive-alone equalizer input power, which sets the normalization shift
 
 
-def setup_loop(loop, symbol_rate, rx, scenario, pulses=None):
+def setup_loop(loop, symbol_rate, rx, scenario, pulses=None, receive_alone=False):
+    """Full duplex in the data constellation, or receive alone in 2-PAM with no echo."""
     if pulses is None:
         pulses = channel.loop_pulses(loop, symbol_rate)
     sample_rate = channel.DAC_PER_SYMBOL * symbol_rate
     far = pulses["far"]
     echo = pulses["echo"]
-    response = symbol_response(far, rx)
+    far_rms = ACTIVATION_WORD_RMS if receive_alone else TRANSMIT_WORD_RMS
+    response = symbol_response(far, rx, far_rms)
     echo_response = symbol_response(echo, rx)
 
-    # PGA code from the ADC input power in full duplex
+    # PGA code from the ADC input power, echo included in full duplex
     freq = np.linspace(0.0, sample_rate / 2.0, 4001)
 
     def line_noise(f):
@@ -154,8 +168,8 @@ def setup_loop(loop, symbol_rate, rx, scenario, pulses=None):
         return noise.sampled_psd(line_noise, symbol_rate, f)
 
     noise_var = float(np.trapezoid(sampled(freq), freq))
-    far_var = mean_square_at_adc(far, rx)
-    echo_var = mean_square_at_adc(echo, rx)
+    far_var = mean_square_at_adc(far, rx, far_rms)
+    echo_var = 0.0 if receive_alone else mean_square_at_adc(echo, rx)
     total_rms = np.sqrt(far_var + echo_var + noise_var)
     target = np.sqrt(POWER_TARGET * 128.0) / channel.ADC_FULL_SCALE_LSB * channel.ADC_FULL_SCALE_V
     ideal = 20.0 * np.log10(target / total_rms) / channel.PGA_STEP_DB
@@ -177,12 +191,16 @@ def setup_loop(loop, symbol_rate, rx, scenario, pulses=None):
         tails.append(np.sum(echo_response[offset + span :: channel.POINTS_PER_SYMBOL] ** 2))
     echo_power = float(np.mean(per_phase))
     residual = echo_power * 10.0 ** (-ERLE_DB / 10.0) + float(np.mean(tails))
-    acf[0] += residual
+    if not receive_alone:
+        acf[0] += residual
 
-    activation_var = far_var * (ACTIVATION_WORD_RMS / TRANSMIT_WORD_RMS) ** 2
-    agc_atten = 10.0 * np.log10(FULL_SCALE_SINE_MS / (activation_var + noise_var))
+    activation_scale = (ACTIVATION_WORD_RMS / far_rms) ** 2
+    agc_atten = 10.0 * np.log10(FULL_SCALE_SINE_MS / (far_var * activation_scale + noise_var))
 
-    far_power = float(np.max([np.sum(response[o :: channel.POINTS_PER_SYMBOL] ** 2) for o in range(0, 512, 32)]))
+    # The shift is latched on the receive-alone 2-PAM power, so the echo is left out here in both cases.
+    per_offset = [np.sum(response[o :: channel.POINTS_PER_SYMBOL] ** 2) for o in range(0, 512, 32)]
+    far_power = float(np.max(per_offset))
+    norm_power = float(np.mean(per_offset)) * activation_scale + float(acf[0]) - (0.0 if receive_alone else residual)
     return LoopSetup(
         response=response,
         peak=int(np.argmax(np.abs(response))),
@@ -192,6 +210,8 @@ def setup_loop(loop, symbol_rate, rx, scenario, pulses=None):
         echo_power=echo_power,
         residual_echo=residual,
         far_power=far_power,
+        symbol_power=ACTIVATION_LEVEL_POWER if receive_alone else DATA_LEVEL_POWER,
+        norm_power=norm_power,
     )
 
 
@@ -228,7 +248,7 @@ def solve(setup, phase, rx, noise_acf=None):
     h = sampled_response(setup, phase, before, after)
 
     # H[i, r] = h[i - r], the weight of symbol r (0 is the target, negative is past) in x[k - 23 + i]
-    r_values = np.arange(-after, taps + before)
+    r_values = np.arange(-max(after, rx.fbf_taps), taps + before)
     i_values = np.arange(taps)
     j = i_values[:, None] - r_values[None, :]
     matrix = np.where((j >= -before) & (j <= after), h[np.clip(j + before, 0, h.size - 1)], 0.0)
@@ -255,13 +275,22 @@ def solve(setup, phase, rx, noise_acf=None):
     )
 
 
-SWEEP_FIRST = -640  # 1/128 UI from the response peak
+SWEEP_FIRST = -1024  # 1/128 UI from the response peak
 SWEEP_LAST = 128
 COEF_LIMIT = 2.0  # Q2.14 range of the FFE coefficients
 
 
-def feasible(solution):
-    return bool(np.max(np.abs(solution.ffe[1:] / solution.ffe[0])) < COEF_LIMIT)
+def block_gain(setup, solution):
+    """g in the block's units at the lowest equalizer input RMS that the normalization leaves."""
+    return 512.0 * np.sqrt(setup.symbol_power) * solution.gain * np.sqrt(setup.norm_power) / X_RMS_LOW
+
+
+def feasible(setup, solution):
+    """c inside Q2.14, g inside unsigned Q4.12 and b inside its 16 bits."""
+    c_fits = np.max(np.abs(solution.ffe[1:] / solution.ffe[0])) < COEF_LIMIT
+    g_fits = 0.0 < block_gain(setup, solution) < G_LIMIT
+    b_fits = np.max(np.abs(solution.fbf)) < B_LIMIT
+    return bool(c_fits and g_fits and b_fits)
 
 
 def dfe_bound_db(setup, phase):
@@ -286,6 +315,8 @@ def sweep_phases(setup, rx, phases=None):
 
 def mm_curve(solution):
     """Mueller and Mueller mean, h[-1] - h[1], over the cursor h[0]."""
+    if solution.h[0] == 0.0:
+        return float("nan")
     return (solution.h[-1] - solution.h[1]) / solution.h[0]
 
 
@@ -335,30 +366,93 @@ def slope(solutions, best, key):
 class Analysis:
     solutions: list
     lock: float  # M&M acquisition point, 1/128 UI from the peak
+    at_lock: Solution  # the sweep phase nearest the lock
     tracking: Solution  # MMSE minimum reached downhill from the lock point
-    best_feasible: Solution  # lowest MMSE over the sweep with every |c| below the Q2.14 limit
+    best_feasible: Solution  # MMSE-optimal phase, the least MMSE of the sweep whose coefficients fit
     mm_slope: float
     eq_slope: float
+    feasible_mm_slope: float
+    feasible_eq_slope: float
 
 
 def analyse(setup, rx, phases=None):
     solutions = sweep_phases(setup, rx, phases)
     lock = mm_lock(setup)
+    by_phase = {s.phase: s for s in solutions}
     tracking = descend(solutions, lock)
-    candidates = [s for s in solutions if feasible(s)]
-    best_feasible = min(candidates, key=lambda s: s.mmse) if candidates else tracking
+    candidates = [s for s in solutions if feasible(setup, s)]
+    best_feasible = min(candidates, key=lambda s: s.mmse) if candidates else None
+    optimum = tracking if best_feasible is None else best_feasible
     return Analysis(
         solutions=solutions,
         lock=lock,
+        at_lock=by_phase[int(round(lock))],
         tracking=tracking,
         best_feasible=best_feasible,
         mm_slope=slope(solutions, tracking, mm_curve),
         eq_slope=slope(solutions, tracking, lambda s: s.c_m1),
+        feasible_mm_slope=slope(solutions, optimum, mm_curve),
+        feasible_eq_slope=slope(solutions, optimum, lambda s: s.c_m1),
     )
 
 
-def best_feasible_snr(result):
-    return max(s.snr_db for s in result.solutions)
+# PATH FROM THE LOCK TO THE OPTIMUM
+def required_snr_db(points, ser):
+    """SNR (symbol variance over noise) at which PAM-M on the grid reaches this symbol error rate."""
+    low, high = 0.0, 80.0
+    for _ in range(100):
+        middle = 0.5 * (low + high)
+        spacing = math.sqrt(3.0 * 10.0 ** (middle / 10.0) / (points * points - 1))
+        rate = 2.0 * (1.0 - 1.0 / points) * 0.5 * math.erfc(spacing / math.sqrt(2.0))
+        low, high = (middle, high) if rate > ser else (low, middle)
+    return high
+
+
+CONSTELLATIONS = (2, 4, 8, 16, 32)
+
+
+def largest_constellation(snr_db):
+    """Largest PAM-M whose SNR at the target error rate, plus the margin, is below snr_db (0 for none)."""
+    fitting = [m for m in CONSTELLATIONS if snr_db >= required_snr_db(m, TARGET_SER) + MARGIN_DB]
+    return max(fitting, default=0)
+
+
+@dataclass
+class Path:
+    solutions: list  # receive-alone 2-PAM solutions from the lock to the optimum, in travel order
+    monotonic: bool
+    reversal: float  # largest c[-1] step against the overall direction
+    weakest: Solution  # least unbiased SNR on the way
+    all_feasible: bool
+
+
+def travel_path(alone, rx, start, end):
+    """Receive-alone equalizer along the phase travel from the M&M lock to the optimum."""
+    direction = 1 if end >= start else -1
+    solutions = [solve(alone, phase, rx) for phase in range(start, end + direction, direction)]
+    values = np.array([s.c_m1 for s in solutions])
+    steps = np.diff(values)
+    trend = np.sign(values[-1] - values[0]) if values.size > 1 else 0.0
+    against = -trend * steps if trend != 0.0 else np.abs(steps)
+    reversal = float(np.max(against, initial=0.0))
+    return Path(
+        solutions=solutions,
+        monotonic=reversal <= 2.0**-rx.coef_frac,
+        reversal=reversal,
+        weakest=min(solutions, key=lambda s: s.snr_unbiased_db),
+        all_feasible=all(feasible(alone, s) for s in solutions),
+    )
+
+
+def settling_shift(solutions, target, value):
+    """Steps from the target phase to the nearest phase whose c[-1] crosses value."""
+    phases = np.array([s.phase for s in solutions])
+    offset = np.array([s.c_m1 for s in solutions]) - value
+    crossings = np.nonzero(np.sign(offset[:-1]) != np.sign(offset[1:]))[0]
+    if crossings.size == 0:
+        return float("nan")
+    where = phases[crossings] + offset[crossings] / (offset[crossings] - offset[crossings + 1])
+    return float(where[np.argmin(np.abs(where - target))] - target)
 
 
 def absolute_phase(setup, phase):
@@ -385,7 +479,7 @@ def beta_sweep(rx, symbol_rate, scenario):
             loop = channel.Loop(f"{cable}_{int(length)}", cable, length)
             setup = setup_loop(loop, symbol_rate, rx, scenario)
             result = analyse(setup, rx)
-            best = result.tracking
+            best = result.best_feasible or result.tracking
             rows.append((cable, length, loss, result.lock, best.phase, best.c_m1, best.snr_db, setup.agc_atten))
             length += SWEEP_STEP_M
     return rows
@@ -422,14 +516,12 @@ def monte_carlo_mse(setup, solution, rx, seed=7):
     noise_std = np.sqrt(setup.noise_acf[0])
     # x[n] = sum_j h[j] a[n - j], j from -before
     x = np.convolve(symbols, h)[before : before + symbols.size] + noise_std * rng.standard_normal(symbols.size)
-    start = rx.fbf_taps + after + taps
-    errors = []
-    for k in range(start, symbols.size - before):
-        decided = k - taps + 1
-        window = x[decided : k + 1]  # x[k-23] .. x[k]
-        past = symbols[decided - rx.fbf_taps : decided][::-1]  # a[d-1] .. a[d-96]
-        z = solution.ffe @ window - solution.fbf @ past
-        errors.append(symbols[decided] - z)
+    # z[d] = sum_i ffe[i] x[d + i] - sum_j b[j] a[d - j], cursor on the oldest sample x[d]
+    forward = np.correlate(x, solution.ffe, mode="valid")
+    feedback = np.convolve(symbols, np.concatenate(([0.0], solution.fbf)))
+    first = rx.fbf_taps + after + 1
+    last = symbols.size - before - taps
+    errors = symbols[first:last] - (forward[first:last] - feedback[first:last])
     return float(np.mean(np.square(errors)))
 
 
@@ -458,14 +550,24 @@ def check_noise_paths(checks, rx, symbol_rate, seed=11):
 def check_analysis(checks, tag, setup, result, rx):
     solutions = result.solutions
     best = result.tracking
+    ends = (solutions[0].phase, solutions[-1].phase)
     checks.expect(all(0.0 < s.mmse < 1.0 for s in solutions), f"{tag} MMSE between 0 and the symbol variance")
     checks.expect(np.isfinite(result.lock), f"{tag} M&M has a zero near the peak")
-    checks.expect(
-        best.phase not in (solutions[0].phase, solutions[-1].phase), f"{tag} tracking optimum inside the phase sweep"
-    )
+    checks.expect(best.phase not in ends, f"{tag} tracking optimum inside the phase sweep")
+    checks.expect(result.best_feasible is not None, f"{tag} some phase has coefficients that fit their formats")
+    if result.best_feasible is None:
+        return
+    checks.expect(result.best_feasible.phase not in ends, f"{tag} MMSE-optimal phase inside the phase sweep")
     checks.expect(np.isfinite(result.mm_slope) and result.mm_slope != 0.0, f"{tag} M&M slope at the optimum")
     checks.expect(np.isfinite(result.eq_slope) and result.eq_slope != 0.0, f"{tag} c[-1] slope at the optimum")
+    checks.expect(
+        np.isfinite(result.feasible_eq_slope) and result.feasible_eq_slope != 0.0,
+        f"{tag} c[-1] slope at the MMSE-optimal phase",
+    )
     for candidate in (best, result.best_feasible):
+        bound = dfe_bound_db(setup, candidate.phase)
+        checks.expect(np.isfinite(bound), f"{tag} phase {candidate.phase} noise spectrum is positive")
+        checks.expect(candidate.snr_db <= bound + 0.05, f"{tag} phase {candidate.phase} finite equalizer below the bound")
         white = np.zeros_like(setup.noise_acf)
         white[0] = setup.noise_acf[0]
         reference = solve(setup, candidate.phase, rx, white)
@@ -477,16 +579,26 @@ def check_analysis(checks, tag, setup, result, rx):
 
 
 def write_curves(path, setup, result):
+    optimum = result.best_feasible.phase if result.best_feasible else "none"
     with open(path, "w") as handle:
         handle.write(f"# peak_ui {setup.peak / channel.POINTS_PER_SYMBOL:.6f} mm_lock {result.lock:.2f}")
-        handle.write(f" tracking {result.tracking.phase} best_feasible {result.best_feasible.phase}\n")
-        handle.write("# phase_steps mmse snr_db snr_unbiased_db mm_over_h0 c_m1 gain max_abs_c\n")
+        handle.write(f" tracking {result.tracking.phase} best_feasible {optimum}\n")
+        handle.write("# phase_steps mmse snr_db snr_unbiased_db mm_over_h0 c_m1 gain max_abs_c g_block max_abs_b feasible\n")
         for s in result.solutions:
             largest = np.max(np.abs(s.ffe[1:] / s.ffe[0]))
             handle.write(
                 f"{s.phase} {s.mmse:.9e} {s.snr_db:.4f} {s.snr_unbiased_db:.4f} {mm_curve(s):.6e}"
-                f" {s.c_m1:.6e} {s.gain:.6e} {largest:.4f}\n"
+                f" {s.c_m1:.6e} {s.gain:.6e} {largest:.4f}"
+                f" {block_gain(setup, s):.4f} {np.max(np.abs(s.fbf)):.4f} {int(feasible(setup, s))}\n"
             )
+
+
+def write_path(path, alone, path_result):
+    with open(path, "w") as handle:
+        handle.write("# receive alone, 2-PAM, from the M&M lock to the MMSE-optimal phase\n")
+        handle.write("# phase_steps snr_db snr_unbiased_db c_m1 feasible\n")
+        for s in path_result.solutions:
+            handle.write(f"{s.phase} {s.snr_db:.4f} {s.snr_unbiased_db:.4f} {s.c_m1:.6e} {int(feasible(alone, s))}\n")
 
 
 def main(argv=None):
@@ -499,8 +611,9 @@ def main(argv=None):
         "--beta-noise", choices=[s.name for s in SCENARIOS], default=SCENARIOS[0].name, help="noise of the beta sweep"
     )
     args = parser.parse_args(argv)
-    global TRANSMIT_WORD_RMS, ACTIVATION_WORD_RMS
-    TRANSMIT_WORD_RMS = float(noise.word_rms(args.tx_gain, noise.level_power(args.constellation)))
+    global TRANSMIT_WORD_RMS, ACTIVATION_WORD_RMS, DATA_LEVEL_POWER
+    DATA_LEVEL_POWER = noise.level_power(args.constellation)
+    TRANSMIT_WORD_RMS = float(noise.word_rms(args.tx_gain, DATA_LEVEL_POWER))
     ACTIVATION_WORD_RMS = float(noise.word_rms(args.tx_gain, noise.level_power(0)))
     os.makedirs(args.out, exist_ok=True)
 
@@ -508,28 +621,47 @@ def main(argv=None):
     rx = load_receiver()
     check_receiver(checks, rx)
     symbol_rate = channel.SYMBOL_RATES[BETA_RATE_STEP]
-    check_noise_paths(checks, rx, symbol_rate)
-    nyquist = symbol_rate / 2.0
+    for rate_step in sorted({BETA_RATE_STEP} | {loop.rate_step for loop in channel.LOOPS}):
+        check_noise_paths(checks, rx, channel.SYMBOL_RATES[rate_step])
+    decision_db = required_snr_db(2, DECISION_SER)
     lines = [
         "loop scenario loss_1M_dB loss_nyq_dB index agc_atten_dB agc_index pga echo_over_far_dB mm_lock opt_phase opt_abs_ui opt_frac_steps"
         " snr_dB snr_unb_dB c_m1 mm_slope eq_slope cursor_share feasible_phase feasible_snr_dB feasible_c_m1 dfe_bound_dB"
+        " rate_step symbol_rate_MBd echo_dB lock_phase lock_snr_dB lock_c_m1 feasible_abs_ui feasible_frac_steps"
+        " feasible_snr_unb_dB feasible_mm_slope feasible_eq_slope feasible_g feasible_dfe_bound_dB"
+        " path_steps path_monotonic path_reversal path_min_snr_dB path_min_phase path_feasible path_decisions"
+        " pam4_margin_dB pam32_margin_dB largest_pam alone_c_m1 duplex_shift_steps"
     ]
     for loop in channel.LOOPS:
-        pulses = channel.loop_pulses(loop, symbol_rate)
+        loop_rate = channel.SYMBOL_RATES[loop.rate_step]
+        pulses = channel.loop_pulses(loop, loop_rate)
+        echo_db = channel.echo_level_db(pulses)
         for scenario in SCENARIOS:
             tag = f"{loop.name} {scenario.name}"
-            setup = setup_loop(loop, symbol_rate, rx, scenario, pulses)
+            setup = setup_loop(loop, loop_rate, rx, scenario, pulses)
             result = analyse(setup, rx)
             check_analysis(checks, tag, setup, result, rx)
+            if result.best_feasible is None:
+                continue
             best = result.tracking
             other = result.best_feasible
             absolute = absolute_phase(setup, best.phase)
+            other_absolute = absolute_phase(setup, other.phase)
             bound = dfe_bound_db(setup, best.phase)
-            checks.expect(np.isfinite(bound), f"{tag} noise spectrum is positive")
-            checks.expect(bound >= best_feasible_snr(result) - 0.05, f"{tag} no finite equalizer beats the bound")
-            loss = float(channel.insertion_loss_db(nyquist, loop.cable, loop.length_m))
+            other_bound = dfe_bound_db(setup, other.phase)
+            loss = float(channel.insertion_loss_db(loop_rate / 2.0, loop.cable, loop.length_m))
             index = int(min(rx.beta_num - 1, max(0, np.floor(loss / NYQUIST_LOSS_STEP_DB))))
             agc_index = int(min(rx.beta_num - 1, max(0, np.floor(setup.agc_atten / NYQUIST_LOSS_STEP_DB))))
+
+            # travel in the receive-alone stage, where the equalizer follows the phase on 2-PAM decisions
+            alone = setup_loop(loop, loop_rate, rx, scenario, pulses, receive_alone=True)
+            path = travel_path(alone, rx, result.at_lock.phase, other.phase)
+            decisions = path.weakest.snr_unbiased_db >= decision_db
+            pam4 = other.snr_db - required_snr_db(4, TARGET_SER)
+            pam32 = other.snr_db - required_snr_db(32, TARGET_SER)
+            lock = result.at_lock
+            alone_c_m1 = path.solutions[-1].c_m1
+            shift = settling_shift(result.solutions, other.phase, alone_c_m1)
             lines.append(
                 f"{loop.name} {scenario.name} {float(channel.insertion_loss_db(1e6, loop.cable, loop.length_m)):.2f}"
                 f" {loss:.2f} {index} {setup.agc_atten:.2f} {agc_index} {setup.pga_code}"
@@ -538,9 +670,16 @@ def main(argv=None):
                 f" {best.snr_db:.2f} {best.snr_unbiased_db:.2f} {best.c_m1:.5f}"
                 f" {result.mm_slope:.4e} {result.eq_slope:.4e} {best.cursor_share:.4f}"
                 f" {other.phase} {other.snr_db:.2f} {other.c_m1:.5f} {bound:.2f}"
+                f" {loop.rate_step} {loop_rate / 1e6:.2f} {echo_db:.1f} {lock.phase} {lock.snr_db:.2f} {lock.c_m1:.5f}"
+                f" {other_absolute:.4f} {rx.steps_per_ui * (other_absolute % 1.0):.2f} {other.snr_unbiased_db:.2f}"
+                f" {result.feasible_mm_slope:.4e} {result.feasible_eq_slope:.4e} {block_gain(setup, other):.3f}"
+                f" {other_bound:.2f} {abs(other.phase - lock.phase)} {int(path.monotonic)} {path.reversal:.5f}"
+                f" {path.weakest.snr_unbiased_db:.2f} {path.weakest.phase} {int(path.all_feasible)} {int(decisions)}"
+                f" {pam4:.2f} {pam32:.2f} {largest_constellation(other.snr_db)} {alone_c_m1:.5f} {shift:.1f}"
             )
-            name = f"scurve_{loop.name}_{scenario.name.replace('+', '_')}.txt"
-            write_curves(os.path.join(args.out, name), setup, result)
+            name = f"{loop.name}_{scenario.name.replace('+', '_')}.txt"
+            write_curves(os.path.join(args.out, f"scurve_{name}"), setup, result)
+            write_path(os.path.join(args.out, f"path_{name}"), alone, path)
     print("\n".join(lines))
     with open(os.path.join(args.out, "receiver_results.txt"), "w") as handle:
         handle.write("# " + "\n".join(lines) + "\n")
