@@ -452,7 +452,7 @@ def settling_shift(solutions, target, value):
     if crossings.size == 0:
         return float("nan")
     where = phases[crossings] + offset[crossings] / (offset[crossings] - offset[crossings + 1])
-    return float(where[np.argmin(np.abs(where - target))] - target)
+    return round(float(where[np.argmin(np.abs(where - target))] - target), 1) + 0.0
 
 
 def absolute_phase(setup, phase):
