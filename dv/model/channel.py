@@ -384,7 +384,7 @@ def write_manifest(path, entries):
 def main(argv=None):
     parser = argparse.ArgumentParser(description="Loop, hybrid and front-end pulse responses.")
     parser.add_argument("--out", required=True, help="output folder")
-    parser.add_argument("--rates", default="0-7", help="rate steps, e.g. 0-7 or 0,3")
+    parser.add_argument("--rates", default="0-7", help="rate steps besides each loop's own, e.g. 0-7 or 0,3")
     args = parser.parse_args(argv)
 
     if "-" in args.rates:
