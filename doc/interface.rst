@@ -131,6 +131,41 @@ While ``i_rst_n`` is low, ``o_pready`` is low, ``o_tx_tready`` and ``o_rx_tvalid
 An ``i_phase_ack`` in a cycle with ``i_rst_n`` low is ignored.
 During a soft reset the transmit port does not accept and the receive FIFO is emptied, but a beat that ``o_rx_tvalid`` already offers stays offered and unchanged until it is taken.
 
+Streams
+-------
+
+A beat carries the bits of one symbol of the data constellation in the low bits of ``tdata`` (1 to 5 bits, bit 0 first in time), and the receive port drives the unused bits to zero.
+Each direction of the link opens and closes on its own.
+
+* The transmit port of an end is open from the symbol after its own switch marker (and the gap that follows it) until that end retrains or is reset.
+  ``o_tx_tready`` is low while it is closed, and beats already accepted stay queued.
+* The receive port of an end is open from the symbol after the far end's marker (and gap) until that end retrains or is reset.
+  It gives one beat for every symbol received while it is open, and none otherwise.
+  ``tuser[1]`` marks the first beat of each opening, and ``tuser[0]`` marks a beat decoded while loss of signal was pending, a burst was active or the margin was low.
+* ``STATUS.DATA_MODE``, its interrupt and ``o_link_up`` mean that both directions of the end are open.
+
+Which beats arrive
+~~~~~~~~~~~~~~~~~~
+
+Take the transmit port of end A and the receive port of end B.
+The receive port of B opens on the symbol that carries A's first data symbol, and every data symbol of A carries the oldest queued beat, or an idle beat (all bits of the constellation one) when none is queued.
+So the beats that B gives from one ``tuser[1]`` mark to the next are, in order:
+
+1. the beats still queued at A from its previous opening, then every beat accepted while the port is open, none missing, repeated or reordered, with idle beats wherever A ran out of beats,
+2. then, after A's transmit port has closed, beats decoded from the silent line, until B's receive port closes.
+
+Accepted beats that never arrive are exactly these:
+
+* beats that A sent after B's receive port had closed (B retrained or was reset before A), which are the last beats A sent before its own port closed,
+* beats discarded by a soft or hard reset of A (its transmit FIFO) or of B (its receive FIFO and delay line, and with a hard reset the offered beat),
+* beats flushed by a constellation apply at A (``TX_FLUSH_COUNT``),
+* beats dropped because B's receive FIFO was full (``RX_OVERFLOW_COUNT``), after which the ``tuser[1]`` mark, if it was on the dropped beat, moves to the next beat,
+* every beat of a transmit opening whose marker B did not find, after which both ends retrain on their phase timers.
+
+Beats queued at A when a retrain closes its transmit port are sent first when it opens again.
+Every underrun of an open transmit port counts in ``TX_UNDERRUN_COUNT``, and a closed port counts none.
+A beat marked ``tuser[0]`` may be wrong, and an unmarked beat is wrong only through a decision error that the monitor did not flag.
+
 Registers
 ---------
 

@@ -50,6 +50,10 @@ Ports
      - out
      - 1
      - the transmitter has switched to the data constellation and source
+   * - o_tx_open
+     - out
+     - 1
+     - the transmit direction is open, so the stream may accept beats
    * - o_sat_dac
      - out
      - 1
@@ -106,16 +110,17 @@ The source of each symbol is chosen when it is mapped, from ``i_mode`` as it sta
      - no
    * - ``TXSRC_DATA`` before the switch
      - 2-PAM
-     - beat bit 0, or 1 on underrun
+     - 1 (idle)
      - runs
-     - if ``i_txd_valid``
+     - no
    * - switched (``o_data_active``)
      - data constellation
      - beat bits 0 to b - 1, or all ones on underrun
      - runs
      - if ``i_txd_valid``
 
-* ``o_txd_pop`` is high for one cycle, one clock after the phase-2 strobe, for every symbol whose source is the stream.
+* ``o_txd_pop`` is high for one cycle, one clock after the phase-2 strobe, for every switched symbol.
+  No other symbol takes a beat, so beats leave the FIFO only while the transmit direction is open.
   The beat is taken in the same cycle if ``i_txd_valid`` is high.
   With ``i_txd_valid`` low the symbol is idle (underrun), and gdf_stream counts the pop as an underrun.
 * Upper beat bits beyond the constellation's b bits are ignored.
@@ -143,6 +148,9 @@ The switch runs only in the phases that can lead to data mode (``PHASE_3A``, ``P
 3. The next ``DATA_SWITCH_GAP`` (8) symbols, m + 32 to m + 39, send idle 2-PAM (input bit 1).
 4. From symbol m + 40 the transmitter is switched.
    It sends the data source in the data constellation, and ``o_data_active`` rises in the cycle of that symbol's ``o_sym_valid``.
+
+``o_tx_open`` is high from the cycle after symbol m + 39 is mapped while the transmitter stays switched, and it falls in the first cycle in which ``i_mode`` leaves the switch phases or the marker and data sources, before the next symbol is mapped.
+So it covers the pop of every switched symbol, and the stream can queue a beat for symbol m + 40.
 
 Once started, the sequence runs on whether the source is the marker or data, so the sequencer can move ``tx_src`` from the marker to ``TXSRC_DATA`` when it sees ``o_data_active``.
 The first symbol mapped outside the switch phases, or with any other source, ends it (a retrain goes through ``PHASE_QUIET``, so it always ends it).
