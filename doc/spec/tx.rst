@@ -229,7 +229,9 @@ where a[j] is the level of symbol j (0 for j < 0) and G is ``cfg.tx.gain`` (unsi
 
 * S needs 15 bits signed (at most 31 * 303 = 9393), and S * G needs 23 bits. Nothing is dropped before the rounding.
 * The rounding is half up (toward plus infinity at exactly one half).
-* The clamp is the only saturation point. ``o_sat_dac`` pulses in the cycle the clamped word is loaded into ``o_dac_data``.
+* The clamp is the only saturation point.
+  ``o_sat_dac`` is high for one cycle, the first in which the clamped word stands on ``o_dac_data``.
+  For the word computed after the strobe in cycle t that is cycle t + 4 (see the pipeline below), at least one cycle before the strobe that takes the word.
 * At G = 1.0 a PAM-32 signal can reach 9393 and saturates, a 2-PAM signal peaks at 4848. The gain is set with that headroom in mind.
 
 Pipeline

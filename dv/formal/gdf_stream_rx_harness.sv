@@ -7,7 +7,6 @@ module gdf_stream_rx_harness
     input logic i_dp_rst_n,
 
     input logic   i_rx_invert,
-    input logic   i_data_mode,
     input logic   i_dec_valid,
     input level_t i_dec_level,
     input idx_t   i_dec_idx,
@@ -31,7 +30,6 @@ module gdf_stream_rx_harness
       .i_rst_n          (i_rst_n),
       .i_dp_rst_n       (i_dp_rst_n),
       .i_rx_invert      (i_rx_invert),
-      .i_data_mode      (i_data_mode),
       .i_dec_valid      (i_dec_valid),
       .i_dec_level      (i_dec_level),
       .i_dec_idx        (i_dec_idx),

@@ -15,7 +15,7 @@ module gdf_stream_tx_harness
     input logic       i_rx_tready,
 
     input logic i_txd_pop,
-    input logic i_tx_data_active,
+    input logic i_tx_open,
 
     input logic   i_dec_valid,
     input level_t i_dec_level,
@@ -58,7 +58,7 @@ module gdf_stream_tx_harness
       .o_txd_valid        (txd_valid),
       .o_txd_data         (unused_txd_data),
       .i_txd_pop          (i_txd_pop),
-      .i_tx_data_active   (i_tx_data_active),
+      .i_tx_open          (i_tx_open),
       .o_tx_drained       (tx_drained),
       .i_dec_valid        (i_dec_valid),
       .i_dec_level        (i_dec_level),
@@ -76,7 +76,8 @@ module gdf_stream_tx_harness
 
   // ENVIRONMENT
   // The solver starts from any state, so the first cycle is held in reset. The soft reset
-  // is asserted whenever the hard one is, and decisions are never in consecutive cycles.
+  // is asserted whenever the hard one is, decisions are never in consecutive cycles, and
+  // gdf_tx pops only while its direction is open.
   logic started_r = 1'b0;
   logic dec_valid_r;
 
@@ -91,6 +92,7 @@ module gdf_stream_tx_harness
     end
     assume (i_rst_n || !i_dp_rst_n);
     assume (!(dec_valid_r && i_dec_valid));
+    assume (!i_txd_pop || i_tx_open);
   end
 
   // BEAT ACCOUNTING
@@ -115,25 +117,39 @@ module gdf_stream_tx_harness
     end
   end
 
+  // OLD CONSTELLATION
+  // After an apply outside data mode, and after a drain that a retrain cut short, the beats
+  // still queued must go to a flush.
+  logic must_flush_r;
+
+  always_ff @(posedge i_clk) begin
+    must_flush_r <= i_dp_rst_n && ((u_stream.drain_r && !i_data_mode) ||
+        (i_const_apply && !i_data_mode && !u_stream.drain_r && !u_stream.flush_r));
+  end
+
   // PROPERTIES
   always_ff @(posedge i_clk) begin
     if (started_r) begin
       // No transfer while the data path is in reset
       assert (i_dp_rst_n || (!tx_tready && !txd_valid && !tx_underrun_evt && !tx_flush_drop_evt));
 
-      // Beats accepted in data mode only, and never while a drain is reported
-      assert (!tx_tready || i_data_mode);
+      // Beats accepted only while the direction is open, and never while a drain is reported
+      assert (!tx_tready || i_tx_open);
       assert (!tx_tready || !tx_drained);
 
+      // Beats of the old constellation are flushed, never sent
+      assert (!must_flush_r || !i_dp_rst_n || u_stream.flush_r || (u_stream.tx_count == '0));
+
       // Every accepted beat is sent, dropped by a flush or still queued
-      assert (!i_dp_rst_n || (COUNT_W'(u_stream.unused_tx_count) == queued));
+      assert (!i_dp_rst_n || (COUNT_W'(u_stream.tx_count) == queued));
       assert (!i_dp_rst_n || !(sent && tx_flush_drop_evt));
 
       // A flush of the old constellation's beats sends and accepts nothing
       assert (!u_stream.flush_r || (!txd_valid && !tx_tready));
 
-      // Underrun only for a line pop that finds nothing to send
-      assert (!tx_underrun_evt || (i_txd_pop && !txd_valid && i_data_mode));
+      // Underrun only for a line pop of an open direction that finds nothing to send
+      assert (!tx_underrun_evt || (i_txd_pop && !txd_valid && i_tx_open));
+      assert (!(i_dp_rst_n && i_txd_pop && !txd_valid) || tx_underrun_evt);
     end
   end
 

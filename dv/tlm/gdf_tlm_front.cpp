@@ -12,6 +12,10 @@ int bits_of(int constellation) { return std::min(constellation, static_cast<int>
 
 bool switch_phase(int phase) { return phase == kPhase3a || phase == kPhase3b || phase == kPhase4; }
 
+bool switch_source(const Mode& mode) {
+  return mode.tx_src == kTxData || (mode.tx_src == kTxPattern && mode.tx_pattern == kPatMarker);
+}
+
 }  // namespace
 
 // SCRAMBLER
@@ -55,7 +59,6 @@ void TxModel::reset() {
   symbols_ = 0;
   levels_.fill(0);
   next_word_ = 0;
-  next_sat_ = false;
   scrambler_.reset();
   position_ = 0;
   last_src_ = -1;
@@ -83,11 +86,10 @@ int TxModel::map_bits(const std::vector<int>& bits) {
 int TxModel::map_symbol(const Mode& mode, const Cfg& cfg, bool txd_valid, int txd_data, bool& pop) {
   const int src = mode.tx_src;
   const int pattern = mode.tx_pattern;
-  const bool marker_or_data = src == kTxData || (src == kTxPattern && pattern == kPatMarker);
   pop = false;
 
   // A switch sequence ends at the first symbol outside it
-  if ((sequence_ || switched_) && !(switch_phase(mode.phase) && marker_or_data)) {
+  if ((sequence_ || switched_) && !(switch_phase(mode.phase) && switch_source(mode))) {
     sequence_ = false;
     switched_ = false;
   }
@@ -116,7 +118,7 @@ int TxModel::map_symbol(const Mode& mode, const Cfg& cfg, bool txd_valid, int tx
     }
   } else if (src == kTxSilent) {
     level = 0;
-  } else if (src == kTxIdle || (src == kTxPattern && pattern == kPatMarker)) {
+  } else if (src == kTxIdle || src == kTxData || (src == kTxPattern && pattern == kPatMarker)) {
     level = map_bits({1});
   } else if (src == kTxPattern) {
     int bit;
@@ -128,19 +130,19 @@ int TxModel::map_symbol(const Mode& mode, const Cfg& cfg, bool txd_valid, int tx
       position_ = (position_ + 1) % 16;
     }
     level = map_bits({bit});
-  } else {
-    pop = true;
-    level = map_bits({txd_valid ? (txd_data & 1) : 1});
   }
   last_src_ = src;
   last_pattern_ = pattern;
   return level;
 }
 
+bool TxModel::open(const Mode& mode) const {
+  return switched_ && switch_phase(mode.phase) && switch_source(mode);
+}
+
 TxStrobe TxModel::strobe(const Mode& mode, const Cfg& cfg, bool txd_valid, int txd_data) {
   TxStrobe out;
   out.dac = next_word_;
-  out.sat_dac = next_sat_;
   const int phase = static_cast<int>(strobes_ % 4);
 
   // MAP AFTER A PHASE-2 STROBE
@@ -165,8 +167,8 @@ TxStrobe TxModel::strobe(const Mode& mode, const Cfg& cfg, bool txd_valid, int t
   int64_t sum = 0;
   for (int i = 0; i < 4; ++i) sum += int64_t{kShapeCoef[next_phase + 4 * i]} * levels_[i];
   int64_t word = asr(sum * cfg.tx.gain + 64, 7);
-  next_sat_ = false;
-  next_word_ = static_cast<int>(clamp(word, -8192, 8191, next_sat_));
+  out.sat_dac = false;
+  next_word_ = static_cast<int>(clamp(word, -8192, 8191, out.sat_dac));
   ++strobes_;
   return out;
 }

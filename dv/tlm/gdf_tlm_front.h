@@ -56,7 +56,7 @@ class StreamRxModel {
 // TRANSMITTER
 struct TxStrobe {
   int dac = 0;           // o_dac_data taken at this strobe
-  bool sat_dac = false;  // the clamp acted on that word
+  bool sat_dac = false;  // the clamp acted on the next word, o_sat_dac four clocks after the strobe
   bool mapped = false;   // a symbol was mapped after this strobe (phase 2)
   int level = 0;
   int idx = 0;
@@ -72,6 +72,8 @@ class TxModel {
   void reset();
   TxStrobe strobe(const Mode& mode, const Cfg& cfg, bool txd_valid, int txd_data);
   bool data_active() const { return switched_; }
+  // o_tx_open for the mode of this cycle, before a symbol is mapped in it.
+  bool open(const Mode& mode) const;
   // The word the next strobe takes, already computed after the previous one.
   int next_word() const { return next_word_; }
 
@@ -83,7 +85,6 @@ class TxModel {
   uint64_t symbols_ = 0;
   std::array<int, 4> levels_{};  // a[k-1] .. a[k-4] of the filter
   int next_word_ = 0;
-  bool next_sat_ = false;
   Scrambler scrambler_;
   int position_ = 0;
   int last_src_ = -1, last_pattern_ = -1;

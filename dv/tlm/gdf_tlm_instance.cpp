@@ -103,6 +103,7 @@ InstanceOut InstanceModel::clock(const InstanceIn& in) {
   StreamIn stream_in;
   stream_in.mode = mode;
   stream_in.data_mode = seq_out_.data_mode;
+  stream_in.tx_open = tx_.open(mode);
   stream_in.const_apply = in.const_apply;
   stream_in.tx_tvalid = in.tx_tvalid;
   stream_in.tx_tdata = in.tx_tdata;

@@ -33,7 +33,7 @@ void StreamModel::soft_reset() {
 
 StreamLevels StreamModel::levels(const StreamIn& in) const {
   StreamLevels l;
-  l.tx_tready = in.rst_n && in.dp_rst_n && in.data_mode && tx_fifo_.size() < kTxDepth && !drain_ && !flush_;
+  l.tx_tready = in.rst_n && in.dp_rst_n && in.tx_open && tx_fifo_.size() < kTxDepth && !drain_ && !flush_;
   l.txd_valid = in.rst_n && in.dp_rst_n && !tx_fifo_.empty() && !flush_;
   l.txd_data = tx_fifo_.empty() ? 0 : tx_fifo_.front();
   l.tx_drained = drain_ && tx_fifo_.empty();
@@ -58,27 +58,35 @@ StreamOut StreamModel::clock(const StreamIn& in) {
   out.rx_bits_valid = false;
 
   // TRANSMIT FIFO
+  const bool drain_was = drain_, flush_was = flush_;
   bool popped = in.txd_pop && l.txd_valid;
-  if (in.txd_pop && !l.txd_valid && in.data_mode) events.tx_underrun = true;
-  if (flush_ && !in.txd_pop && !tx_fifo_.empty()) {
+  if (in.txd_pop && !l.txd_valid && in.tx_open) events.tx_underrun = true;
+  if (flush_was && !in.txd_pop && !tx_fifo_.empty()) {
     tx_fifo_.pop_front();
     events.tx_flush_drop = true;
   }
   if (popped) tx_fifo_.pop_front();
   if (in.tx_tvalid && l.tx_tready) tx_fifo_.push_back(in.tx_tdata & 0x1f);
-  if (flush_ && tx_fifo_.empty()) flush_ = false;
-  if (drain_ && !in.data_mode) drain_ = false;
-  if (in.const_apply && !drain_ && !flush_) {
+
+  // DRAIN AND FLUSH, from the state at the start of the cycle
+  const bool left = !tx_fifo_.empty();
+  if (flush_was) flush_ = left;
+  if (drain_was && !in.data_mode) {
+    drain_ = false;
+    flush_ = left;
+  }
+  if (in.const_apply && !drain_was && !flush_was) {
     if (in.data_mode) {
       drain_ = true;
-    } else if (!tx_fifo_.empty()) {
-      flush_ = true;
+    } else {
+      flush_ = left;
     }
   }
 
   // RECEIVE BITS
   if (in.dec_valid) {
     Slot slot;
+    slot.beat = in.dec_data_const;
     slot.bits = demap_.decision(in.dec_level, in.dec_data_const, in.data_const, in.mode.rx_invert);
     StreamOut bits;
     bits.rx_bits_valid = true;
@@ -112,7 +120,6 @@ StreamOut StreamModel::clock(const StreamIn& in) {
   if (!pending_.empty() && pending_.front().first == c) {
     Slot slot = pending_.front().second;
     pending_.pop_front();
-    slot.beat = in.data_mode;
     slot.suspect = in.suspect;
     if (!slot.beat) {
       first_pending_ = true;

@@ -15,6 +15,7 @@ struct StreamIn {
   bool dp_rst_n = true;  // datapath reset, low active
   Mode mode;
   bool data_mode = false;
+  bool tx_open = false;  // gdf_tx switched to data
   bool const_apply = false;
   bool tx_tvalid = false;
   int tx_tdata = 0;
@@ -62,7 +63,7 @@ class StreamModel {
 
  private:
   struct Slot {
-    bool beat = false;
+    bool beat = false;  // decision of an open receive direction
     int bits = 0;
     bool suspect = false;
     bool first = false;

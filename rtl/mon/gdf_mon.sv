@@ -48,7 +48,7 @@ module gdf_mon
   localparam int POWER_DROP = 4;  // power samples keep the upper 16 of the 20 line bits
   localparam int LOS_LEVEL_SHIFT = 4;
   localparam int RATIO_W = 16;
-  localparam int HISTORY = 64;
+  localparam int HISTORY = BURST_WINDOW_MAX;
   localparam int COUNT_W = $clog2(HISTORY) + 1;
   localparam logic [31:0] MSE_RESET = 32'h00FF_FFFF;
 

@@ -115,6 +115,9 @@ package gdf_pkg;
   localparam int SNAP_WORDS = SNAP_G_ADDR + 1;
   localparam int SNAP_READ_LATENCY = 3;  // unit coefficient read ports, fully pipelined
 
+  // MONITOR AND STREAM
+  localparam int BURST_WINDOW_MAX = 64;  // longest burst window, and the receive stream's delay
+
   // EQUALIZER
   localparam int DFE_COEF_EXT = 8;  // stored fraction bits below the visible c, b and g
   localparam int DFE_COEF_ACC_W = C_W + DFE_COEF_EXT;

@@ -22,7 +22,7 @@ module gdf_stream
     output logic                o_txd_valid,
     output logic [BITS_MAX-1:0] o_txd_data,
     input  logic                i_txd_pop,
-    input  logic                i_tx_data_active,
+    input  logic                i_tx_open,
     output logic                o_tx_drained,
 
     input logic   i_dec_valid,
@@ -42,6 +42,7 @@ module gdf_stream
 );
 
   localparam int TX_FIFO_DEPTH = 16;
+  localparam int TX_COUNT_W = $clog2(TX_FIFO_DEPTH) + 1;
 
   // TRANSMIT FIFO
   logic tx_push;
@@ -50,16 +51,20 @@ module gdf_stream
   logic tx_flush_pop;
   logic tx_empty;
   logic tx_full;
-  logic [$clog2(TX_FIFO_DEPTH):0] unused_tx_count;
+  logic tx_left;
+  logic [TX_COUNT_W-1:0] tx_count;
   logic drain_r;
   logic flush_r;
 
-  assign o_tx_tready  = i_dp_rst_n && i_data_mode && !tx_full && !drain_r && !flush_r;
+  assign o_tx_tready  = i_dp_rst_n && i_tx_open && !tx_full && !drain_r && !flush_r;
   assign tx_push      = i_tx_tvalid && o_tx_tready;
   assign o_txd_valid  = i_dp_rst_n && !tx_empty && !flush_r;
   assign tx_line_pop  = i_txd_pop && o_txd_valid;
   assign tx_flush_pop = i_dp_rst_n && flush_r && !tx_empty && !i_txd_pop;
   assign tx_pop       = tx_line_pop || tx_flush_pop;
+
+  // A beat is still queued after this cycle's push and pop.
+  assign tx_left      = (tx_count + TX_COUNT_W'(tx_push)) != TX_COUNT_W'(tx_pop);
 
   gdf_stream_fifo #(
       .DEPTH(TX_FIFO_DEPTH),
@@ -73,33 +78,30 @@ module gdf_stream
       .o_head     (o_txd_data),
       .o_empty    (tx_empty),
       .o_full     (tx_full),
-      .o_count    (unused_tx_count)
+      .o_count    (tx_count)
   );
 
   // CONSTELLATION APPLY
   // Queued beats belong to the old constellation: drain them in data mode, drop them outside it.
+  // A drain that a retrain cuts short hands what is left to a flush.
   always_ff @(posedge i_clk) begin
     if (!i_dp_rst_n) begin
       drain_r <= 1'b0;
       flush_r <= 1'b0;
-    end else begin
-      if (drain_r) begin
-        drain_r <= i_data_mode;
-      end else if (i_const_apply && i_data_mode && !flush_r) begin
-        drain_r <= 1'b1;
-      end
-
-      if (flush_r) begin
-        flush_r <= !tx_empty;
-      end else if (i_const_apply && !i_data_mode && !drain_r) begin
-        flush_r <= !tx_empty;
-      end
+    end else if (drain_r) begin
+      drain_r <= i_data_mode;
+      flush_r <= !i_data_mode && tx_left;
+    end else if (flush_r) begin
+      flush_r <= tx_left;
+    end else if (i_const_apply) begin
+      drain_r <= i_data_mode;
+      flush_r <= !i_data_mode && tx_left;
     end
   end
 
   assign o_tx_drained        = drain_r && tx_empty;
   assign o_tx_flush_drop_evt = tx_flush_pop;
-  assign o_tx_underrun_evt   = i_dp_rst_n && i_txd_pop && !o_txd_valid && i_data_mode;
+  assign o_tx_underrun_evt   = i_dp_rst_n && i_txd_pop && !o_txd_valid && i_tx_open;
 
   // RECEIVE PATH
   gdf_stream_rx u_rx (
@@ -107,7 +109,6 @@ module gdf_stream
       .i_rst_n          (i_rst_n),
       .i_dp_rst_n       (i_dp_rst_n),
       .i_rx_invert      (i_mode.rx_invert),
-      .i_data_mode      (i_data_mode),
       .i_dec_valid      (i_dec_valid),
       .i_dec_level      (i_dec_level),
       .i_dec_idx        (i_dec_idx),
@@ -126,7 +127,7 @@ module gdf_stream
 
   // Only the crossed-pair flag of the mode vector is used here.
   logic unused_inputs;
-  assign unused_inputs = ^{i_mode, i_tx_tdata[7:BITS_MAX], i_tx_data_active};
+  assign unused_inputs = ^{i_mode, i_tx_tdata[7:BITS_MAX]};
 
   // ASSERTIONS
 `ifndef SYNTHESIS
@@ -134,9 +135,13 @@ module gdf_stream
   assert property (@(posedge i_clk) !i_dp_rst_n |-> !o_tx_tready && !o_txd_valid)
   else $error("transmit port open while the datapath is in reset");
 
-  a_tx_ready_in_data_mode :
-  assert property (@(posedge i_clk) o_tx_tready |-> i_data_mode)
-  else $error("transmit ready outside data mode");
+  a_tx_ready_open :
+  assert property (@(posedge i_clk) o_tx_tready |-> i_tx_open)
+  else $error("transmit ready while the direction is closed");
+
+  a_tx_pop_open :
+  assert property (@(posedge i_clk) disable iff (!i_dp_rst_n) tx_line_pop |-> i_tx_open)
+  else $error("beat sent while the direction is closed");
 
   a_tx_pop_one_source :
   assert property (@(posedge i_clk) disable iff (!i_dp_rst_n) !(tx_line_pop && tx_flush_pop))
@@ -165,7 +170,7 @@ module gdf_stream
 
   a_tx_no_loss :
   assert property (@(posedge i_clk) disable iff (!i_dp_rst_n)
-    accepted_r == sent_r + flushed_r + 32'(unused_tx_count))
+    accepted_r == sent_r + flushed_r + 32'(tx_count))
   else $error("transmit beat lost or repeated");
 
   f_tx_ready_room :

@@ -7,7 +7,6 @@ module gdf_stream_rx
     input logic i_dp_rst_n,
 
     input logic   i_rx_invert,
-    input logic   i_data_mode,
     input logic   i_dec_valid,
     input level_t i_dec_level,
     input idx_t   i_dec_idx,
@@ -27,7 +26,7 @@ module gdf_stream_rx
     output logic o_rx_overflow_evt
 );
 
-  localparam int DELAY = 64;  // decisions, covers burst windows up to 64
+  localparam int DELAY = BURST_WINDOW_MAX;  // decisions, covers every burst window
   localparam int DELAY_W = $clog2(DELAY);
   localparam int RX_FIFO_DEPTH = 32;
   localparam int RUN_W = $clog2(SCR_GUARD_RUN + 1);
@@ -43,6 +42,7 @@ module gdf_stream_rx
   logic [BITS_MAX-1:0] gray_bits;
 
   logic demap_valid_r;
+  logic demap_open_r;  // decision of an open receive direction
   logic [BITS_MAX-1:0] demap_bits_r;
   logic [BITS_MAX-1:0] demap_mask_r;  // bits in use, one a position
   idx_t demap_idx_r;
@@ -68,12 +68,14 @@ module gdf_stream_rx
   always_ff @(posedge i_clk) begin
     if (!i_dp_rst_n) begin
       demap_valid_r <= 1'b0;
+      demap_open_r  <= 1'b0;
       demap_bits_r  <= '0;
       demap_mask_r  <= '0;
       demap_idx_r   <= '0;
     end else begin
       demap_valid_r <= i_dec_valid;
       if (i_dec_valid) begin
+        demap_open_r <= i_dec_data_const;
         demap_bits_r <= gray_bits;
         demap_mask_r <= width_mask;
         demap_idx_r  <= i_dec_idx;
@@ -89,6 +91,7 @@ module gdf_stream_rx
   logic [RUN_W-1:0] run_nxt;
   logic last_bit_nxt;
   logic [BITS_MAX-1:0] plain_bits;
+  logic bits_open_r;
   logic line_bit;
   logic guard;
 
@@ -123,9 +126,11 @@ module gdf_stream_rx
       o_rx_bits_valid <= 1'b0;
       o_rx_bits       <= '0;
       o_rx_bits_idx   <= '0;
+      bits_open_r     <= 1'b0;
     end else begin
       o_rx_bits_valid <= demap_valid_r;
       if (demap_valid_r) begin
+        bits_open_r   <= demap_open_r;
         history_r     <= history_nxt;
         run_r         <= run_nxt;
         last_bit_r    <= last_bit_nxt;
@@ -142,6 +147,7 @@ module gdf_stream_rx
   logic [DELAY-1:0] slot_beat_r;
   logic [DELAY-1:0] slot_suspect_r;
   logic write_r;
+  logic write_open_r;
   logic [BITS_MAX-1:0] write_bits_r;
   logic first_pending_r;
   logic first_carry_r;
@@ -166,7 +172,7 @@ module gdf_stream_rx
       .o_rd_data(slot_word)
   );
 
-  assign new_beat    = write_r && i_data_mode;
+  assign new_beat    = write_r && write_open_r;
   assign new_first   = new_beat && first_pending_r;
   assign old_beat    = write_r && slot_beat_r[slot_r];
   assign old_suspect = slot_suspect_r[slot_r] || i_suspect;
@@ -175,6 +181,7 @@ module gdf_stream_rx
   always_ff @(posedge i_clk) begin
     if (!i_dp_rst_n) begin
       write_r         <= 1'b0;
+      write_open_r    <= 1'b0;
       write_bits_r    <= '0;
       slot_r          <= '0;
       slot_beat_r     <= '0;
@@ -183,6 +190,7 @@ module gdf_stream_rx
     end else begin
       write_r <= o_rx_bits_valid;
       if (o_rx_bits_valid) begin
+        write_open_r <= bits_open_r;
         write_bits_r <= o_rx_bits;
       end
       if (write_r) begin
@@ -190,7 +198,7 @@ module gdf_stream_rx
         slot_suspect_r         <= slot_suspect_r | {DELAY{i_suspect}};
         slot_beat_r[slot_r]    <= new_beat;
         slot_suspect_r[slot_r] <= i_suspect;
-        first_pending_r        <= !i_data_mode;
+        first_pending_r        <= !write_open_r;
       end
     end
   end

@@ -73,6 +73,7 @@ module gdf_top
   level_t                         tx_sym_level;
   idx_t                           tx_sym_idx;
   logic                           tx_data_active;
+  logic                           tx_open;
   logic                           tx_drained;
 
   // RECEIVE FRONT END
@@ -214,7 +215,7 @@ module gdf_top
       .o_txd_valid        (txd_valid),
       .o_txd_data         (txd_data),
       .i_txd_pop          (txd_pop),
-      .i_tx_data_active   (tx_data_active),
+      .i_tx_open          (tx_open),
       .o_tx_drained       (tx_drained),
       .i_dec_valid        (dec_valid),
       .i_dec_level        (dec_level),
@@ -244,6 +245,7 @@ module gdf_top
       .o_sym_level  (tx_sym_level),
       .o_sym_idx    (tx_sym_idx),
       .o_data_active(tx_data_active),
+      .o_tx_open    (tx_open),
       .o_sat_dac    (events.sat[SAT_TX_DAC])
   );
 

@@ -15,6 +15,7 @@ module gdf_tx
     output level_t                o_sym_level,
     output idx_t                  o_sym_idx,
     output logic                  o_data_active,
+    output logic                  o_tx_open,
     output logic                  o_sat_dac
 );
 
@@ -126,7 +127,6 @@ module gdf_tx
       default: begin
         case (i_mode.tx_src)
           TXSRC_SILENT: silent = 1'b1;
-          TXSRC_DATA:   from_stream = 1'b1;
 
           TXSRC_PATTERN: begin
             if (i_mode.tx_pattern == PAT_MARKER) begin
@@ -161,6 +161,7 @@ module gdf_tx
 
   // A data symbol always requests a beat, so an empty FIFO shows as an underrun.
   assign o_txd_pop = map_go_r && from_stream;
+  assign o_tx_open = switch_now == SWITCH_DATA;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -282,18 +283,25 @@ module gdf_tx
   end
 
   // GRAY MAP
+  // Scrambled bits above the constellation are zero, so index bit n is the XOR of the word from
+  // bit n up. A width code outside 1 to 5 maps as 2-PAM, so no code leaves the level unknown.
+  logic [2:0] level_shift;
+
   always_comb begin
-    grid_index = '0;
-    for (int n = BITS_MAX - 1; n >= 0; n--) begin
-      if (n == int'(gray_num_bits_r) - 1) begin
-        grid_index[n] = gray_word_r[n];
-      end else if (n < int'(gray_num_bits_r) - 1) begin
-        grid_index[n] = grid_index[n+1] ^ gray_word_r[n];
-      end
+    for (int n = 0; n < BITS_MAX; n++) begin
+      grid_index[n] = ^(gray_word_r >> n);
     end
 
+    case (gray_num_bits_r)
+      BITS_W'(2): level_shift = 3'd3;
+      BITS_W'(3): level_shift = 3'd2;
+      BITS_W'(4): level_shift = 3'd1;
+      BITS_W'(5): level_shift = 3'd0;
+      default:    level_shift = 3'd4;
+    endcase
+
     // Level (2i + 1 - 2^b) * 2^(5 - b), computed as (2i + 1) * 2^(5 - b) - 32 modulo 64.
-    level_grid = ({grid_index, 1'b1} << (BITS_MAX - int'(gray_num_bits_r))) - LEVEL_W'(32);
+    level_grid = ({grid_index, 1'b1} << level_shift) - LEVEL_W'(32);
     level = gray_silent_r ? '0 : level_grid;
   end
 

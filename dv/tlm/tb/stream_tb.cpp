@@ -34,7 +34,7 @@ int main(int argc, char** argv) {
     Mode mode;
     StreamOut expected;
     Scrambler scrambler;
-    bool started = false, data_mode = false, data_flag = false;
+    bool started = false, data_mode = false, data_flag = false, tx_open = false;
     int spacing = 24, slot = 0, idx = 0, data_const = 0, ready_percent = 90;
     uint64_t beats_out = 0, drops = 0, overflows = 0, underruns = 0, beats_in = 0;
 
@@ -66,6 +66,7 @@ int main(int argc, char** argv) {
       in.dp_rst_n = in.rst_n && pick(0, 60000) != 0;
       if (pick(0, 4000) == 0) {
         data_mode = pick(0, 3) != 0;
+        tx_open = pick(0, 3) != 0;
         data_flag = pick(0, 1);
         data_const = pick(0, 7);
         mode.rx_invert = pick(0, 5) == 0;
@@ -74,11 +75,12 @@ int main(int argc, char** argv) {
       }
       in.mode = mode;
       in.data_mode = data_mode;
+      in.tx_open = tx_open;
       in.const_apply = pick(0, 1500) == 0;
       in.tx_tvalid = pick(0, 3) != 0;
       in.tx_tdata = pick(0, 255);
       in.rx_tready = pick(0, 99) < ready_percent;
-      in.txd_pop = slot == 5 && (data_mode ? pick(0, 4) != 0 : pick(0, 9) == 0);
+      in.txd_pop = slot == 5 && tx_open && pick(0, 4) != 0;
       in.suspect = pick(0, 20) == 0;
       if (slot == 0) {
         int constellation = data_flag ? std::min(data_const, 4) : kPam2;
@@ -104,7 +106,7 @@ int main(int argc, char** argv) {
       dut->i_tx_tdata = in.tx_tdata;
       dut->i_rx_tready = in.rx_tready;
       dut->i_txd_pop = in.txd_pop;
-      dut->i_tx_data_active = in.data_mode;
+      dut->i_tx_open = in.tx_open;
       dut->i_dec_valid = in.dec_valid;
       dut->i_dec_level = static_cast<uint8_t>(in.dec_level) & 0x3f;
       dut->i_dec_idx = in.dec_idx;

@@ -245,11 +245,12 @@ int main(int argc, char** argv) {
     Mode mode;
     std::deque<std::pair<uint64_t, TxStrobe>> symbols;
     std::deque<uint64_t> pops;
+    std::deque<uint64_t> sats;
     bool started = false;
-    int gap = 6, next_strobe = 0, block_left = 0, sat_seen = 0, sat_expected = 0;
+    int gap = 6, next_strobe = 0, block_left = 0, sat_seen = 0;
     int txd_data = 0;
     bool txd_valid = false;
-    uint64_t compared = 0, switched = 0;
+    uint64_t compared = 0, switched = 0, opened = 0;
     int expected_dac = 0;
     bool dac_due = false;
 
@@ -309,15 +310,20 @@ int main(int argc, char** argv) {
         bool pop_due = !pops.empty() && pops.front() == cycle;
         if (pop_due) pops.pop_front();
         checks.equal(dut->o_txd_pop, pop_due, "pop, " + at);
-        sat_seen += dut->o_sat_dac;
+        bool sat_due = !sats.empty() && sats.front() == cycle;
+        if (sat_due) sats.pop_front();
+        checks.equal(dut->o_sat_dac, sat_due, "DAC saturation pulse, " + at);
+        sat_seen += sat_due;
       }
       dac_due = false;
 
+      // The last symbol was mapped at least four clocks ago, so the switch state has settled.
+      const bool open_expected = model.open(mode);
       if (strobe) {
         TxStrobe s = model.strobe(mode, cfg, txd_valid, txd_data);
         expected_dac = s.dac;
         dac_due = true;
-        sat_expected += s.sat_dac;
+        if (s.sat_dac) sats.push_back(cycle + 4);
         if (s.mapped) symbols.push_back({cycle + 4, s});
         if (s.pop) pops.push_back(cycle + 1);
       }
@@ -325,7 +331,7 @@ int main(int argc, char** argv) {
         model.reset();
         symbols.clear();
         pops.clear();
-        sat_seen = sat_expected = 0;
+        sats.clear();
       }
 
       drive(dut->i_cfg, pack(package, cfg));
@@ -341,6 +347,10 @@ int main(int argc, char** argv) {
         checks.equal(sign_extend(dut->o_dac_data, 14), expected_dac, "DAC word at the strobe, " + at);
         dac_due = false;
       }
+      if (strobe && started) {
+        checks.equal(dut->o_tx_open, open_expected, "transmit direction open, " + at);
+        opened += open_expected;
+      }
       dut->i_clk = 1;
       dut->eval();
       context.timeInc(1);
@@ -350,8 +360,9 @@ int main(int argc, char** argv) {
 #if VM_COVERAGE
     context.coveragep()->write();
 #endif
-    checks.equal(sat_seen, sat_expected, "DAC saturation pulses since the last reset");
+    checks.expect(sat_seen > 0, "DAC saturation pulses seen");
     checks.expect(switched > 0, "symbols sent after a switch to data");
+    checks.expect(opened > 0, "strobes with the transmit direction open");
     std::printf("result: %llu symbols compared, %llu switched\n", (unsigned long long)compared,
                 (unsigned long long)switched);
   } catch (const std::exception& error) {
