@@ -102,6 +102,7 @@ class Expression {
       while (end < text_.size() && std::isdigit(static_cast<unsigned char>(text_[end]))) ++end;
       int64_t result = std::stoll(text_.substr(at_, end - at_));
       at_ = end;
+      if (at_ < text_.size() && text_[at_] == '\'') return sized(result);
       return result;
     }
     if (std::isalpha(static_cast<unsigned char>(c)) || c == '_') {
@@ -115,6 +116,43 @@ class Expression {
       return found->second;
     }
     fail();
+  }
+
+  // Sized literal such as 23'b101_0000 or 32'h2069_9FB5, at the quote after its size.
+  int64_t sized(int64_t size) {
+    ++at_;
+    if (at_ < text_.size() && (text_[at_] == 's' || text_[at_] == 'S')) ++at_;
+    if (at_ >= text_.size() || size < 1 || size > 63) fail();
+    int radix = 0;
+    switch (std::tolower(static_cast<unsigned char>(text_[at_]))) {
+      case 'b':
+        radix = 2;
+        break;
+      case 'o':
+        radix = 8;
+        break;
+      case 'd':
+        radix = 10;
+        break;
+      case 'h':
+        radix = 16;
+        break;
+      default:
+        fail();
+    }
+    ++at_;
+    uint64_t result = 0;
+    int digits = 0;
+    for (; at_ < text_.size(); ++at_) {
+      char d = static_cast<char>(std::tolower(static_cast<unsigned char>(text_[at_])));
+      if (d == '_') continue;
+      int value = std::isdigit(static_cast<unsigned char>(d)) ? d - '0' : (d >= 'a' && d <= 'f') ? d - 'a' + 10 : 99;
+      if (value >= radix) break;
+      result = result * static_cast<uint64_t>(radix) + static_cast<uint64_t>(value);
+      ++digits;
+    }
+    if (digits == 0 || (result >> size) != 0) fail();
+    return static_cast<int64_t>(result);
   }
 
   std::string text_;
@@ -172,18 +210,33 @@ int Package::type_width(const std::string& declaration, std::string& base) const
 
 void Package::parse(const std::string& text) {
   static const std::regex param(R"(localparam\s+int\s+(\w+)\s*=\s*([^;]+);)");
+  static const std::regex typed(
+      R"(localparam\s+logic\s+(signed\s+)?\[([^\]:]+):([^\]]+)\]\s*(\w+)\s*=\s*([^;]+);)");
   static const std::regex item(
       R"(typedef\s+(enum\s+logic\s*\[([^\]:]+):([^\]]+)\]\s*\{[^}]*\}|logic\s+(signed\s+)?\[([^\]:]+):([^\]]+)\]|struct\s+packed\s*\{([^}]*)\})\s*(\w+)\s*;)");
 
   // Parameters and types are read in text order, so each may use the ones above it.
   static const std::regex any(
-      R"(localparam\s+int\s+\w+\s*=[^;]+;|typedef\s+(enum\s+logic\s*\[[^\]]+\]\s*\{[^}]*\}|logic\s+(signed\s+)?\[[^\]]+\]|struct\s+packed\s*\{[^}]*\})\s*\w+\s*;)");
+      R"(localparam\s+int\s+\w+\s*=[^;]+;|localparam\s+logic\s+(signed\s+)?\[[^\]]+\]\s*\w+\s*=[^;]+;|typedef\s+(enum\s+logic\s*\[[^\]]+\]\s*\{[^}]*\}|logic\s+(signed\s+)?\[[^\]]+\]|struct\s+packed\s*\{[^}]*\})\s*\w+\s*;)");
   for (auto it = std::sregex_iterator(text.begin(), text.end(), any); it != std::sregex_iterator();
        ++it) {
     std::string statement = it->str();
     std::smatch match;
     if (std::regex_match(statement, match, param)) {
       constants_[match[1]] = eval(match[2]);
+      continue;
+    }
+
+    // A typed constant keeps the bits of its declared width, sign-extended when signed.
+    if (std::regex_match(statement, match, typed)) {
+      const int64_t high = eval(match[2]);
+      const int64_t low = eval(match[3]);
+      const int bits = static_cast<int>((high > low ? high - low : low - high) + 1);
+      if (bits > 63) throw std::runtime_error("constant wider than 63 bits in '" + statement + "'");
+      const uint64_t mask = (uint64_t{1} << bits) - 1;
+      int64_t value = static_cast<int64_t>(static_cast<uint64_t>(eval(match[5])) & mask);
+      if (match[1].matched && ((value >> (bits - 1)) & 1)) value -= int64_t{1} << bits;
+      constants_[match[4]] = value;
       continue;
     }
     if (!std::regex_match(statement, match, item))

@@ -29,11 +29,16 @@ constexpr int kGuardBits = 4;
 constexpr int kGuardDataSymbols = 200;
 constexpr int kGuardIdleSymbols = 600;
 constexpr uint32_t kLineMask = 0x7fffff;  // the 23 scrambled bits of the feedback
-constexpr int kGuardRun = 24;             // SCR_GUARD_RUN
 
-// Feedback taps h[2], h[5], h[8], h[16], h[21] and h[23], bit 0 is h[1]
-constexpr uint32_t kLineTaps =
-    (1u << 1) | (1u << 4) | (1u << 7) | (1u << 15) | (1u << 20) | (1u << 22);
+// The model's scrambler and pattern constants must be the package's.
+void check_constants(const Package& package, Checks& checks) {
+  checks.equal(package.constant("SCR_TAPS"), int64_t{kScrTaps}, "SCR_TAPS of the model");
+  checks.equal(package.constant("SCR_GUARD_RUN"), int64_t{kScrGuardRun}, "SCR_GUARD_RUN of the model");
+  checks.equal(package.constant("MARKER_WORD"), int64_t{kMarkerWord}, "MARKER_WORD of the model");
+  checks.equal(package.constant("PAT_WORD_NOT_READY"), int64_t{kPatWords[0]}, "PAT_WORD_NOT_READY of the model");
+  checks.equal(package.constant("PAT_WORD_READY"), int64_t{kPatWords[1]}, "PAT_WORD_READY of the model");
+  checks.equal(package.constant("PAT_WORD_ECHO_CONV"), int64_t{kPatWords[2]}, "PAT_WORD_ECHO_CONV of the model");
+}
 
 // Scrambled bits of a mapped level, first in time at bit 0
 int line_word(int level, int bits) {
@@ -51,6 +56,11 @@ int guard_case(const std::string& package_file, uint64_t max_cycles, VerilatedCo
   Checks checks;
   try {
     Package package(package_file);
+    check_constants(package, checks);
+
+    // Feedback taps h[2], h[5], h[8], h[16], h[21] and h[23] from the package, bit 0 is h[1]
+    const uint32_t line_taps = static_cast<uint32_t>(package.constant("SCR_TAPS"));
+    const int guard_run = static_cast<int>(package.constant("SCR_GUARD_RUN"));
     auto dut = std::make_unique<Vgdf_tx>(&context);
     TxModel model;
     StreamRxModel receiver;
@@ -96,7 +106,7 @@ int guard_case(const std::string& package_file, uint64_t max_cycles, VerilatedCo
         uint32_t history = line;
         txd_data = 1 << kGuardBits;  // an upper bit the constellation ignores
         for (int n = 0; n < kGuardBits; ++n) {
-          const int bit = 1 ^ __builtin_parity(history & kLineTaps);
+          const int bit = 1 ^ __builtin_parity(history & line_taps);
           txd_data |= bit << n;
           history = (history << 1) | 1;
         }
@@ -197,7 +207,7 @@ int guard_case(const std::string& package_file, uint64_t max_cycles, VerilatedCo
     checks.expect(idle_seen >= kGuardIdleSymbols, "idle symbols seen on the line");
     checks.expect(idle_levels.size() > 1, "idle line takes more than one level (" +
                                               std::to_string(idle_levels.size()) + " seen)");
-    checks.expect(longest_run <= kGuardRun + 1,
+    checks.expect(longest_run <= guard_run + 1,
                   "longest idle run of equal line bits " + std::to_string(longest_run));
     std::printf("result: %llu symbols compared, %d data, %d idle, %zu idle levels, ",
                 (unsigned long long)compared, data_seen, idle_seen, idle_levels.size());
@@ -235,6 +245,7 @@ int main(int argc, char** argv) {
   Checks checks;
   try {
     Package package(package_file);
+    check_constants(package, checks);
     auto dut = std::make_unique<Vgdf_tx>(&context);
     TxModel model;
     std::mt19937_64 rng(seed);
