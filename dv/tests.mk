@@ -65,6 +65,7 @@ TESTS += tlm_tx_guard
 TESTS += tlm_agc
 TESTS += tlm_mon
 TESTS += tlm_stream
+TESTS += tlm_stream_session
 TESTS += tlm_seq
 TESTS += tlm_seq_ready
 include dv/tlm/tlm.mk

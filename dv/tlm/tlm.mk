@@ -74,6 +74,14 @@ tlm_stream_FLAGS  = $(TLM_FLAGS)
 tlm_stream_ARGS   = +package=$(RTL_DIR)/pkg/gdf_pkg.sv
 $(eval $(call cpp_test,tlm_stream))
 
+tlm_stream_session_TOP   := gdf_stream
+tlm_stream_session_FILES  = $(tlm_stream_FILES)
+tlm_stream_session_RTL    = $(tlm_stream_RTL)
+tlm_stream_session_FLAGS  = $(TLM_FLAGS)
+tlm_stream_session_ARGS   = +package=$(RTL_DIR)/pkg/gdf_pkg.sv +case=session
+tlm_stream_session_CYCLES := 2100000
+$(eval $(call cpp_test,tlm_stream_session))
+
 tlm_seq_TOP      := gdf_seq
 tlm_seq_FILES     = $(addprefix $(CURDIR)/,dv/tlm/tb/seq_tb.cpp dv/tlm/gdf_tlm_seq.cpp dv/tlm/gdf_tlm_front.cpp $(TLM_MODEL_FILES))
 tlm_seq_RTL       = $(RTL_DIR)/pkg/gdf_pkg.sv $(sort $(wildcard $(RTL_DIR)/seq/*.sv))
