@@ -192,7 +192,9 @@ This gives the nearest level, with a tie between two levels going to the upper o
 
 - e[n] = sat16(a[n] * 512 - z[n]). o_sat_err pulses when the clamp acts.
   Because a[n] is the nearest level and every constellation reaches at least level 16, abs(e) is at most 24,576, so with the present grid the clamp never acts and o_sat_err never pulses.
-- o_err_large is abs(e[n]) > cfg.dfe.err_large, with the magnitude taken of the clamped e (so abs(-32768) = 32768) and err_large unsigned.
+- o_err_large is abs(e[n]) > (cfg.dfe.err_large >> (14 - h)), with the magnitude taken of the clamped e (so abs(-32768) = 32768) and err_large unsigned.
+  The threshold is given at the 2-PAM spacing and halves with each finer constellation, so it keeps its ratio to the half spacing.
+  The reset value (8 levels) is half the half spacing in every constellation: 8 levels in 2-PAM, 4 in PAM-4 and 1 in PAM-16.
 
 The data flag follows these rules.
 

@@ -195,7 +195,7 @@ void DfeModel::slice() {
   out.data_const = data_flag_;
   out.constellation = constellation;
   out.err = e;
-  out.err_large = magnitude > pending_err_large_;
+  out.err_large = magnitude > (pending_err_large_ >> constellation);
 
   decisions_.pop_back();
   decisions_.push_front(level);

@@ -63,7 +63,8 @@ module gdf_dfe_slicer
       o_err     = -16'sh8000;
       o_sat_err = 1'b1;
     end
-    err_limit   = ERR_FULL_W'({1'b0, i_err_large});
+    // The threshold is given at the 2-PAM spacing and halves with each finer constellation.
+    err_limit   = ERR_FULL_W'({1'b0, i_err_large} >> (4'd14 - shift));
     o_err_large = (ERR_FULL_W'(o_err) > err_limit) || (ERR_FULL_W'(o_err) < -err_limit);
   end
 
