@@ -29,7 +29,7 @@ Ports
      - APB4 control
    * - i_paddr
      - in
-     - 12
+     - 13
      - APB4 byte address, word aligned
    * - i_pwdata, i_pstrb, i_pprot
      - in
@@ -169,7 +169,7 @@ A beat marked ``tuser[0]`` may be wrong, and an unmarked beat is wrong only thro
 Registers
 ---------
 
-gdf_regs is an APB4 slave on ``i_clk`` with a 12-bit byte address.
+gdf_regs is an APB4 slave on ``i_clk`` with a 13-bit byte address.
 Registers are 32 bits wide and word aligned, so ``i_paddr[1:0]`` is ignored, and ``i_pprot`` is ignored.
 The register file runs on the hard reset only, so a soft reset keeps every register, counter and interrupt bit.
 ``sw/gdf_regs.h`` gives the same map for software.
@@ -183,7 +183,7 @@ In the next cycle ``o_pready`` is high with ``o_prdata`` and ``o_pslverr``.
 A write takes effect on ``o_cfg`` and on the command outputs from that second cycle.
 While ``i_rst_n`` is low ``o_pready`` stays low, so no transfer completes in reset, and a transfer whose access phase starts in the first cycle after reset is served normally.
 
-``o_pslverr`` is high, the transfer has no effect and ``o_prdata`` is zero when the address holds no register (an offset missing from the register list, including snapshot words 360 and up), or when a write goes to a RO or RC register.
+``o_pslverr`` is high, the transfer has no effect and ``o_prdata`` is zero when the address holds no register (an offset missing from the register list, including snapshot words 600 and up), or when a write goes to a RO or RC register.
 Reads of a W1P register return zero without an error.
 Writes honour ``i_pstrb``: a byte whose strobe is low keeps its bits, and its ones neither clear nor start anything.
 
@@ -239,7 +239,7 @@ Enabling a bit that is already set raises ``o_irq`` at once.
 Snapshot window
 ~~~~~~~~~~~~~~~
 
-Words 0 to 359 of the coefficient snapshot are read at ``SNAP[n]``, in the order of the snapshot word table in the block specification.
+Words 0 to 599 of the coefficient snapshot are read at ``SNAP[n]``, in the order of the snapshot word table in the block specification.
 The RAM is read at the address of the setup phase, so a read whose setup phase falls in a capture or in a soft reset returns zero.
 A snapshot is requested by ``CTRL.SNAP_REQ``, ``STATUS.SNAP_BUSY`` is high while it runs, and ``IRQ_STATUS.SNAP_DONE`` is set when it ends.
 
@@ -512,8 +512,8 @@ Register list
      - CFG_BETA[0..15]
      - RW
      - beta table, one entry a register
-   * - 0x800 to 0xD9C
-     - SNAP[0..359]
+   * - 0x800 to 0x115C
+     - SNAP[0..599]
      - RO
      - snapshot window, zero while a capture runs
 
@@ -965,7 +965,7 @@ The configuration path names the field of ``cfg_t`` that the register drives.
      - 31:16
      - ERR_LARGE
      - 0x1000
-     - error magnitude above which an error is large, Q7.9 (``cfg.dfe.err_large``)
+     - error magnitude above which an error is large, Q7.9 at the 2-PAM spacing, halved for each finer constellation (``cfg.dfe.err_large``)
    * - CFG_TED
      - 0
      - MM_NEGATE
@@ -1120,7 +1120,7 @@ The configuration path names the field of ``cfg_t`` that the register drives.
      - 23:16
      - BURST_WINDOW
      - 0x20
-     - burst window, decisions, 64 at most (``cfg.mon.burst_window``)
+     - burst window, decisions, values above 64 taken as 64 (``cfg.mon.burst_window``)
    * - CFG_MON0
      - 31:24
      - BURST_COUNT
@@ -1130,7 +1130,7 @@ The configuration path names the field of ``cfg_t`` that the register drives.
      - 15:0
      - MARGIN_MSE
      - 0x514
-     - MSE at or above this clears the margin flag, units of MSE (``cfg.mon.margin_mse``)
+     - MSE at or above this clears the margin flag in PAM-4, units of MSE, scaled with the square of the data constellation's spacing (``cfg.mon.margin_mse``)
    * - CFG_MON1
      - 31:16
      - ECHO_RATIO

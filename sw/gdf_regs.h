@@ -512,7 +512,7 @@
 
 /* SNAP: snapshot window, zero while a capture runs (RO) */
 #define GDF_SNAP_OFFSET(n) (0x800u + 4u * (n))
-#define GDF_SNAP_COUNT 360u
+#define GDF_SNAP_COUNT 600u
 #define GDF_SNAP_WORD_SHIFT 0u
 #define GDF_SNAP_WORD_MASK 0xFFFFFFFFu
 
@@ -542,5 +542,6 @@
 #define GDF_SNAP_FFE_BASE 240u
 #define GDF_SNAP_FBF_BASE 263u
 #define GDF_SNAP_G_WORD 359u
+#define GDF_SNAP_STEP_BASE 360u
 
 #endif

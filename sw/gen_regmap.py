@@ -27,7 +27,8 @@ DOC_END = ".. register tables end"
 CFG_BASE = 0x100
 CFG_WORDS = 128  # a power of two, so no index runs past the array
 SNAP_BASE = 0x800
-SNAP_WORDS = 360
+SNAP_WORDS = 600
+REG_ADDR_W = 13  # the snapshot window ends at 0x1160
 
 
 @dataclass
@@ -224,7 +225,7 @@ REGS = [
     ]),
     Reg("CFG_DFE", 0x130, "RW", "equalizer gain and large-error threshold", [
         f("G_INIT", 0, 16, 0x2000, "initial g, unsigned Q4.12", "dfe.g_init"),
-        f("ERR_LARGE", 16, 16, 0x1000, "error magnitude above which an error is large, Q7.9", "dfe.err_large"),
+        f("ERR_LARGE", 16, 16, 0x1000, "error magnitude above which an error is large, Q7.9 at the 2-PAM spacing, halved for each finer constellation", "dfe.err_large"),
     ]),
     Reg("CFG_TED", 0x134, "RW", "timing error detectors", [
         f("MM_NEGATE", 0, 1, 1, "negate the M&M error", "ted.mm_negate"),
@@ -260,11 +261,11 @@ REGS = [
     Reg("CFG_MON0", 0x178, "RW", "monitor averages and burst window", [
         f("MSE_SHIFT", 0, 5, 8, "MSE average time constant", "mon.mse_shift"),
         f("POWER_SHIFT", 8, 5, 8, "power average time constant", "mon.power_shift"),
-        f("BURST_WINDOW", 16, 8, 32, "burst window, decisions, 64 at most", "mon.burst_window"),
+        f("BURST_WINDOW", 16, 8, 32, "burst window, decisions, values above 64 taken as 64", "mon.burst_window"),
         f("BURST_COUNT", 24, 8, 8, "large errors in the window that start a burst, 0 off", "mon.burst_count"),
     ]),
     Reg("CFG_MON1", 0x17C, "RW", "monitor thresholds", [
-        f("MARGIN_MSE", 0, 16, 0x0514, "MSE at or above this clears the margin flag, units of MSE", "mon.margin_mse"),
+        f("MARGIN_MSE", 0, 16, 0x0514, "MSE at or above this clears the margin flag in PAM-4, units of MSE, scaled with the square of the data constellation's spacing", "mon.margin_mse"),
         f("ECHO_RATIO", 16, 16, 0x0042, "residual over input power for echo convergence, Q0.16", "mon.echo_ratio"),
     ]),
     Reg("CFG_LOS", 0x180, "RW", "loss of signal", [
@@ -323,7 +324,7 @@ def check_table():
     for reg in REGS:
         for index in range(reg.count):
             offset = reg.offset + 4 * index
-            assert offset % 4 == 0 and offset < 0x1000, reg.name
+            assert offset % 4 == 0 and offset < (1 << REG_ADDR_W), reg.name
             assert offset not in seen, f"{reg.name} overlaps {seen[offset]}"
             seen[offset] = reg.name
         used = 0
@@ -373,6 +374,7 @@ def emit_header():
     out.append("#define GDF_SNAP_FFE_BASE 240u")
     out.append("#define GDF_SNAP_FBF_BASE 263u")
     out.append("#define GDF_SNAP_G_WORD 359u")
+    out.append("#define GDF_SNAP_STEP_BASE 360u")
     out.append("")
     out.append("#endif")
     return "\n".join(out) + "\n"
@@ -387,7 +389,7 @@ def emit_package():
         "  // Every field of the map is listed, and the register file reads only some of them.",
         "  /* verilator lint_off UNUSEDPARAM */",
         "",
-        "  localparam int REG_ADDR_W = 12;",
+        f"  localparam int REG_ADDR_W = {REG_ADDR_W};",
         f"  localparam int CFG_BASE = 'h{CFG_BASE:03X};",
         f"  localparam int CFG_WORDS = {CFG_WORDS};",
         f"  localparam int SNAP_BASE = 'h{SNAP_BASE:03X};",

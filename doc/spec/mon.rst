@@ -101,6 +101,7 @@ The computation works in units of 1/256 dB.
 TAB[0..31] = 0, 34, 67, 100, 131, 161, 191, 220, 248, 276, 302, 328, 354, 379, 403, 427, 451, 474, 496, 518, 540, 561, 582, 602, 622, 642, 661, 680, 699, 717, 735, 753.
 
 ``o_snr`` follows ``o_mse`` four cycles later.
+A reset puts every stage of that pipeline at the values of the reset MSE, so from the first cycle after a reset ``o_snr`` is 24, the SNR of ``o_mse`` = 65535 in 2-PAM, until the MSE moves.
 
 Flags
 -----
@@ -112,7 +113,7 @@ Flags
      - rule
      - updated
    * - ``o_margin_ok``
-     - ``o_mse`` < ``cfg.mon.margin_mse``
+     - ``o_mse`` < M, the margin threshold of the data constellation (below)
      - every cycle, one cycle behind ``o_mse``
    * - ``o_echo_conv``
      - P < T, with T = sum over i = 0 to 15 of ``echo_ratio[i]`` * (P_in >> (16 - i)).
@@ -128,6 +129,33 @@ Flags
      - LOS below, ``o_burst_active`` or not ``o_margin_ok`` (an OR of the three registers)
      - every cycle
 
+The margin flag asks whether the noise allows the data constellation, so M follows ``cfg.common.data_const`` in every phase, also while the slicer still decides 2-PAM.
+``margin_mse`` is the threshold of PAM-4, and M scales it with the square of the level spacing, so every constellation keeps the same ratio of half spacing to RMS error.
+
+.. list-table::
+   :header-rows: 1
+
+   * - ``data_const``
+     - M
+     - at the reset value 1300
+   * - 2-PAM (0)
+     - min(4 ``margin_mse``, 65535)
+     - 5200
+   * - PAM-4 (1)
+     - ``margin_mse``
+     - 1300 (24.0 dB)
+   * - PAM-8 (2)
+     - ``margin_mse`` >> 2
+     - 325 (30.2 dB)
+   * - PAM-16 (3)
+     - ``margin_mse`` >> 4
+     - 81 (36.3 dB)
+   * - PAM-32 (4 to 7)
+     - ``margin_mse`` >> 6
+     - 20 (42.4 dB)
+
+The SNR in parentheses is that of the active constellation at an MSE equal to M.
+
 In full duplex the residual still carries the far-end signal, so its power says nothing about the echo there.
 The flag then uses the power of the canceller's own error source, which falls with the residual echo.
 
@@ -140,12 +168,14 @@ A ``los_time`` of 0 makes ``o_los`` equal to LOS below.
 Burst detector
 --------------
 
-The detector keeps the large-error marks of the last 64 decisions in a history word H, bit 0 the newest.
+The detector keeps the large-error marks of the last BURST_WINDOW_MAX (64) decisions in a history word H, bit 0 the newest.
+The large-error flag comes from gdf_dfe, whose threshold follows the spacing of the constellation each decision was sliced on, so the detector works the same way in every constellation.
 Decision k arrives in cycle c (``i_dec_valid`` with ``i_err_large``).
 
 * In cycle c the mark is shifted into H.
   If ``i_mode.burst_arm`` is low in cycle c, H is cleared instead.
 * In cycle c + 1 the detector counts the marks in the newest W decisions, with W = min(``burst_window``, 64) as it stood in cycle c.
+  The receive stream delays every beat by 64 decisions, so the suspect mark covers a burst at every window that can be programmed.
 * In cycle c + 2 it updates its state from that count.
 
 .. list-table::
@@ -176,15 +206,16 @@ The stream's suspect mark samples ``o_suspect`` three cycles after ``i_dec_valid
 Coefficient snapshot
 --------------------
 
-A snapshot copies every EC, FFE and FBF coefficient and g, all from one symbol index, into a 512 x 32 two-port RAM that software reads through gdf_regs.
+A snapshot copies every EC, FFE and FBF coefficient, g and every EC step tap, all from one symbol index, into a 1024 x 32 two-port RAM that software reads through gdf_regs.
+The RAM wrapper builds it from two 512-word macros.
 
 1. ``i_snap_req`` starts a capture when none runs, and ``o_snap_busy`` rises in the next cycle.
    A request during a capture is ignored.
 2. At the first ``i_dec_valid`` in a cycle with ``o_snap_busy`` high, ``o_snap_hold`` rises in the following cycle and ``o_snap_idx`` takes ``i_dec_idx``.
    The units make no coefficient write while ``o_snap_hold`` is high, starting at their own receive symbol boundary.
 3. Reading starts in the cycle after the second ``i_rx_valid`` that follows the rise of ``o_snap_hold``, so every pass that began before the hold has finished.
-4. Words 0 to 359 are read one a cycle.
-   ``o_snap_rd`` is high for each, with ``o_snap_addr`` equal to the word for words 0 to 239 (EC) and to the word minus 240 for words 240 to 359 (DFE).
+4. Words 0 to 599 are read one a cycle.
+   ``o_snap_rd`` is high for each, with ``o_snap_addr`` equal to the word for words 0 to 239 (EC), to the word minus 240 for words 240 to 359 (DFE) and to the word minus 120 for words 360 to 599 (EC step taps, at the canceller's addresses 240 to 479).
    Both units see every read, and the monitor takes the data SNAP_READ_LATENCY (3) cycles later from ``i_ec_snap_data`` or ``i_dfe_snap_data`` by the range of the word.
    It writes the data to RAM word w one cycle after that.
 5. In the cycle after the last write, ``o_snap_hold`` and ``o_snap_busy`` fall and ``o_snap_done`` pulses.
@@ -202,7 +233,9 @@ A snapshot copies every EC, FFE and FBF coefficient and g, all from one symbol i
      - FBF b[1] to b[96]
    * - 359
      - g
-   * - 360 to 511
+   * - 360 to 599
+     - EC step taps s[0] to s[239], sign-extended
+   * - 600 to 1023
      - not written
 
 Each word is taken as the unit drives it, in 32 bits.
@@ -231,8 +264,7 @@ Configuration
    * - ``power_shift``
      - time constant of the three power averages, 2^s symbols
    * - ``margin_mse``
-     - MSE threshold, units of ``o_mse``.
-       The threshold belongs to the data constellation, and software sets it with the constellation.
+     - MSE threshold of PAM-4, units of ``o_mse``, scaled for the other constellations as above.
        The reset value 1300 (1.27 level^2) is a slicer SNR of 24 dB in PAM-4, the reset constellation, which is about 2.5 dB above the SNR at which PAM-4 reaches a symbol error rate of 1e-7.
        The reference loops give 27 to 31 dB, which is too little for PAM-16 (about 34 dB), so PAM-4 is the reset constellation
    * - ``echo_ratio``
@@ -243,7 +275,7 @@ Configuration
    * - ``los_time``
      - P_res updates below the threshold before LOS
    * - ``burst_window``
-     - decisions in the burst window, 64 at most
+     - decisions in the burst window, values above BURST_WINDOW_MAX (64) taken as 64
    * - ``burst_count``
      - large errors in the window that start a burst, 0 turns detection off
    * - ``burst_limit``

@@ -192,6 +192,19 @@ gdf_seq drives ``mode_t`` to every unit.
 It changes only in the cycle of a receive symbol tick (``o_rx_valid`` of gdf_rxfe), so every unit sees one mode for the whole of each receive symbol.
 Units that are not symbol-aligned to the receiver (the transmitter) take a mode change at their next own symbol boundary.
 
+Open directions
+---------------
+
+Each direction of the link opens on its own, and every unit uses this one definition.
+
+* The transmit direction is open while gdf_tx is switched to data (its ``o_tx_open``), from the symbol after the own marker and gap.
+* The receive direction is open for every decision that gdf_dfe slices in the data constellation (its ``o_dec_data_const``), from the symbol after the far end's marker and gap.
+* Both close at a retrain, a soft reset and a hard reset.
+
+The stream takes transmit beats and gives receive beats only while their direction is open, the first-beat tuser bit marks the first beat of each receive opening, and underruns count only while the transmit direction is open.
+Data mode is the state in which both directions are open, and it drives ``STATUS.DATA_MODE``, its interrupt and ``o_link_up``.
+The stream section of this specification gives the rule of which beats of a session arrive.
+
 Saturation points
 -----------------
 

@@ -17,14 +17,40 @@ constexpr int kSnrTab[32] = {0,   34,  67,  100, 131, 161, 191, 220, 248, 276, 3
                              328, 354, 379, 403, 427, 451, 474, 496, 518, 540, 561,
                              582, 602, 622, 642, 661, 680, 699, 717, 735, 753};
 constexpr int kSnrK[5] = {13871, 14120, 14174, 14187, 14190};
-constexpr int kSnapWords = 360;
+constexpr int kSnapWords = 600;
 constexpr int kSnapEcWords = 240;
+constexpr int kSnapStepBase = 360;  // EC step taps s[0..239], read at canceller addresses 240 up
+constexpr int kSnapRamWords = 1024;
+
+// Snapshot word w on the units' read port, and whether the equalizer answers it
+int snap_address(int word) {
+  if (word >= kSnapStepBase) return word - kSnapStepBase + kSnapEcWords;
+  return word < kSnapEcWords ? word : word - kSnapEcWords;
+}
+
+bool snap_from_dfe(int word) { return word >= kSnapEcWords && word < kSnapStepBase; }
 
 }  // namespace
 
 uint64_t MonModel::average(uint64_t a, int64_t v, int shift) {
   int64_t difference = v * v - static_cast<int64_t>(a);
   return static_cast<uint64_t>(static_cast<int64_t>(a) + asr(difference, shift));
+}
+
+int MonModel::margin_threshold(const Cfg& cfg) {
+  const int margin = cfg.mon.margin_mse;
+  switch (cfg.common.data_const) {
+    case kPam2:
+      return std::min(margin * 4, 65535);
+    case kPam4:
+      return margin;
+    case kPam8:
+      return margin >> 2;
+    case kPam16:
+      return margin >> 4;
+    default:
+      return margin >> 6;
+  }
 }
 
 int MonModel::snr_of(int mse, int constellation) {
@@ -74,7 +100,7 @@ MonOut MonModel::clock(const MonIn& in, const Mode& mode, const Cfg& cfg) {
     mse_ = average(mse_, in.err, cfg.mon.mse_shift);
     mse_due_.push_back({c + kVisible, mse_});
     sat_due_.push_back({c + kVisible, mse_ >= (uint64_t{1} << 24)});
-    int window = std::min(cfg.mon.burst_window, 64);
+    int window = std::min(cfg.mon.burst_window, kBurstWindowMax);
     if (mode.burst_arm) {
       history_ = (history_ << 1) | (in.err_large ? 1u : 0u);
     } else {
@@ -140,7 +166,7 @@ MonOut MonModel::clock(const MonIn& in, const Mode& mode, const Cfg& cfg) {
   }
 
   // Flags one cycle behind the averages they read
-  out.margin_ok = out.mse < cfg.mon.margin_mse;
+  out.margin_ok = out.mse < margin_threshold(cfg);
   if (!below_due_.empty() && below_due_.front() == c) {
     below_due_.pop_front();
     out.los_below = p_res_seen_ < static_cast<uint64_t>(cfg.mon.los_level) * 16;
@@ -183,11 +209,11 @@ MonOut MonModel::clock(const MonIn& in, const Mode& mode, const Cfg& cfg) {
   const bool hold_now = out.snap_hold;
   out.snap_done = false;
   out.snap_rdata = rdata_;
-  rdata_ = busy_now ? 0u : ram_[in.snap_raddr & 511];
+  rdata_ = busy_now ? 0u : ram_[in.snap_raddr & (kSnapRamWords - 1)];
   if (!captures_.empty() && captures_.front().cycle == c) {
     int word = captures_.front().value;
     captures_.pop_front();
-    writes_.push_back({c + 1, {word, word < kSnapEcWords ? in.ec_snap_data : in.dfe_snap_data}});
+    writes_.push_back({c + 1, {word, snap_from_dfe(word) ? in.dfe_snap_data : in.ec_snap_data}});
   }
   if (!writes_.empty() && writes_.front().cycle == c) {
     int word = writes_.front().value.first;
@@ -204,7 +230,7 @@ MonOut MonModel::clock(const MonIn& in, const Mode& mode, const Cfg& cfg) {
   if (read_start_ >= 0 && c + 1 >= read_start_ && c + 1 < read_start_ + kSnapWords) {
     int word = static_cast<int>(c + 1 - read_start_);
     out.snap_rd = true;
-    out.snap_addr = word < kSnapEcWords ? word : word - kSnapEcWords;
+    out.snap_addr = snap_address(word);
     captures_.push_back({c + 1 + kSnapReadLatency, word});
   }
   if (hold_now && read_start_ < 0 && in.rx_valid && ++rx_after_hold_ == 2) {

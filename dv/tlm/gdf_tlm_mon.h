@@ -48,8 +48,10 @@ class MonModel {
   void reset();
   MonOut clock(const MonIn& in, const Mode& mode, const Cfg& cfg);
   static int snr_of(int mse, int constellation);
+  // MSE below which the margin flag is set, for the active data constellation
+  static int margin_threshold(const Cfg& cfg);
   // A snapshot word was written since the model started; the RAM starts unknown.
-  bool word_known(int address) const { return known_[address & 511]; }
+  bool word_known(int address) const { return known_[address & 1023]; }
 
  private:
   template <typename T>
@@ -75,9 +77,9 @@ class MonModel {
   int below_count_ = 0;
   int duration_ = 0;
   // Snapshot
-  std::array<uint32_t, 512> ram_{};
+  std::array<uint32_t, 1024> ram_{};
   uint32_t rdata_{};  // RAM word registered once more before the port
-  std::array<bool, 512> known_{};
+  std::array<bool, 1024> known_{};
   int rx_after_hold_ = 0;
   int64_t read_start_ = -1;  // cycle of the read of word 0
   std::deque<Due<int>> captures_;  // words whose read data is taken in that cycle

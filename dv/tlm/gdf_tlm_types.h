@@ -20,6 +20,7 @@ constexpr int kFfeTaps = 24;
 constexpr int kFbfTaps = 96;
 constexpr int kDfeDecLatency = 21;
 constexpr int kSnapReadLatency = 3;
+constexpr int kBurstWindowMax = 64;  // BURST_WINDOW_MAX
 
 enum Phase { kPhaseQuiet = 0, kPhase1, kPhase2, kPhase3a, kPhase3b, kPhase4 };
 enum Constellation { kPam2 = 0, kPam4, kPam8, kPam16, kPam32 };

@@ -210,13 +210,27 @@ module gdf_mon
   assign o_sat_mon     = (mse_written && (mse_avg[31:24] != '0)) || err_sample_sat_r;
 
   // MARGIN
+  // margin_mse belongs to PAM-4 and scales with the square of the data constellation's spacing.
+  logic [15:0] margin_threshold;
   logic margin_ok_r;
+
+  always_comb begin
+    case (i_cfg.common.data_const)
+      CONST_PAM2: begin
+        margin_threshold = (i_cfg.mon.margin_mse[15:14] != '0) ? 16'hFFFF : {i_cfg.mon.margin_mse[13:0], 2'b00};
+      end
+      CONST_PAM4:  margin_threshold = i_cfg.mon.margin_mse;
+      CONST_PAM8:  margin_threshold = i_cfg.mon.margin_mse >> 2;
+      CONST_PAM16: margin_threshold = i_cfg.mon.margin_mse >> 4;
+      default:     margin_threshold = i_cfg.mon.margin_mse >> 6;
+    endcase
+  end
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       margin_ok_r <= 1'b0;
     end else begin
-      margin_ok_r <= o_mse < i_cfg.mon.margin_mse;
+      margin_ok_r <= o_mse < margin_threshold;
     end
   end
 
@@ -248,16 +262,24 @@ module gdf_mon
 
   assign snr_fine = SIGNAL_LOG[snr_const_r[2]] - mse_log_r + SNR_W'(32);
 
+  // Reset puts every stage at the values of the reset MSE (65535) in 2-PAM, so o_snr reads the
+  // SNR of that MSE from the first cycle instead of the result of an all-zero pipeline.
+  localparam logic [3:0] RESET_LEAD = 4'd15;
+  localparam logic [4:0] RESET_MANTISSA = 5'd31;
+  localparam logic [SNR_W-1:0] RESET_OCTAVE_LOG = LOG2_STEP * SNR_W'(RESET_LEAD);
+  localparam logic [SNR_W-1:0] RESET_MSE_LOG = RESET_OCTAVE_LOG + SNR_W'(LOG_TABLE[RESET_MANTISSA]);
+  localparam logic [SNR_W-1:0] RESET_SNR_FINE = SIGNAL_LOG[CONST_PAM2] - RESET_MSE_LOG + SNR_W'(32);
+
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      lead_r         <= '0;
-      mantissa_r     <= '0;
-      octave_log_r   <= '0;
-      fraction_log_r <= '0;
-      mse_log_r      <= '0;
+      lead_r         <= RESET_LEAD;
+      mantissa_r     <= RESET_MANTISSA;
+      octave_log_r   <= RESET_OCTAVE_LOG;
+      fraction_log_r <= LOG_TABLE[RESET_MANTISSA];
+      mse_log_r      <= RESET_MSE_LOG;
       mse_zero_r     <= '0;
       snr_const_r    <= '{default: CONST_PAM2};
-      snr_r          <= '0;
+      snr_r          <= RESET_SNR_FINE[13:6];
     end else begin
       lead_r <= lead;
       mantissa_r <= normalized[14:10];

@@ -102,11 +102,27 @@ module gdf_mon_snap
   end
 
   // READ PORTS
+  // Words before the equalizer's and the step taps after it come from the canceller.
+  logic word_dfe;
+  logic word_step;
+
+  assign word_dfe  = (word_r >= SNAP_ADDR_W'(SNAP_FFE_BASE)) && (word_r < SNAP_ADDR_W'(SNAP_STEP_BASE));
+  assign word_step = word_r >= SNAP_ADDR_W'(SNAP_STEP_BASE);
   assign o_snap_rd = (state_r == SNAP_READ);
-  assign o_snap_addr = (word_r < SNAP_ADDR_W'(SNAP_FFE_BASE)) ? word_r : word_r - SNAP_ADDR_W'(SNAP_FFE_BASE);
+
+  always_comb begin
+    if (word_step) begin
+      o_snap_addr = word_r - SNAP_ADDR_W'(SNAP_STEP_BASE - SNAP_EC_STEP_ADDR);
+    end else if (word_dfe) begin
+      o_snap_addr = word_r - SNAP_ADDR_W'(SNAP_FFE_BASE);
+    end else begin
+      o_snap_addr = word_r;
+    end
+  end
 
   // RETURN PIPELINE
   logic [SNAP_READ_LATENCY-1:0] return_valid_r;
+  logic [SNAP_READ_LATENCY-1:0] return_dfe_r;
   logic [SNAP_ADDR_W-1:0] return_word_r[SNAP_READ_LATENCY];
   logic write_r;
   logic [SNAP_ADDR_W-1:0] write_word_r;
@@ -118,6 +134,7 @@ module gdf_mon_snap
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       return_valid_r <= '0;
+      return_dfe_r   <= '0;
       write_r        <= 1'b0;
       write_word_r   <= '0;
       write_data_r   <= '0;
@@ -126,6 +143,7 @@ module gdf_mon_snap
       end
     end else begin
       return_valid_r   <= {return_valid_r[SNAP_READ_LATENCY-2:0], o_snap_rd};
+      return_dfe_r     <= {return_dfe_r[SNAP_READ_LATENCY-2:0], word_dfe};
       return_word_r[0] <= word_r;
       for (int stage = 1; stage < SNAP_READ_LATENCY; stage++) begin
         return_word_r[stage] <= return_word_r[stage-1];
@@ -133,7 +151,7 @@ module gdf_mon_snap
       write_r <= return_valid_r[SNAP_READ_LATENCY-1];
       if (return_valid_r[SNAP_READ_LATENCY-1]) begin
         write_word_r <= arrived_word;
-        write_data_r <= (arrived_word < SNAP_ADDR_W'(SNAP_FFE_BASE)) ? i_ec_snap_data : i_dfe_snap_data;
+        write_data_r <= return_dfe_r[SNAP_READ_LATENCY-1] ? i_dfe_snap_data : i_ec_snap_data;
       end
     end
   end
@@ -194,7 +212,11 @@ module gdf_mon_snap
   else $error("snapshot done with the capture still open");
 
   a_hold_stable :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) $fell(o_snap_hold) |-> o_snap_done)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $fell(
+      o_snap_hold
+  ) && $past(
+      i_rst_n
+  ) |-> o_snap_done)
   else $error("hold dropped before the last write");
 
   f_addr_range :

@@ -105,14 +105,17 @@ package gdf_pkg;
   localparam int EC_RES_LATENCY = 32;  // clocks from i_rx_valid to o_res_valid
   localparam int EC_MIN_SPACING = 22;  // clocks between receive symbols the unit accepts
 
-  // Snapshot word order: EC taps, FFE precursor taps c[-23]..c[-1], FBF taps b[1]..b[96], g.
+  // Snapshot word order: EC taps, FFE precursor taps c[-23]..c[-1], FBF taps b[1]..b[96], g,
+  // EC step taps.
   localparam int SNAP_W = 32;
-  localparam int SNAP_ADDR_W = 9;
+  localparam int SNAP_ADDR_W = 10;
   localparam int SNAP_EC_BASE = 0;
   localparam int SNAP_FFE_BASE = SNAP_EC_BASE + EC_TAPS;
   localparam int SNAP_FBF_BASE = SNAP_FFE_BASE + FFE_TAPS - 1;
   localparam int SNAP_G_ADDR = SNAP_FBF_BASE + FBF_TAPS;
-  localparam int SNAP_WORDS = SNAP_G_ADDR + 1;
+  localparam int SNAP_STEP_BASE = SNAP_G_ADDR + 1;
+  localparam int SNAP_WORDS = SNAP_STEP_BASE + EC_TAPS;
+  localparam int SNAP_EC_STEP_ADDR = EC_TAPS;  // address of s[0] on the canceller's read port
   localparam int SNAP_READ_LATENCY = 3;  // unit coefficient read ports, fully pipelined
 
   // MONITOR AND STREAM
@@ -128,7 +131,7 @@ package gdf_pkg;
   localparam int DFE_FBF_LANES = 8;
   localparam int DFE_DEC_LATENCY = 21;  // clocks from i_res_valid to o_dec_valid
   localparam int DFE_PASS_CLOCKS = 21;  // shortest residual spacing the equalizer takes
-  localparam int DFE_SNAP_WORDS = SNAP_WORDS - SNAP_FFE_BASE;  // c[-23]..c[-1], b[1]..b[96], g
+  localparam int DFE_SNAP_WORDS = SNAP_STEP_BASE - SNAP_FFE_BASE;  // c[-23]..c[-1], b[1]..b[96], g
 
   // SHAPING AND MATCHED FILTER
   // Root raised cosine, roll-off 0.5, four samples per symbol, 16 taps, peak scaled to 255.

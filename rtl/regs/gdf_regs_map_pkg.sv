@@ -4,11 +4,11 @@ package gdf_regs_map_pkg;
   // Every field of the map is listed, and the register file reads only some of them.
   /* verilator lint_off UNUSEDPARAM */
 
-  localparam int REG_ADDR_W = 12;
+  localparam int REG_ADDR_W = 13;
   localparam int CFG_BASE = 'h100;
   localparam int CFG_WORDS = 128;
   localparam int SNAP_BASE = 'h800;
-  localparam int SNAP_WINDOW_WORDS = 360;
+  localparam int SNAP_WINDOW_WORDS = 600;
 
   // ID
   localparam int ID_ADDR = 'h000;
@@ -601,7 +601,7 @@ package gdf_regs_map_pkg;
 
   // SNAP
   localparam int SNAP_ADDR = 'h800;
-  localparam int SNAP_COUNT = 360;
+  localparam int SNAP_COUNT = 600;
   localparam int SNAP_WORD_LSB = 0;
   localparam int SNAP_WORD_W = 32;
 

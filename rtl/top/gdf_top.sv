@@ -9,7 +9,7 @@ module gdf_top
     input  logic        i_psel,
     input  logic        i_penable,
     input  logic        i_pwrite,
-    input  logic [11:0] i_paddr,
+    input  logic [12:0] i_paddr,
     input  logic [31:0] i_pwdata,
     input  logic [ 3:0] i_pstrb,
     input  logic [ 2:0] i_pprot,

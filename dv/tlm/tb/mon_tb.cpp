@@ -39,7 +39,8 @@ int main(int argc, char** argv) {
     bool started = false;
     int spacing = 40, slot = 0;
     double rx_scale = 20000.0, res_scale = 300.0, err_scale = 500.0;
-    uint64_t bursts = 0, next_settings = 0, reset_end = 0, snaps = 0;
+    uint64_t bursts = 0, next_settings = 0, reset_end = 0, snaps = 0, snr_after_reset = 0;
+    bool margin_seen[5][2] = {};
     int dec_idx = 0, last_raddr = 0, older_raddr = 0;
     bool read_while_busy = false;  // the read now returning was made while busy
     bool older_while_busy = false;
@@ -54,12 +55,15 @@ int main(int argc, char** argv) {
       // OBSERVE
       if (started) {
         checks.equal(dut->o_mse, expected.mse, "MSE, " + at);
-        // The SNR pipeline restarts from zeros at reset, which the
-        // specification leaves open, so the first cycles are not compared.
-        if (cycle >= reset_end + 7) checks.equal(dut->o_snr, expected.snr, "SNR, " + at);
+        checks.equal(dut->o_snr, expected.snr, "SNR, " + at);
+        if (cycle < reset_end + 8) {
+          checks.equal(dut->o_snr, MonModel::snr_of(0xffff, kPam2), "SNR of the reset MSE, " + at);
+          ++snr_after_reset;
+        }
         checks.equal(dut->o_input_power, expected.input_power, "input power, " + at);
         checks.equal(dut->o_resid_power, expected.resid_power, "residual power, " + at);
         checks.equal(dut->o_margin_ok, expected.margin_ok, "margin, " + at);
+        margin_seen[std::min(cfg.common.data_const, 4)][expected.margin_ok] = true;
         checks.equal(dut->o_echo_conv, expected.echo_conv, "echo converged, " + at);
         checks.equal(dut->o_los, expected.los, "loss of signal, " + at);
         checks.equal(dut->o_suspect, expected.suspect, "suspect, " + at);
@@ -93,6 +97,15 @@ int main(int argc, char** argv) {
         cfg.mon.burst_count = pick(0, 20);
         cfg.mon.burst_limit = pick(0, 60);
         cfg.common.data_const = pick(0, 7);
+
+        // Mostly a threshold near the present MSE for the chosen constellation, so the flag moves
+        if (pick(0, 2) != 0) {
+          const int scale[5] = {-2, 0, 2, 4, 6};
+          const int shift = scale[std::min(cfg.common.data_const, 4)];
+          const double target = std::max(expected.mse, 1) * std::exp2(shift) *
+                                std::uniform_real_distribution<double>(0.5, 2.0)(rng);
+          cfg.mon.margin_mse = static_cast<int>(std::min(target, 65535.0));
+        }
         spacing = pick(24, 64);
         slot = 0;
         rx_scale = std::exp(std::uniform_real_distribution<double>(3.0, 12.0)(rng));
@@ -118,7 +131,7 @@ int main(int argc, char** argv) {
       in.snap_req = pick(0, 5000) == 0;
       in.ec_snap_data = static_cast<uint32_t>(rng());
       in.dfe_snap_data = static_cast<uint32_t>(rng());
-      in.snap_raddr = pick(0, 511);
+      in.snap_raddr = pick(0, 1023);
       in.norm_shift = pick(0, 15);
       slot = (slot + 1) % spacing;
 
@@ -166,6 +179,10 @@ int main(int argc, char** argv) {
     context.coveragep()->write();
 #endif
     checks.expect(bursts > 0 && snaps > 0, "bursts detected and snapshots taken");
+    checks.expect(snr_after_reset > 0, "SNR compared right after a reset");
+    for (int constellation = 0; constellation < 5; ++constellation)
+      checks.expect(margin_seen[constellation][0] && margin_seen[constellation][1],
+                    "margin flag both ways with constellation code " + std::to_string(constellation));
     std::printf("result: %llu bursts, %llu snapshots\n", (unsigned long long)bursts, (unsigned long long)snaps);
   } catch (const std::exception& error) {
     std::printf("FAIL: %s\n", error.what());
