@@ -36,14 +36,11 @@ Design weaknesses
 -----------------
 
 * A master phase step spoils echo cancellation for thousands of symbols, and a slave's echo path moves for a few symbols after each of its steps. Correction taps that learn the echo change per step are not built.
-* Beats that one end's transmit port accepts before the far end enters data mode are never delivered. In one run the slave entered data mode 5,100 symbols before the master and lost the beats it accepted in that gap. The specification does not yet say which beats of a session start arrive, and the link scoreboard skips any number of sent beats at a session start.
-* ``margin_mse`` is one threshold for every constellation, so software must change it with the constellation.
-* The burst detector's large-error threshold (8 levels) cannot fire in PAM-16, whose half spacing is 2 levels.
-* The receive stream delays beats by 64 decisions, so a burst window above 64 is marked for its last 64 decisions only.
-* Synthesis reports that an unknown value can reach ``o_sym_level`` of ``gdf_tx`` and from there the echo canceller's lanes. Inside ``gdf_tx`` the equivalence check covers it, and the path between units is not checked.
-* The monitor's SNR reads 217 for a few cycles after a reset before it settles, and the specification does not define it there.
-* Several cycle-level details are not yet in the specifications: the cycle at which ``cfg.agc`` fields are read, the leak counter of the canceller at a zero interval, ``ted_sel`` code 3, and the cycle of ``o_sat_dac``.
-* The model's package reader cannot read typed constants such as ``SCR_TAPS``, so the scrambler test takes the taps from the specification.
+* Several cycle-level details are not yet in the specifications: the cycle at which ``cfg.agc`` fields are read, the leak counter of the canceller at a zero interval, and ``ted_sel`` code 3.
+
+* A transmit opening whose marker the far end does not find opens no receive direction there, so its beats are lost until both ends retrain on their phase timers. The far end takes the marker only in ``PHASE_3B``.
+* The beats that one end sends after the far end's receive direction has closed are lost, because nothing tells the sender that the far end closed before its own loss-of-signal or retrain.
+* The monitor's snapshot RAM now tiles two 512-word macros, and the layout and timing of ``gdf_mon`` in the physical design notes were taken with one.
 
 Not built or not run
 --------------------

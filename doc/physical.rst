@@ -69,9 +69,8 @@ The ideal-clock slack has wires by fan-out alone and no repair.
 Its worst path runs from ``u_ec.g_lane[6].u_lane.o_product[1]`` to ``u_ec.u_sum.part_r[1][30]``, a partial sum of the lane products in the echo canceller's adder tree.
 Both paths lie inside ``gdf_ec``, whose layout closes with 1.008 ns to spare at the slow corner.
 
-The synthesis also warns that an unknown value can reach ``o_sym_level`` of ``gdf_tx`` and from there a test in ``gdf_tx_shape`` and in ``gdf_ec_lane``, where simulation and the netlist may resolve it differently.
-The equivalence check of ``gdf_tx`` treats every unknown of the RTL as free and passes, so inside that unit the netlist agrees with the RTL for every value the unknown could take.
-The path into ``gdf_ec_lane`` crosses from one unit to another, and no equivalence check covers it.
+The synthesis of this tree also warned that an unknown value could reach ``o_sym_level`` of ``gdf_tx``, from a Gray decode that read past the end of its word for width codes above 5.
+The Gray map now decodes every index bit from the word alone and maps those codes as 2-PAM, and ``make synth-unit UNIT=gdf_tx`` gives no such warning since (2,275 cells, met by the layout estimate with 0.20 ns to spare).
 
 Unit layouts
 ------------

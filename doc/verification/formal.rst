@@ -92,7 +92,7 @@ Beyond that:
 * ``tloop``: nothing is constrained.
   The acknowledge may come in any cycle, also without a request, and the mode and configuration may change in any cycle.
 * ``stream_rx`` and ``stream_tx``: the soft reset is asserted whenever the hard reset is, as at the top level, and decisions are never in consecutive cycles (the unit's own input rule).
-  Both stream interfaces, the line pops, the constellation apply and the data mode are free, so the source need not hold an offered beat.
+  Both stream interfaces, the constellation apply, the data mode and the transmit direction are free, so the source need not hold an offered beat, and the line pops only while the transmit direction is open, as gdf_tx does.
 * ``stream_fifo``: no push while full and no pop while empty, as the FIFO's users guarantee.
 
 Properties
@@ -182,11 +182,13 @@ Streams
    * - transmit beats accounted for
      - beats accepted minus beats sent to the line minus beats dropped by a flush equals the transmit FIFO occupancy, and no cycle both sends and drops
    * - transmit ready
-     - ``o_tx_tready`` only in data mode and never while a drain is reported
+     - ``o_tx_tready`` only while the transmit direction is open (``i_tx_open``) and never while a drain is reported
    * - flush sends nothing
      - while the old constellation's beats are flushed nothing reaches the line and nothing is accepted
+   * - old constellation flushed
+     - after an apply outside data mode, and after a drain that data mode left before the FIFO was empty, the next cycle flushes or the FIFO is empty
    * - underrun
-     - the underrun event only for a line pop in data mode that finds nothing to send
+     - the underrun event exactly for a line pop of an open transmit direction that finds nothing to send
 
 The FIFO proof at 4 entries stands for both FIFO sizes, and the receive stream proof runs the shipped 32-entry FIFO with its tag invariants proved again at that size.
 
@@ -232,8 +234,10 @@ The others are proved only here so far.
    * - transmit beats accounted for
      - ``gdf_stream``, ``a_tx_no_loss`` and ``a_tx_pop_one_source``
    * - transmit ready
-     - ``gdf_stream``, ``a_tx_ready_in_data_mode`` and ``a_tx_drain_closed``
+     - ``gdf_stream``, ``a_tx_ready_open`` and ``a_tx_drain_closed``
    * - flush sends nothing
+     - none
+   * - old constellation flushed
      - none
    * - underrun
      - none

@@ -159,17 +159,19 @@ Every output is compared in every cycle, except where the list says otherwise.
    * - ``tlm_rxfe_bounds``
      - ``dc_shift`` 0, so y is the difference of two line samples, and scripted pairs of ADC words and PGA codes that put y at 2^19 - 2, 2^19 - 1, 2^19, -2^19 and -2^19 - 1; the same checks, and the model must clamp only the pairs past a bound
    * - ``tlm_tx``
-     - every source, pattern and phase, the marker sequence into data with a FIFO that underruns, random gain and constellation codes; the DAC word at each strobe, symbols, pops and data active, saturation pulse count
+     - every source, pattern and phase, the marker sequence into data with a FIFO that underruns, random gain and constellation codes; the DAC word at each strobe, symbols, pops, data active, the open transmit direction at each strobe and every saturation pulse in its cycle, and the model's scrambler and pattern constants against the package
    * - ``tlm_agc``
      - ticks, symbol strobes and residuals of random power, g and mode, settings changed between symbol pipelines; code, attenuation, beta index and shift
    * - ``tlm_stream``
-     - transmit beats, pops at the symbol pace, constellation applies in and out of data mode, decisions of random levels on the grid of the slicing constellation with data flag, codes, inversion and suspect marks, receive backpressure, hard and soft resets; ready, FIFO head, drained and the events before the edge, the bits, their index and the receive beat with its marks after it
+     - transmit beats, pops at the symbol pace while the transmit direction is open, constellation applies in and out of data mode, decisions of random levels on the grid of the slicing constellation with data flag, codes, inversion and suspect marks, receive backpressure, hard and soft resets; ready, FIFO head, drained and the events before the edge, the bits, their index and the receive beat with its marks after it
+   * - ``tlm_stream_session``
+     - the unit looped onto itself over a line of five symbols, the testbench acting as transmitter and far slicer, about 130 sessions of random constellation that end with the receiver closing first, the transmitter closing first, a soft or a hard reset, slow sources that underrun and sink stalls that overflow; checked from the stream specification's rule alone, not from the model: transmit ready, FIFO head, underruns and overflows in their cycles, every receive beat with its first and suspect marks, and at the end that every accepted beat arrived once and in order or was lost for a cause the rule names
    * - ``tlm_seq``
      - a scripted far end that follows this end's phase with noise, idle, its patterns (sometimes complemented), the marker and data, flags that drop now and then, random retrain pulses and role changes, small timers; the mode vector, slicer switch and index, data mode, cause and events in every cycle
    * - ``tlm_seq_ready``
      - the same with the far end's marker held until tick 200 of phase 3B, so each end sends its own marker on the ready count alone; it must do so at least once
    * - ``tlm_mon``
-     - receive samples, residuals and decisions of random power, large marks, g exponents and shifts, random settings and mode; averages (the canceller error power included), SNR, flags and burst outputs, snapshot requests with random unit read data, the capture sequence and the RAM read port (the SNR is not compared in the first seven cycles after reset, nor a RAM word before the first capture writes it)
+     - receive samples, residuals and decisions of random power, large marks, g exponents and shifts, random settings and mode; averages (the canceller error power included), SNR, flags and burst outputs, snapshot requests with random unit read data, the capture sequence of 600 words and the RAM read port over 1024 words (a RAM word is not compared before the first capture writes it); the SNR right after each reset against that of the reset MSE, and the margin flag seen both ways at every data constellation
 
 Replay of one end
 -----------------

@@ -21,7 +21,7 @@ module gdf_gate_reset_tb;
   logic              i_psel;
   logic              i_penable;
   logic              i_pwrite;
-  logic [      11:0] i_paddr;
+  logic [      12:0] i_paddr;
   logic [      31:0] i_pwdata;
   logic [       3:0] i_pstrb;
   logic [       2:0] i_pprot;
@@ -145,7 +145,7 @@ module gdf_gate_reset_tb;
   // APB TRANSFER
   // Called just after a rising edge, so the setup phase is the next cycle.
   // The completion is seen half a cycle before the edge that ends it.
-  task automatic apb_transfer(input logic write, input logic [11:0] address,
+  task automatic apb_transfer(input logic write, input logic [12:0] address,
                               input logic [31:0] write_data, input logic [31:0] expected);
     int waited;
     i_psel    <= 1'b1;

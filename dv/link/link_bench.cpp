@@ -36,7 +36,7 @@ void ApbMaster::drive(Vgdf_top& top) {
   top.i_psel = 1;
   top.i_penable = state_ == State::kAccess;
   top.i_pwrite = op.write;
-  top.i_paddr = op.addr & 0xfff;
+  top.i_paddr = op.addr & 0x1fff;
   top.i_pwdata = op.data;
   top.i_pstrb = op.write ? 0xf : 0x0;
   top.i_pprot = 0;
