@@ -375,6 +375,14 @@ module gdf_tx
   ))
   else $error("level off the grid");
 
+  level_known :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !$isunknown(o_sym_level))
+  else $error("unknown transmit level");
+
+  pop_while_open :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_txd_pop |-> o_tx_open)
+  else $error("beat requested while the transmit direction is closed");
+
   silent_is_zero :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) gray_valid_r && gray_silent_r |=> o_sym_level == '0)
   else $error("silent symbol with a level");
