@@ -463,7 +463,7 @@ void Replay::compare_symbols(const gdf_tlm::InstanceOut& out) {
   // The mode vector is wider than 32 bits, so both words are compared.
   uint64_t mode = 0;
   if (package_) {
-    const std::vector<uint32_t>& words = gdf_tlm::pack(*package_, out.mode).words();
+    const std::vector<uint32_t> words = gdf_tlm::pack(*package_, out.mode).words();
     for (size_t n = 0; n < words.size() && n < 2; ++n) mode |= uint64_t{words[n]} << (32 * n);
   }
   ++checks_;
