@@ -76,6 +76,8 @@ Unit layouts
 ------------
 
 Cells and area after synthesis come from ``make synth-unit``, and include the SRAM macro for ``gdf_mon``.
+Since the snapshot grew to 600 words, ``gdf_mon`` holds two 512 x 32 macros.
+``make synth-unit UNIT=gdf_mon`` then gave 11,077 cells with both macros, met by the layout estimate with 0.01 ns to spare, and the layout of ``gdf_mon`` has not been run again since.
 Cells and area after layout count standard cells only, buffers and hold cells included, and come from ``make pnr``, as do the slacks, unrouted nets and router DRC.
 The KLayout DRC column is ``make pnr-drc``, and the equivalence column is ``make equiv`` on the routed netlist.
 Slacks are in ns.
