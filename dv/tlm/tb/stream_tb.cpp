@@ -19,10 +19,9 @@ using namespace gdf_tlm;
 namespace {
 
 // SESSION CASE
-// The unit talks to itself over a line of a few symbols: the testbench plays the
-// transmitter on the FIFO head and the far receiver's slicer on the line. Openings
-// follow the stream specification's definition, and the check is its rule of which
-// beats of a session arrive, written here from the rule alone.
+// The unit talks to itself over a line of a few symbols, with the testbench as the
+// transmitter on the FIFO head and as the far slicer. The final check is the rule of
+// which beats of a session arrive, kept apart from the model.
 constexpr int kSymbolClocks = 30;
 constexpr int kMapSlot = 0;
 constexpr int kDecisionSlot = 12;
