@@ -62,6 +62,7 @@ TESTS += tlm_rxfe
 TESTS += tlm_rxfe_bounds
 TESTS += tlm_tx
 TESTS += tlm_tx_guard
+TESTS += tlm_tx_known
 TESTS += tlm_agc
 TESTS += tlm_mon
 TESTS += tlm_stream

@@ -53,6 +53,13 @@ tlm_tx_guard_FLAGS  = $(TLM_FLAGS)
 tlm_tx_guard_ARGS   = +package=$(RTL_DIR)/pkg/gdf_pkg.sv +case=guard
 $(eval $(call cpp_test,tlm_tx_guard))
 
+# Four-state with the project simulator (SIM=poppy), where an unknown output shows.
+tlm_tx_known_TOP    := gdf_tx_known_tb
+tlm_tx_known_FILES  := dv/common/gdf_tb_watchdog.sv dv/tlm/tb/gdf_tx_known_tb.sv
+tlm_tx_known_RTL     = $(RTL_DIR)/pkg/gdf_pkg.sv $(sort $(wildcard $(RTL_DIR)/tx/*.sv))
+tlm_tx_known_CYCLES := 400000
+$(eval $(call sv_test,tlm_tx_known))
+
 tlm_agc_TOP    := gdf_agc
 tlm_agc_FILES   = $(addprefix $(CURDIR)/,dv/tlm/tb/agc_tb.cpp dv/tlm/gdf_tlm_front.cpp $(TLM_MODEL_FILES))
 tlm_agc_RTL     = $(RTL_DIR)/pkg/gdf_pkg.sv $(sort $(wildcard $(RTL_DIR)/agc/*.sv))
