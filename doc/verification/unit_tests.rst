@@ -161,7 +161,7 @@ Every output is compared in every cycle, except where the list says otherwise.
    * - ``tlm_tx``
      - every source, pattern and phase, the marker sequence into data with a FIFO that underruns, random gain and constellation codes; the DAC word at each strobe, symbols, pops, data active, the open transmit direction at each strobe and every saturation pulse in its cycle, and the model's scrambler and pattern constants against the package
    * - ``tlm_tx_known``
-     - a SystemVerilog testbench of gdf_tx from reset with random modes, constellation codes (5 to 7 included), gains, strobe spacings and FIFO heads; every output and every mapped level must be known in every cycle after reset. Only a four-state run (``make test-tlm_tx_known SIM=poppy``) can see an unknown, and both simulators passed it
+     - a SystemVerilog testbench of gdf_tx from reset with random modes, constellation codes (5 to 7 included), gains, strobe spacings and FIFO heads; every output and every mapped level must be known in every cycle after reset. Only a four-state run in the project simulator can see an unknown (its make option is in the tools notes), and that run and the Verilator run both passed
    * - ``tlm_agc``
      - ticks, symbol strobes and residuals of random power, g and mode, settings changed between symbol pipelines; code, attenuation, beta index and shift
    * - ``tlm_stream``

@@ -53,7 +53,7 @@ tlm_tx_guard_FLAGS  = $(TLM_FLAGS)
 tlm_tx_guard_ARGS   = +package=$(RTL_DIR)/pkg/gdf_pkg.sv +case=guard
 $(eval $(call cpp_test,tlm_tx_guard))
 
-# Four-state with the project simulator (SIM=poppy), where an unknown output shows.
+# Meaningful in a four-state run of the project simulator, where an unknown output shows.
 tlm_tx_known_TOP    := gdf_tx_known_tb
 tlm_tx_known_FILES  := dv/common/gdf_tb_watchdog.sv dv/tlm/tb/gdf_tx_known_tb.sv
 tlm_tx_known_RTL     = $(RTL_DIR)/pkg/gdf_pkg.sv $(sort $(wildcard $(RTL_DIR)/tx/*.sv))
