@@ -29,7 +29,7 @@ Ports
      - APB4 control
    * - i_paddr
      - in
-     - 12
+     - 13
      - APB4 byte address, word aligned
    * - i_pwdata, i_pstrb, i_pprot
      - in
@@ -131,10 +131,45 @@ While ``i_rst_n`` is low, ``o_pready`` is low, ``o_tx_tready`` and ``o_rx_tvalid
 An ``i_phase_ack`` in a cycle with ``i_rst_n`` low is ignored.
 During a soft reset the transmit port does not accept and the receive FIFO is emptied, but a beat that ``o_rx_tvalid`` already offers stays offered and unchanged until it is taken.
 
+Streams
+-------
+
+A beat carries the bits of one symbol of the data constellation in the low bits of ``tdata`` (1 to 5 bits, bit 0 first in time), and the receive port drives the unused bits to zero.
+Each direction of the link opens and closes on its own.
+
+* The transmit port of an end is open from the symbol after its own switch marker (and the gap that follows it) until that end retrains or is reset.
+  ``o_tx_tready`` is low while it is closed, and beats already accepted stay queued.
+* The receive port of an end is open from the symbol after the far end's marker (and gap) until that end retrains or is reset.
+  It gives one beat for every symbol received while it is open, and none otherwise.
+  ``tuser[1]`` marks the first beat of each opening, and ``tuser[0]`` marks a beat decoded while loss of signal was pending, a burst was active or the margin was low.
+* ``STATUS.DATA_MODE``, its interrupt and ``o_link_up`` mean that both directions of the end are open.
+
+Which beats arrive
+~~~~~~~~~~~~~~~~~~
+
+Take the transmit port of end A and the receive port of end B.
+The receive port of B opens on the symbol that carries A's first data symbol, and every data symbol of A carries the oldest queued beat, or an idle beat (all bits of the constellation one) when none is queued.
+So the beats that B gives from one ``tuser[1]`` mark to the next are, in order:
+
+1. the beats still queued at A from its previous opening, then every beat accepted while the port is open, none missing, repeated or reordered, with idle beats wherever A ran out of beats,
+2. then, after A's transmit port has closed, beats decoded from the silent line, until B's receive port closes.
+
+Accepted beats that never arrive are exactly these:
+
+* beats that A sent after B's receive port had closed (B retrained or was reset before A), which are the last beats A sent before its own port closed,
+* beats discarded by a soft or hard reset of A (its transmit FIFO) or of B (its receive FIFO and delay line, and with a hard reset the offered beat),
+* beats flushed by a constellation apply at A (``TX_FLUSH_COUNT``),
+* beats dropped because B's receive FIFO was full (``RX_OVERFLOW_COUNT``), after which the ``tuser[1]`` mark, if it was on the dropped beat, moves to the next beat,
+* every beat of a transmit opening whose marker B did not find, after which both ends retrain on their phase timers.
+
+Beats queued at A when a retrain closes its transmit port are sent first when it opens again.
+Every underrun of an open transmit port counts in ``TX_UNDERRUN_COUNT``, and a closed port counts none.
+A beat marked ``tuser[0]`` may be wrong, and an unmarked beat is wrong only through a decision error that the monitor did not flag.
+
 Registers
 ---------
 
-gdf_regs is an APB4 slave on ``i_clk`` with a 12-bit byte address.
+gdf_regs is an APB4 slave on ``i_clk`` with a 13-bit byte address.
 Registers are 32 bits wide and word aligned, so ``i_paddr[1:0]`` is ignored, and ``i_pprot`` is ignored.
 The register file runs on the hard reset only, so a soft reset keeps every register, counter and interrupt bit.
 ``sw/gdf_regs.h`` gives the same map for software.
@@ -148,7 +183,7 @@ In the next cycle ``o_pready`` is high with ``o_prdata`` and ``o_pslverr``.
 A write takes effect on ``o_cfg`` and on the command outputs from that second cycle.
 While ``i_rst_n`` is low ``o_pready`` stays low, so no transfer completes in reset, and a transfer whose access phase starts in the first cycle after reset is served normally.
 
-``o_pslverr`` is high, the transfer has no effect and ``o_prdata`` is zero when the address holds no register (an offset missing from the register list, including snapshot words 360 and up), or when a write goes to a RO or RC register.
+``o_pslverr`` is high, the transfer has no effect and ``o_prdata`` is zero when the address holds no register (an offset missing from the register list, including snapshot words 600 and up), or when a write goes to a RO or RC register.
 Reads of a W1P register return zero without an error.
 Writes honour ``i_pstrb``: a byte whose strobe is low keeps its bits, and its ones neither clear nor start anything.
 
@@ -204,7 +239,8 @@ Enabling a bit that is already set raises ``o_irq`` at once.
 Snapshot window
 ~~~~~~~~~~~~~~~
 
-Words 0 to 359 of the coefficient snapshot are read at ``SNAP[n]``, in the order of the snapshot word table in the block specification.
+Words 0 to 599 of the coefficient snapshot are read at ``SNAP[n]`` (byte offsets 0x800 to 0x115C), in the order of the snapshot word table in the block specification.
+Words 0 to 359 hold the canceller's coefficients, the equalizer's coefficients and g, and words 360 to 599 the canceller's step taps s[0] to s[239], sign-extended to 32 bits.
 The RAM is read at the address of the setup phase, so a read whose setup phase falls in a capture or in a soft reset returns zero.
 A snapshot is requested by ``CTRL.SNAP_REQ``, ``STATUS.SNAP_BUSY`` is high while it runs, and ``IRQ_STATUS.SNAP_DONE`` is set when it ends.
 
@@ -477,8 +513,8 @@ Register list
      - CFG_BETA[0..15]
      - RW
      - beta table, one entry a register
-   * - 0x800 to 0xD9C
-     - SNAP[0..359]
+   * - 0x800 to 0x115C
+     - SNAP[0..599]
      - RO
      - snapshot window, zero while a capture runs
 
@@ -930,7 +966,7 @@ The configuration path names the field of ``cfg_t`` that the register drives.
      - 31:16
      - ERR_LARGE
      - 0x1000
-     - error magnitude above which an error is large, Q7.9 (``cfg.dfe.err_large``)
+     - error magnitude above which an error is large, Q7.9 at the 2-PAM spacing, halved for each finer constellation (``cfg.dfe.err_large``)
    * - CFG_TED
      - 0
      - MM_NEGATE
@@ -1085,7 +1121,7 @@ The configuration path names the field of ``cfg_t`` that the register drives.
      - 23:16
      - BURST_WINDOW
      - 0x20
-     - burst window, decisions, 64 at most (``cfg.mon.burst_window``)
+     - burst window, decisions, values above 64 taken as 64 (``cfg.mon.burst_window``)
    * - CFG_MON0
      - 31:24
      - BURST_COUNT
@@ -1095,7 +1131,7 @@ The configuration path names the field of ``cfg_t`` that the register drives.
      - 15:0
      - MARGIN_MSE
      - 0x514
-     - MSE at or above this clears the margin flag, units of MSE (``cfg.mon.margin_mse``)
+     - MSE at or above this clears the margin flag in PAM-4, units of MSE, scaled with the square of the data constellation's spacing (``cfg.mon.margin_mse``)
    * - CFG_MON1
      - 31:16
      - ECHO_RATIO

@@ -63,9 +63,11 @@ TESTS += tlm_rxfe
 TESTS += tlm_rxfe_bounds
 TESTS += tlm_tx
 TESTS += tlm_tx_guard
+TESTS += tlm_tx_known
 TESTS += tlm_agc
 TESTS += tlm_mon
 TESTS += tlm_stream
+TESTS += tlm_stream_session
 TESTS += tlm_seq
 TESTS += tlm_seq_ready
 include dv/tlm/tlm.mk

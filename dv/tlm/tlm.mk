@@ -53,6 +53,13 @@ tlm_tx_guard_FLAGS  = $(TLM_FLAGS)
 tlm_tx_guard_ARGS   = +package=$(RTL_DIR)/pkg/gdf_pkg.sv +case=guard
 $(eval $(call cpp_test,tlm_tx_guard))
 
+# Meaningful in a four-state run of the project simulator, where an unknown output shows.
+tlm_tx_known_TOP    := gdf_tx_known_tb
+tlm_tx_known_FILES  := dv/common/gdf_tb_watchdog.sv dv/tlm/tb/gdf_tx_known_tb.sv
+tlm_tx_known_RTL     = $(RTL_DIR)/pkg/gdf_pkg.sv $(sort $(wildcard $(RTL_DIR)/tx/*.sv))
+tlm_tx_known_CYCLES := 400000
+$(eval $(call sv_test,tlm_tx_known))
+
 tlm_agc_TOP    := gdf_agc
 tlm_agc_FILES   = $(addprefix $(CURDIR)/,dv/tlm/tb/agc_tb.cpp dv/tlm/gdf_tlm_front.cpp $(TLM_MODEL_FILES))
 tlm_agc_RTL     = $(RTL_DIR)/pkg/gdf_pkg.sv $(sort $(wildcard $(RTL_DIR)/agc/*.sv))
@@ -73,6 +80,14 @@ tlm_stream_RTL    = $(RTL_DIR)/pkg/gdf_pkg.sv $(RTL_DIR)/common/gdf_ram_2p.sv $(
 tlm_stream_FLAGS  = $(TLM_FLAGS)
 tlm_stream_ARGS   = +package=$(RTL_DIR)/pkg/gdf_pkg.sv
 $(eval $(call cpp_test,tlm_stream))
+
+tlm_stream_session_TOP   := gdf_stream
+tlm_stream_session_FILES  = $(tlm_stream_FILES)
+tlm_stream_session_RTL    = $(tlm_stream_RTL)
+tlm_stream_session_FLAGS  = $(TLM_FLAGS)
+tlm_stream_session_ARGS   = +package=$(RTL_DIR)/pkg/gdf_pkg.sv +case=session
+tlm_stream_session_CYCLES := 2100000
+$(eval $(call cpp_test,tlm_stream_session))
 
 tlm_seq_TOP      := gdf_seq
 tlm_seq_FILES     = $(addprefix $(CURDIR)/,dv/tlm/tb/seq_tb.cpp dv/tlm/gdf_tlm_seq.cpp dv/tlm/gdf_tlm_front.cpp $(TLM_MODEL_FILES))

@@ -110,15 +110,21 @@ package gdf_pkg;
   localparam int EC_STEP_PASS_DELAY = 2;  // passes from the first new-phase symbol to compensation
   localparam int EC_STEPS_W = 3;  // net master steps of one compensation, -3 to 3
 
-  // Snapshot word order: EC taps, FFE precursor taps c[-23]..c[-1], FBF taps b[1]..b[96], g.
+  // Snapshot word order: EC taps, FFE precursor taps c[-23]..c[-1], FBF taps b[1]..b[96], g,
+  // EC step taps.
   localparam int SNAP_W = 32;
-  localparam int SNAP_ADDR_W = 9;
+  localparam int SNAP_ADDR_W = 10;
   localparam int SNAP_EC_BASE = 0;
   localparam int SNAP_FFE_BASE = SNAP_EC_BASE + EC_TAPS;
   localparam int SNAP_FBF_BASE = SNAP_FFE_BASE + FFE_TAPS - 1;
   localparam int SNAP_G_ADDR = SNAP_FBF_BASE + FBF_TAPS;
-  localparam int SNAP_WORDS = SNAP_G_ADDR + 1;
+  localparam int SNAP_STEP_BASE = SNAP_G_ADDR + 1;
+  localparam int SNAP_WORDS = SNAP_STEP_BASE + EC_TAPS;
+  localparam int SNAP_EC_STEP_ADDR = EC_TAPS;  // address of s[0] on the canceller's read port
   localparam int SNAP_READ_LATENCY = 3;  // unit coefficient read ports, fully pipelined
+
+  // MONITOR AND STREAM
+  localparam int BURST_WINDOW_MAX = 64;  // longest burst window, and the receive stream's delay
 
   // EQUALIZER
   localparam int DFE_COEF_EXT = 8;  // stored fraction bits below the visible c, b and g
@@ -130,7 +136,7 @@ package gdf_pkg;
   localparam int DFE_FBF_LANES = 8;
   localparam int DFE_DEC_LATENCY = 21;  // clocks from i_res_valid to o_dec_valid
   localparam int DFE_PASS_CLOCKS = 21;  // shortest residual spacing the equalizer takes
-  localparam int DFE_SNAP_WORDS = SNAP_WORDS - SNAP_FFE_BASE;  // c[-23]..c[-1], b[1]..b[96], g
+  localparam int DFE_SNAP_WORDS = SNAP_STEP_BASE - SNAP_FFE_BASE;  // c[-23]..c[-1], b[1]..b[96], g
 
   // SHAPING AND MATCHED FILTER
   // Root raised cosine, roll-off 0.5, four samples per symbol, 16 taps, peak scaled to 255.
