@@ -42,7 +42,7 @@ Design weaknesses
 * The receive stream delays beats by 64 decisions, so a burst window above 64 is marked for its last 64 decisions only.
 * Synthesis reports that an unknown value can reach ``o_sym_level`` of ``gdf_tx`` and from there the echo canceller's lanes. Inside ``gdf_tx`` the equivalence check covers it, and the path between units is not checked.
 * The monitor's SNR reads 217 for a few cycles after a reset before it settles, and the specification does not define it there.
-* Several cycle-level details are not yet in the specifications: the cycle at which ``cfg.agc`` fields are read, the leak counter of the canceller at a zero interval, ``ted_sel`` code 3, and the cycle of ``o_sat_dac``.
+* Several cycle-level details are not yet in the specifications: the leak counter of the canceller at a zero interval, ``ted_sel`` code 3, and the cycle of ``o_sat_dac``.
 * The model's package reader cannot read typed constants such as ``SCR_TAPS``, so the scrambler test takes the taps from the specification.
 
 Not built or not run

@@ -7,9 +7,8 @@ Everything it computes is in the logarithmic domain, from a leading-one position
 .. code-block:: text
 
    o_adc_power --> log2 --> acquire / track --> pending code --(at o_sym_strobe)--> o_pga_code
-        |                                                     |
-        '----------------> attenuation (receive alone) <------'
-   i_g, o_norm_shift --> log2 --> attenuation (full duplex) --> o_atten --> o_beta_index
+        '--------> attenuation (receive alone, before atten_from_g)
+   i_g, o_norm_shift --> log2 --> attenuation (atten_from_g) --> o_atten --> o_beta_index
    i_residual --> square --> average RP --> log2 --> (at norm_latch) --> o_norm_shift
 
 Ports
@@ -81,8 +80,9 @@ The conversions below use 4 units for one PGA code (0.75 dB of power, exact with
 Symbol tick
 -----------
 
-At every ``i_rx_valid`` the unit samples ``i_adc_power``, ``i_g``, the mode fields, ``o_pga_code`` and ``o_norm_shift`` as they stand in that cycle.
-The PGA decision, the attenuation and the beta index of that symbol come from those samples only.
+At every ``i_rx_valid`` the unit samples ``i_adc_power``, ``i_g``, the mode fields, ``o_pga_code``, ``o_norm_shift`` and every ``cfg.agc`` field except ``norm_target`` as they stand in that cycle.
+The PGA decision, the attenuation and the beta index of that symbol come from those samples only, so a setting written in any other cycle takes effect from the next tick.
+``cfg.agc.norm_target`` is sampled with the residual that latches the shift (see below).
 
 PGA code
 ~~~~~~~~
@@ -115,29 +115,27 @@ So the code changes at a fixed sample of the symbol frame, whatever the rate, an
 Attenuation
 ~~~~~~~~~~~
 
-The attenuation comes from the far-end signal only.
-In full duplex the ADC power is mostly our own echo, so an estimate from the PGA code and the ADC power would follow the hybrid balance and move beta wrongly.
-We therefore use the ADC power only while this end does not transmit, and the equalizer gain g with the normalization shift in full duplex.
-The unit counts a tick as receive-alone when ``mode.atten_from_g`` is clear and ``mode.tx_src`` is ``TXSRC_SILENT``.
-The second condition covers the phases in which this end sends alone (master phase 1, slave phase 2), where the ADC power is our own echo only.
-We write "full duplex" below for every other tick.
+The attenuation comes from the far-end signal only, and once the equalizer has converged it comes from one formula until the next retrain.
+The sequencer sets ``mode.atten_from_g`` from that point, through the entry to full duplex and data mode.
+The estimate then follows g and the held shift s, which together scale the far-end cursor to one level at the slicer.
+Neither depends on our own echo, so the estimate and the beta index do not move when this end starts to transmit.
 
-Both estimates are kept in 1/16 dB:
+In 1/16 dB, with Lg = L(``i_g``) and s the sampled ``o_norm_shift``:
 
 .. code-block:: text
 
-   A_alone = 672 - 3 Lp + 12 c                    (c: sampled o_pga_code)
-   A_fd    = 6 (Lg + 16 s)                        (Lg = L(i_g), s: sampled o_norm_shift)
+   A_g     = 6 (Lg + 16 s) - 1082                 (mode.atten_from_g set)
+   A_alone = 672 - 3 Lp + 12 c                    (receive-alone tick, c the sampled o_pga_code)
+
+A_g is the loss of the far-end cursor against a lossless connection of two front ends.
+At the slicer, g 2^s times the residual cursor is 2^25 residual LSB a level unit.
+Without loss, at the reset transmit gain and with the filters and the transformer left out, the cursor is 13,549 residual LSB a level unit, and 96 log2(2^25 / 13549) = 1082.
+An octave of g or one step of s is 6.02 dB, taken as 6.
 
 A_alone is the power deficit against a full-scale sine at the ADC at PGA code 0 (``i_adc_power`` = 16384, Lp = 224), referred to the line by the code.
-A_fd grows with g and with s by 6.02 dB an octave, as the far-end amplitude at the line falls.
-It has no absolute reference of its own, so it is anchored to the receive-alone estimate:
-
-* at a receive-alone tick, the offset F = A_alone - A_fd is taken and the estimate is A = A_alone,
-* at a full-duplex tick, F holds and the estimate is A = A_fd + F.
-
-The estimate is therefore continuous when the end starts to transmit, and in full duplex it follows only changes of g and s.
-F is 0 after reset, so an end that enters full duplex without a receive-alone phase starts from the raw A_fd.
+It serves the status register during acquisition only.
+A tick is receive-alone when ``mode.atten_from_g`` is clear and ``mode.tx_src`` is ``TXSRC_SILENT``.
+At any other tick with ``mode.atten_from_g`` clear, the ADC power is mostly our own echo, so no estimate is made and ``o_atten`` and ``o_beta_index`` hold.
 
 ``o_atten`` = clamp(floor((A + 4) / 8), 0, 255), rounded half up to 0.5 dB.
 
@@ -145,10 +143,14 @@ Beta index
 ~~~~~~~~~~
 
 The index is the attenuation in 4 dB steps (8 units of ``o_atten``), limited to 0 to 15, with a hysteresis of ``cfg.agc.index_hysteresis`` quarter steps (1 dB, 2 units each).
-With i the current index, a the new ``o_atten`` and Q = 2 ``index_hysteresis``, at every tick:
+With i the current index, a the new ``o_atten`` and Q = 2 ``index_hysteresis``, at every tick that makes an estimate:
 
-* if a < 8i - Q or a >= 8i + 8 + Q, the index becomes min(floor(a / 8), 15),
+* if the estimate comes from a different formula than the previous estimate, the index becomes min(floor(a / 8), 15),
+* else if a < 8i - Q or a >= 8i + 8 + Q, the index becomes min(floor(a / 8), 15),
 * otherwise it holds.
+
+The first rule makes the index at the switch to A_g a function of A_g alone, whatever the receive-alone estimate left.
+After reset the previous formula counts as A_alone.
 
 Equalizer input normalization
 -----------------------------
@@ -185,7 +187,7 @@ With Lr = L(RP) and Ln = L(``cfg.agc.norm_target``):
 
 which is the s that brings log2(RP 4^s) nearest to log2(norm_target 2^14), ties going to the larger s, within the resolution of L.
 
-* At every ``i_res_valid`` with ``mode.norm_latch`` set in that cycle, RP is first updated with that residual, s is computed from the new RP, and ``o_norm_shift`` takes s seven clocks after the ``i_res_valid``.
+* At every ``i_res_valid`` with ``mode.norm_latch`` set in that cycle, RP is first updated with that residual, s is computed from the new RP and the ``norm_target`` of that cycle, and ``o_norm_shift`` takes s seven clocks after the ``i_res_valid``.
   The next residual is the first to see it.
 * At every tick with ``mode.phase`` = ``PHASE_QUIET``, ``o_norm_shift`` returns to 4, which passes the residual unscaled, two clocks after the tick's ``i_rx_valid``.
   A retrain always goes through the quiet state.
@@ -196,6 +198,8 @@ Timing
 
 With ``i_rx_valid`` in cycle t, the pending PGA code is ready at the end of t + 3, ``o_atten`` changes at the end of t + 4 and ``o_beta_index`` at the end of t + 5.
 The next ``i_sym_strobe`` comes at least 11 clocks after the tick, so a decision is always pending in time for it.
+
+Every sampled value is held until the next tick or latching residual, which comes at least 23 clocks later, after the last stage has used it.
 
 The clamps of the code, the shift, the attenuation and the index are range limits of control values, not saturations of a signal, so they have no saturation counters.
 
@@ -214,7 +218,7 @@ Reset
 -----
 
 The unit has one reset, ``i_rst_n`` (the datapath reset, hard or soft).
-After it ``o_pga_code`` is 0, ``o_norm_shift`` 4, ``o_atten`` 0, ``o_beta_index`` 0, and the counter, F, RP and the pending code are clear.
+After it ``o_pga_code`` is 0, ``o_norm_shift`` 4, ``o_atten`` 0, ``o_beta_index`` 0, the counter, RP and the pending code are clear, and the previous formula is A_alone.
 Inputs are ignored during reset, and a tick or residual in the first cycle after it is taken as usual.
 A decision still in the pipeline when the reset comes is dropped.
 

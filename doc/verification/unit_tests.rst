@@ -161,7 +161,7 @@ Every output is compared in every cycle, except where the list says otherwise.
    * - ``tlm_tx``
      - every source, pattern and phase, the marker sequence into data with a FIFO that underruns, random gain and constellation codes; the DAC word at each strobe, symbols, pops and data active, saturation pulse count
    * - ``tlm_agc``
-     - ticks, symbol strobes and residuals of random power, g and mode, settings changed between symbol pipelines; code, attenuation, beta index and shift
+     - first a directed entry to full duplex (receive-alone acquisition and latch, the estimate from g, then this end transmits and its ADC power rises 12 dB with g held), then ticks, symbol strobes and residuals of random power, g and mode, with settings changed in any cycle; code, attenuation, beta index and shift, and in the directed part an attenuation and index that do not move after the entry and an attenuation within 1 dB of 20 log10(g 2^s 13549 / 2^25)
    * - ``tlm_stream``
      - transmit beats, pops at the symbol pace, constellation applies in and out of data mode, decisions of random levels on the grid of the slicing constellation with data flag, codes, inversion and suspect marks, receive backpressure, hard and soft resets; ready, FIFO head, drained and the events before the edge, the bits, their index and the receive beat with its marks after it
    * - ``tlm_seq``

@@ -249,7 +249,7 @@ void AgcModel::reset() {
   pending_ = false;
   pending_code_ = 0;
   counter_ = 0;
-  offset_ = 0;
+  from_g_ = false;
   atten_ = 0;
   index_ = 0;
   rp_ = 0;
@@ -285,20 +285,23 @@ AgcTick AgcModel::tick(const Mode& mode, const Cfg& cfg, int adc_power, int g) {
   out.pending_code = pending_code_;
 
   // ATTENUATION
-  int64_t alone = 672 - 3 * int64_t{lp} + 12 * int64_t{c};
-  int64_t full_duplex = 6 * (int64_t{log2_16(static_cast<uint64_t>(g))} + 16 * int64_t{shift_});
-  int64_t estimate;
-  if (!mode.atten_from_g && mode.tx_src == kTxSilent) {
-    offset_ = alone - full_duplex;
-    estimate = alone;
-  } else {
-    estimate = full_duplex + offset_;
-  }
-  atten_ = static_cast<int>(std::min<int64_t>(std::max<int64_t>(asr(estimate + 4, 3), 0), 255));
+  const bool from_g = mode.atten_from_g != 0;
+  const bool alone = !from_g && mode.tx_src == kTxSilent;
+  if (from_g || alone) {
+    int64_t estimate;
+    if (from_g) {
+      estimate = 6 * (int64_t{log2_16(static_cast<uint64_t>(g))} + 16 * int64_t{shift_}) - kAttenGOffset;
+    } else {
+      estimate = 672 - 3 * int64_t{lp} + 12 * int64_t{c};
+    }
+    atten_ = static_cast<int>(std::min<int64_t>(std::max<int64_t>(asr(estimate + 4, 3), 0), 255));
 
-  // BETA INDEX
-  const int q = 2 * cfg.agc.index_hysteresis;
-  if (atten_ < 8 * index_ - q || atten_ >= 8 * index_ + 8 + q) index_ = std::min(atten_ / 8, 15);
+    // BETA INDEX
+    const int q = 2 * cfg.agc.index_hysteresis;
+    const bool reload = from_g != from_g_;
+    from_g_ = from_g;
+    if (reload || atten_ < 8 * index_ - q || atten_ >= 8 * index_ + 8 + q) index_ = std::min(atten_ / 8, 15);
+  }
 
   if (mode.phase == kPhaseQuiet) shift_ = next_shift_ = 4;
   out.atten = atten_;

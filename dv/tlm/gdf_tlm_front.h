@@ -124,6 +124,8 @@ class RxfeModel {
 };
 
 // AGC
+constexpr int kAttenGOffset = 1082;  // 1/16 dB, g 2^s of a lossless connection
+
 struct AgcTick {
   bool decision = false;  // a new code waits for the next symbol strobe
   int pending_code = 0;
@@ -158,7 +160,7 @@ class AgcModel {
   bool pending_ = false;
   int pending_code_ = 0;
   int counter_ = 0;
-  int64_t offset_ = 0;  // F, 1/16 dB
+  bool from_g_ = false;  // source of the last estimate
   int atten_ = 0;
   int index_ = 0;
   uint64_t rp_ = 0;

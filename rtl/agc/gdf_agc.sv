@@ -23,6 +23,7 @@ module gdf_agc
   localparam int ERROR_W = LOG_W + 1;
   localparam int ATTEN_W = 14;  // 1/16 dB, signed
   localparam int ATTEN_FULL_SCALE = 672;  // 3 * L(16384), full-scale sine at code 0
+  localparam int ATTEN_G_OFFSET = 1082;  // 96 log2(2^25 / 13549), g 2^s of a lossless connection
   localparam int PGA_MAX = 2 ** PGA_W - 1;
   localparam int ATTEN_MAX = 255;
   localparam int BETA_MAX = BETA_NUM - 1;
@@ -33,9 +34,13 @@ module gdf_agc
   logic                     tick_valid_r;
   logic                     tick_decide_r;
   logic                     tick_acquire_r;
-  logic                     tick_full_duplex_r;  // own transmitter on, so the ADC power holds echo
+  logic                     tick_from_g_r;
+  logic                     tick_alone_r;
   logic                     tick_quiet_r;
   logic  [            15:0] tick_power_r;
+  logic  [       LOG_W-1:0] tick_target_log_r;
+  logic  [             3:0] tick_hysteresis_r;
+  logic  [             3:0] tick_index_hysteresis_r;
   gain_t                    tick_g_r;
   logic  [       PGA_W-1:0] tick_code_r;
   logic  [NORM_SHIFT_W-1:0] tick_shift_r;
@@ -43,6 +48,14 @@ module gdf_agc
   logic                     agc_active;
   logic                     decide;
   logic  [             7:0] interval;
+  logic  [       LOG_W-1:0] target_log;
+
+  gdf_agc_log2 #(
+      .IN_W(16)
+  ) u_target_log (
+      .i_value(i_cfg.agc.power_target),
+      .o_log  (target_log)
+  );
 
   assign agc_active = i_mode.agc_acquire || i_mode.agc_track;
   assign interval   = (i_cfg.agc.interval == '0) ? 8'd1 : i_cfg.agc.interval;
@@ -50,16 +63,20 @@ module gdf_agc
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      interval_count_r   <= '0;
-      tick_valid_r       <= 1'b0;
-      tick_decide_r      <= 1'b0;
-      tick_acquire_r     <= 1'b0;
-      tick_full_duplex_r <= 1'b0;
-      tick_quiet_r       <= 1'b0;
-      tick_power_r       <= '0;
-      tick_g_r           <= '0;
-      tick_code_r        <= '0;
-      tick_shift_r       <= '0;
+      interval_count_r        <= '0;
+      tick_valid_r            <= 1'b0;
+      tick_decide_r           <= 1'b0;
+      tick_acquire_r          <= 1'b0;
+      tick_from_g_r           <= 1'b0;
+      tick_alone_r            <= 1'b0;
+      tick_quiet_r            <= 1'b0;
+      tick_power_r            <= '0;
+      tick_target_log_r       <= '0;
+      tick_hysteresis_r       <= '0;
+      tick_index_hysteresis_r <= '0;
+      tick_g_r                <= '0;
+      tick_code_r             <= '0;
+      tick_shift_r            <= '0;
     end else begin
       tick_valid_r  <= i_rx_valid;
       tick_decide_r <= i_rx_valid && decide;
@@ -70,19 +87,22 @@ module gdf_agc
         end else begin
           interval_count_r <= interval_count_r + 8'd1;
         end
-        tick_acquire_r     <= i_mode.agc_acquire;
-        tick_full_duplex_r <= i_mode.atten_from_g || i_mode.tx_src != TXSRC_SILENT;
-        tick_power_r       <= i_adc_power;
-        tick_g_r           <= i_g;
-        tick_code_r        <= o_pga_code;
-        tick_shift_r       <= o_norm_shift;
+        tick_acquire_r          <= i_mode.agc_acquire;
+        tick_from_g_r           <= i_mode.atten_from_g;
+        tick_alone_r            <= !i_mode.atten_from_g && i_mode.tx_src == TXSRC_SILENT;
+        tick_power_r            <= i_adc_power;
+        tick_target_log_r       <= target_log;
+        tick_hysteresis_r       <= i_cfg.agc.hysteresis;
+        tick_index_hysteresis_r <= i_cfg.agc.index_hysteresis;
+        tick_g_r                <= i_g;
+        tick_code_r             <= o_pga_code;
+        tick_shift_r            <= o_norm_shift;
       end
     end
   end
 
   // LOGARITHMS
   logic [LOG_W-1:0] power_log;
-  logic [LOG_W-1:0] target_log;
   logic [LOG_W-1:0] g_log;
   logic             log_valid_r;
   logic             log_decide_r;
@@ -95,13 +115,6 @@ module gdf_agc
   ) u_power_log (
       .i_value(tick_power_r),
       .o_log  (power_log)
-  );
-
-  gdf_agc_log2 #(
-      .IN_W(16)
-  ) u_target_log (
-      .i_value(i_cfg.agc.power_target),
-      .o_log  (target_log)
   );
 
   gdf_agc_log2 #(
@@ -123,7 +136,7 @@ module gdf_agc
       log_decide_r <= tick_decide_r;
       if (tick_valid_r) begin
         power_log_r  <= power_log;
-        target_log_r <= target_log;
+        target_log_r <= tick_target_log_r;
         g_log_r      <= g_log;
       end
     end
@@ -134,15 +147,15 @@ module gdf_agc
   logic                      est_decide_r;
   logic signed [ERROR_W-1:0] power_error_r;
   logic signed [ATTEN_W-1:0] atten_alone_r;
-  logic signed [ATTEN_W-1:0] atten_duplex_r;
+  logic signed [ATTEN_W-1:0] atten_g_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      est_valid_r    <= 1'b0;
-      est_decide_r   <= 1'b0;
-      power_error_r  <= '0;
-      atten_alone_r  <= '0;
-      atten_duplex_r <= '0;
+      est_valid_r   <= 1'b0;
+      est_decide_r  <= 1'b0;
+      power_error_r <= '0;
+      atten_alone_r <= '0;
+      atten_g_r     <= '0;
     end else begin
       est_valid_r  <= log_valid_r;
       est_decide_r <= log_decide_r;
@@ -150,7 +163,8 @@ module gdf_agc
         power_error_r <= ERROR_W'(target_log_r) - ERROR_W'(power_log_r);
         atten_alone_r <= ATTEN_W'(ATTEN_FULL_SCALE) - ATTEN_W'(3) * ATTEN_W'(power_log_r) +
             ATTEN_W'(12) * ATTEN_W'(tick_code_r);
-        atten_duplex_r <= ATTEN_W'(6) * (ATTEN_W'(g_log_r) + (ATTEN_W'(tick_shift_r) <<< 4));
+        atten_g_r <= ATTEN_W'(6) * (ATTEN_W'(g_log_r) + (ATTEN_W'(tick_shift_r) <<< 4)) -
+            ATTEN_W'(ATTEN_G_OFFSET);
       end
     end
   end
@@ -164,7 +178,7 @@ module gdf_agc
   logic                      pending_r;
   logic                      pending_track_r;
 
-  assign track_threshold = (ERROR_W'(i_cfg.agc.hysteresis) <<< 2) + ERROR_W'(2);
+  assign track_threshold = (ERROR_W'(tick_hysteresis_r) <<< 2) + ERROR_W'(2);
   assign acquire_step = ((ERROR_W + 1)'(power_error_r) + (ERROR_W + 1)'(2)) >>> 2;
 
   always_comb begin
@@ -208,26 +222,27 @@ module gdf_agc
   end
 
   // ATTENUATION
-  logic signed [ATTEN_W-1:0] atten_offset_r;
-  logic signed [ATTEN_W-1:0] atten_fine_r;
+  // A tick in which this end transmits without atten_from_g gives no estimate, since
+  // its ADC power holds echo. o_atten and o_beta_index then hold.
   logic                      atten_fine_valid_r;
+  logic signed [ATTEN_W-1:0] atten_fine_r;
+  logic                      atten_source_r;  // the last estimate came from g
+  logic                      atten_reload_r;  // load the index without hysteresis
   logic signed [ATTEN_W-1:0] atten_sum;
   logic signed [ATTEN_W-4:0] atten_rounded;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      atten_offset_r     <= '0;
-      atten_fine_r       <= '0;
       atten_fine_valid_r <= 1'b0;
+      atten_fine_r       <= '0;
+      atten_source_r     <= 1'b0;
+      atten_reload_r     <= 1'b0;
     end else begin
-      atten_fine_valid_r <= est_valid_r;
-      if (est_valid_r) begin
-        if (tick_full_duplex_r) begin
-          atten_fine_r <= atten_duplex_r + atten_offset_r;
-        end else begin
-          atten_offset_r <= atten_alone_r - atten_duplex_r;
-          atten_fine_r   <= atten_alone_r;
-        end
+      atten_fine_valid_r <= est_valid_r && (tick_from_g_r || tick_alone_r);
+      if (est_valid_r && (tick_from_g_r || tick_alone_r)) begin
+        atten_source_r <= tick_from_g_r;
+        atten_reload_r <= tick_from_g_r != atten_source_r;
+        atten_fine_r   <= tick_from_g_r ? atten_g_r : atten_alone_r;
       end
     end
   end
@@ -237,14 +252,17 @@ module gdf_agc
   assign atten_rounded = atten_sum[ATTEN_W-1:3];
 
   logic atten_valid_r;
+  logic index_reload_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      o_atten       <= '0;
-      atten_valid_r <= 1'b0;
+      o_atten        <= '0;
+      atten_valid_r  <= 1'b0;
+      index_reload_r <= 1'b0;
     end else begin
       atten_valid_r <= atten_fine_valid_r;
       if (atten_fine_valid_r) begin
+        index_reload_r <= atten_reload_r;
         if (atten_rounded < 0) begin
           o_atten <= '0;
         end else if (atten_rounded > (ATTEN_W - 3)'(ATTEN_MAX)) begin
@@ -261,19 +279,19 @@ module gdf_agc
   logic [INDEX_W-1:0] index_high;
   logic [INDEX_W-1:0] band;
   logic [INDEX_W-1:0] atten_value;
+  logic               index_outside;
 
-  assign band        = INDEX_W'(i_cfg.agc.index_hysteresis) << 1;
-  assign index_low   = INDEX_W'(o_beta_index) * INDEX_W'(BETA_STEP);
-  assign index_high  = index_low + INDEX_W'(BETA_STEP) + band;
-  assign atten_value = INDEX_W'(o_atten);
+  assign band          = INDEX_W'(tick_index_hysteresis_r) << 1;
+  assign index_low     = INDEX_W'(o_beta_index) * INDEX_W'(BETA_STEP);
+  assign index_high    = index_low + INDEX_W'(BETA_STEP) + band;
+  assign atten_value   = INDEX_W'(o_atten);
+  assign index_outside = atten_value + band < index_low || atten_value >= index_high;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       o_beta_index <= '0;
-    end else if (atten_valid_r) begin
-      if (atten_value + band < index_low || atten_value >= index_high) begin
-        o_beta_index <= (o_atten[7:3] > 5'(BETA_MAX)) ? BETA_IDX_W'(BETA_MAX) : o_atten[BETA_IDX_W+2:3];
-      end
+    end else if (atten_valid_r && (index_reload_r || index_outside)) begin
+      o_beta_index <= (o_atten[7:3] > 5'(BETA_MAX)) ? BETA_IDX_W'(BETA_MAX) : o_atten[BETA_IDX_W+2:3];
     end
   end
 

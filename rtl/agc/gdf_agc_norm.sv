@@ -26,10 +26,22 @@ module gdf_agc_norm
   localparam logic [NORM_SHIFT_W-1:0] SHIFT_RESET = NORM_SHIFT_W'(4);
 
   // STAGE 1: MAGNITUDE
-  logic                    s1_valid_r;
-  logic                    s1_latch_r;
-  logic        [MAG_W-1:0] s1_magnitude_r;
-  logic signed [MAG_W-1:0] reduced;
+  logic                           s1_valid_r;
+  logic                           s1_latch_r;
+  logic        [       MAG_W-1:0] s1_magnitude_r;
+  logic signed [       MAG_W-1:0] reduced;
+
+  // The target is read with the latching residual and held until the next one,
+  // which comes later than the end of this pipeline.
+  logic        [TARGET_LOG_W-1:0] target_log;
+  logic        [TARGET_LOG_W-1:0] target_log_r;
+
+  gdf_agc_log2 #(
+      .IN_W(16)
+  ) u_target_log (
+      .i_value(i_norm_target),
+      .o_log  (target_log)
+  );
 
   assign reduced = i_residual[LINE_W-1:RES_DROP];
 
@@ -38,9 +50,13 @@ module gdf_agc_norm
       s1_valid_r     <= 1'b0;
       s1_latch_r     <= 1'b0;
       s1_magnitude_r <= '0;
+      target_log_r   <= '0;
     end else begin
       s1_valid_r <= i_res_valid;
       s1_latch_r <= i_res_valid && i_latch;
+      if (i_res_valid && i_latch) begin
+        target_log_r <= target_log;
+      end
       if (i_res_valid) begin
         s1_magnitude_r <= reduced[MAG_W-1] ? MAG_W'(-reduced) : MAG_W'(reduced);
       end
@@ -127,12 +143,10 @@ module gdf_agc_norm
     end
   end
 
-  // STAGE 5: LOGARITHMS
-  logic [    RP_LOG_W-1:0] power_log;
-  logic [TARGET_LOG_W-1:0] target_log;
-  logic [    RP_LOG_W-1:0] s5_power_log_r;
-  logic [TARGET_LOG_W-1:0] s5_target_log_r;
-  logic                    s5_latch_r;
+  // STAGE 5: LOGARITHM
+  logic [RP_LOG_W-1:0] power_log;
+  logic [RP_LOG_W-1:0] s5_power_log_r;
+  logic                s5_latch_r;
 
   gdf_agc_log2 #(
       .IN_W(POWER_W)
@@ -141,23 +155,14 @@ module gdf_agc_norm
       .o_log  (power_log)
   );
 
-  gdf_agc_log2 #(
-      .IN_W(16)
-  ) u_target_log (
-      .i_value(i_norm_target),
-      .o_log  (target_log)
-  );
-
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      s5_power_log_r  <= '0;
-      s5_target_log_r <= '0;
-      s5_latch_r      <= 1'b0;
+      s5_power_log_r <= '0;
+      s5_latch_r     <= 1'b0;
     end else begin
       s5_latch_r <= s4_latch_r;
       if (s4_latch_r) begin
-        s5_power_log_r  <= power_log;
-        s5_target_log_r <= target_log;
+        s5_power_log_r <= power_log;
       end
     end
   end
@@ -167,7 +172,7 @@ module gdf_agc_norm
   logic signed [SHIFT_DIFF_W-6:0] shift_wide;
   logic        [NORM_SHIFT_W-1:0] shift_new;
 
-  assign shift_diff = SHIFT_DIFF_W'(s5_target_log_r) + SHIFT_DIFF_W'(TARGET_OFFSET) -
+  assign shift_diff = SHIFT_DIFF_W'(target_log_r) + SHIFT_DIFF_W'(TARGET_OFFSET) -
       SHIFT_DIFF_W'(s5_power_log_r);
   assign shift_wide = shift_diff[SHIFT_DIFF_W-1:5];
 

@@ -38,7 +38,7 @@ int main(int argc, char** argv) {
     Cfg cfg;
     Mode mode;
     bool started = false;
-    int spacing = 32, slot = 0;
+    int spacing = 32, next_spacing = 32, slot = 0;
     uint64_t next_settings = 0;
     int adc_power = 1000, g = 4096;
     double residual_scale = 2000.0;
@@ -46,6 +46,14 @@ int main(int argc, char** argv) {
     uint64_t atten_at = 0, index_at = 0, shift_at = 0, quiet_until = 0;
     int atten_next = 0, index_next = 0, shift_next = 4;
     uint64_t ticks = 0, code_moves = 0, latches = 0;
+
+    // ENTRY TO FULL DUPLEX
+    // Receive alone, latch, the estimate from g, then this end starts to send and
+    // its ADC power rises by the echo. g holds from kHoldG, so from kSettled on the
+    // estimate and the index must not move.
+    const uint64_t kLatch = 1200, kFromG = 1600, kHoldG = 1800, kSettled = 1900, kDuplex = 2000,
+                   kDirectedEnd = 3000;
+    int settled_atten = -1, settled_index = -1, duplex_checks = 0;
 
     for (uint64_t cycle = 0; cycle < 500000; ++cycle) {
       if (max_cycles && cycle >= max_cycles) {
@@ -65,21 +73,52 @@ int main(int argc, char** argv) {
         if (cycle >= quiet_until) checks.equal(dut->o_norm_shift, shift, "normalization shift, " + at);
       }
 
+      // The values that stand once kSettled's tick has landed are held to the end of
+      // the directed case, so the model's estimate is checked for the same.
+      const bool directed = ticks < kDirectedEnd;
+      if (started && directed && ticks >= kSettled && (settled_atten >= 0 || index_at < cycle)) {
+        if (settled_atten < 0) {
+          settled_atten = dut->o_atten;
+          settled_index = dut->o_beta_index;
+          double expected = 20.0 * std::log10(g * std::ldexp(1.0, shift) * 13549.0 / std::ldexp(1.0, 25));
+          checks.expect(std::fabs(0.5 * settled_atten - expected) <= 1.0,
+                       "estimate " + std::to_string(0.5 * settled_atten) + " dB against " +
+                           std::to_string(expected) + " dB from g and the shift");
+        }
+        checks.equal(dut->o_atten, settled_atten, "attenuation across full duplex, " + at);
+        checks.equal(dut->o_beta_index, settled_index, "beta index across full duplex, " + at);
+        if (ticks >= kDuplex) ++duplex_checks;
+      }
+
       // STIMULUS
-      bool reset = cycle < 3 || (pick(0, 150000) == 0 && mid_resets);
-      // Settings change between the pipelines of two symbols, since the
-      // unit reads them some clocks after the tick and the residual.
-      if (cycle >= next_settings && slot == spacing - 2) {
-        next_settings = cycle + 20000;
+      bool reset = cycle < 3 || (!directed && pick(0, 150000) == 0 && mid_resets);
+      if (directed) {
+        mode.phase = ticks < kDuplex ? kPhase1 : kPhase3a;
+        mode.agc_acquire = ticks < 1000;
+        mode.agc_track = ticks >= 1000;
+        mode.norm_latch = ticks == kLatch;
+        mode.atten_from_g = ticks >= kFromG;
+        mode.tx_src = ticks < kDuplex ? kTxSilent : kTxPattern;
+        residual_scale = 3000.0;
+        cfg.agc.power_target = 1024;
+        cfg.agc.hysteresis = 2;
+        cfg.agc.interval = 20;
+        cfg.agc.norm_target = 2048;
+        cfg.agc.index_hysteresis = 2;
+        if (pick(0, 50) == 0) adc_power = pick(900, 1100) * (ticks < kDuplex ? 1 : 16);
+        if (ticks < kHoldG && pick(0, 50) == 0) g = pick(6000, 14000);
+      } else if (cycle >= next_settings) {
+        // The unit reads every setting with the tick or the latching residual,
+        // so settings may change in any cycle.
+        next_settings = cycle + pick(1, 20000);
         cfg.agc.power_target = pick(0, 3) == 0 ? pick(0, 65535) : 1024;
         cfg.agc.hysteresis = pick(0, 15);
         cfg.agc.interval = pick(0, 40);
         cfg.agc.norm_target = pick(0, 3) == 0 ? pick(0, 65535) : 256;
         cfg.agc.index_hysteresis = pick(0, 15);
-        spacing = pick(32, 64);
-        slot = 0;
+        next_spacing = pick(32, 64);
       }
-      if (pick(0, 2000) == 0) {
+      if (!directed && pick(0, 2000) == 0) {
         mode.phase = pick(0, 9) == 0 ? kPhaseQuiet : pick(1, 5);
         mode.agc_acquire = pick(0, 2) == 0;
         mode.agc_track = pick(0, 1);
@@ -88,8 +127,8 @@ int main(int argc, char** argv) {
         mode.norm_latch = pick(0, 3) == 0;
         residual_scale = std::exp(std::uniform_real_distribution<double>(2.0, 11.0)(rng));
       }
-      if (pick(0, 50) == 0) adc_power = std::max(0, std::min(65535, adc_power + pick(-3000, 3000)));
-      if (pick(0, 50) == 0) g = std::max(0, std::min(65535, g + pick(-800, 800)));
+      if (!directed && pick(0, 50) == 0) adc_power = std::max(0, std::min(65535, adc_power + pick(-3000, 3000)));
+      if (!directed && pick(0, 50) == 0) g = std::max(0, std::min(65535, g + pick(-800, 800)));
 
       bool sym_strobe = !reset && slot == 0;
       bool rx_valid = !reset && slot == 12;
@@ -97,6 +136,7 @@ int main(int argc, char** argv) {
       int64_t residual = static_cast<int64_t>(std::llround(residual_scale * normal(rng)));
       residual = std::max<int64_t>(-(1 << 19), std::min<int64_t>((1 << 19) - 1, residual));
       slot = (slot + 1) % spacing;
+      if (slot == 0) spacing = next_spacing;  // a new spacing starts with a symbol
 
       if (reset) {
         model.reset();
@@ -150,6 +190,9 @@ int main(int argc, char** argv) {
 #endif
     std::printf("result: %llu ticks, %llu code moves, %llu latches\n", (unsigned long long)ticks,
                 (unsigned long long)code_moves, (unsigned long long)latches);
+    std::printf("entry to full duplex: attenuation %d (0.5 dB), beta index %d, %d checks in full duplex\n",
+                settled_atten, settled_index, duplex_checks);
+    checks.expect(duplex_checks > 0, "the directed case reached full duplex");
   } catch (const std::exception& error) {
     std::printf("FAIL: %s\n", error.what());
     return 1;
