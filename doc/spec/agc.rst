@@ -129,7 +129,8 @@ In 1/16 dB, with Lg = L(``i_g``) and s the sampled ``o_norm_shift``:
 
 A_g is the loss of the far-end cursor against a lossless connection of two front ends.
 At the slicer, g 2^s times the residual cursor is 2^25 residual LSB a level unit.
-Without loss, at the reset transmit gain and with the filters and the transformer left out, the cursor is 13,549 residual LSB a level unit, and 96 log2(2^25 / 13549) = 1082.
+Without loss, at a far-end transmit gain of 1.0 (``cfg.tx.gain`` = 128) and with the filters and the transformer left out, the cursor is 13,549 residual LSB a level unit, and 96 log2(2^25 / 13549) = 1082.
+At the reset transmit gain of 111 the estimate therefore reads 1.2 dB high.
 An octave of g or one step of s is 6.02 dB, taken as 6.
 
 A_alone is the power deficit against a full-scale sine at the ADC at PGA code 0 (``i_adc_power`` = 16384, Lp = 224), referred to the line by the code.

@@ -124,7 +124,7 @@ class RxfeModel {
 };
 
 // AGC
-constexpr int kAttenGOffset = 1082;  // 1/16 dB, g 2^s of a lossless connection
+constexpr int kAttenGOffset = 1082;  // 1/16 dB, lossless connection at unity transmit gain
 
 struct AgcTick {
   bool decision = false;  // a new code waits for the next symbol strobe

@@ -23,7 +23,7 @@ module gdf_agc
   localparam int ERROR_W = LOG_W + 1;
   localparam int ATTEN_W = 14;  // 1/16 dB, signed
   localparam int ATTEN_FULL_SCALE = 672;  // 3 * L(16384), full-scale sine at code 0
-  localparam int ATTEN_G_OFFSET = 1082;  // 96 log2(2^25 / 13549), g 2^s of a lossless connection
+  localparam int ATTEN_G_OFFSET = 1082;  // 96 log2(2^25 / 13549), lossless at unity transmit gain
   localparam int PGA_MAX = 2 ** PGA_W - 1;
   localparam int ATTEN_MAX = 255;
   localparam int BETA_MAX = BETA_NUM - 1;
