@@ -17,6 +17,7 @@ constexpr uint32_t kConfigRegisters[] = {
     GDF_CFG_GEAR_TIME1_OFFSET,  GDF_CFG_GEAR_TIME2_OFFSET,  GDF_CFG_GEAR_TIME3_OFFSET,  GDF_CFG_HANDOVER_TIME_OFFSET,
     GDF_CFG_READY_COUNT_OFFSET, GDF_CFG_MARGIN_TIME_OFFSET, GDF_CFG_MON0_OFFSET,        GDF_CFG_MON1_OFFSET,
     GDF_CFG_LOS_OFFSET,         GDF_CFG_BURST_LIMIT_OFFSET, GDF_CFG_SEQ_OFFSET,
+    GDF_CFG_EC_STEP_OFFSET,     GDF_CFG_EC_STEP_WINDOW_OFFSET, GDF_CFG_DITHER_OFFSET,  GDF_CFG_SETTLE_TIME_OFFSET,
 };
 
 constexpr uint32_t kConfigResets[] = {
@@ -29,17 +30,19 @@ constexpr uint32_t kConfigResets[] = {
     GDF_CFG_GEAR_TIME1_RESET,  GDF_CFG_GEAR_TIME2_RESET,  GDF_CFG_GEAR_TIME3_RESET,  GDF_CFG_HANDOVER_TIME_RESET,
     GDF_CFG_READY_COUNT_RESET, GDF_CFG_MARGIN_TIME_RESET, GDF_CFG_MON0_RESET,        GDF_CFG_MON1_RESET,
     GDF_CFG_LOS_RESET,         GDF_CFG_BURST_LIMIT_RESET, GDF_CFG_SEQ_RESET,
+    GDF_CFG_EC_STEP_RESET,     GDF_CFG_EC_STEP_WINDOW_RESET, GDF_CFG_DITHER_RESET,  GDF_CFG_SETTLE_TIME_RESET,
 };
 
 static_assert(sizeof(kConfigRegisters) == sizeof(kConfigResets), "one reset value a register");
 
 constexpr int kMaxConst = 4;
 
-// The register header gives one reset value for the whole beta array, so the entries'
-// own reset values are taken from the register table of the interface document.
-constexpr uint32_t kBetaResets[GDF_CFG_BETA_COUNT] = {0x062D, 0x0636, 0x23CC, 0x285C, 0x27C5, 0x300B,
-                                                      0x35DB, 0x2CE1, 0x2787, 0x2787, 0x2787, 0x2787,
-                                                      0x2787, 0x2787, 0x2787, 0x2787};
+constexpr uint32_t kBetaResets[GDF_CFG_BETA_COUNT] = {
+    GDF_CFG_BETA_RESET_0,  GDF_CFG_BETA_RESET_1,  GDF_CFG_BETA_RESET_2,  GDF_CFG_BETA_RESET_3,
+    GDF_CFG_BETA_RESET_4,  GDF_CFG_BETA_RESET_5,  GDF_CFG_BETA_RESET_6,  GDF_CFG_BETA_RESET_7,
+    GDF_CFG_BETA_RESET_8,  GDF_CFG_BETA_RESET_9,  GDF_CFG_BETA_RESET_10, GDF_CFG_BETA_RESET_11,
+    GDF_CFG_BETA_RESET_12, GDF_CFG_BETA_RESET_13, GDF_CFG_BETA_RESET_14, GDF_CFG_BETA_RESET_15,
+};
 
 }  // namespace
 
