@@ -22,6 +22,7 @@ include dv/common/sim.mk
 include dv/tests.mk
 include dv/formal/formal.mk
 include dv/coverage/coverage.mk
+include dv/model/beta.mk
 
 # LINT
 VERILATOR_LINT := verilator --lint-only --quiet-stats -Wall --top-module $(TOP) rtl/lint/verilator.vlt

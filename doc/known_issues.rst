@@ -29,7 +29,7 @@ Missed targets
 
 * Echo return loss enhancement at the master is about 22 dB at the start of data mode against the 50 dB target. This was estimated from residuals dumped in a build folder (the residual echo against the master's own transmit symbols), not by a make target. The canceller itself reaches 67 dB on the unit testbench (``make test-ec_converge``). A master phase step moves the echo sampling phase by 1/128 UI, about -37 dB of the echo, and the canceller needs 1,000 to 2,500 symbols to recover, while the 8-bit boost count covers 255.
 * Steady-state slicer SNR on reference loop 1 is 24 to 29.5 dB against the double-precision model's 33.9 dB, so the 0.5 dB window is missed. The SNR on the other three reference loops was not measured.
-* The mean sampling phase settles about 40 steps of 1/128 UI from the model's MMSE-optimal phase with crosstalk, against 2, because the beta table was made for background noise only. RMS jitter over 500,000 symbols and the Mueller and Mueller drift were not measured, because the link does not hold data mode that long.
+* The mean sampling phase settled about 40 steps of 1/128 UI from the model's MMSE-optimal phase with crosstalk, against 2, with the earlier beta table made for background noise only. The link has not been run with the table of ``make beta-table``. RMS jitter over 500,000 symbols and the Mueller and Mueller drift were not measured, because the link does not hold data mode that long.
 * The mutant table has 28 rows against 30, because the register file has no test of its own and its rows were not drawn.
 
 Design weaknesses
@@ -37,6 +37,7 @@ Design weaknesses
 
 * A master phase step spoils echo cancellation for thousands of symbols, and a slave's echo path moves for a few symbols after each of its steps. Correction taps that learn the echo change per step are not built.
 * Beats that one end's transmit port accepts before the far end enters data mode are never delivered. In one run the slave entered data mode 5,100 symbols before the master and lost the beats it accepted in that gap. The specification does not yet say which beats of a session start arrive, and the link scoreboard skips any number of sent beats at a session start.
+* At 4 MBd the equalizer does not settle from its decision-directed start on any cable past 33 dB of loss at 2 MHz (0.4 mm past 900 m, 0.5 mm past 1,100 m), at the tracking phase or from the M&M lock, so beta table indices 6 to 15 hold the entry of index 5 and no measured value (see the beta table in the channel notes).
 * ``margin_mse`` is one threshold for every constellation, so software must change it with the constellation.
 * The burst detector's large-error threshold (8 levels) cannot fire in PAM-16, whose half spacing is 2 levels.
 * The receive stream delays beats by 64 decisions, so a burst window above 64 is marked for its last 64 decisions only.

@@ -55,12 +55,24 @@ def f(name, lsb, width, reset, desc, cfg=None):
     return Field(name, lsb, width, reset, desc, cfg)
 
 
-# Beta for each attenuation index from the double-precision receiver model
-# (dv/model/receiver.py, beta_table_agc.txt, background noise, 4 MBd).
-BETA_RESET = [
-    0x062D, 0x0636, 0x23CC, 0x285C, 0x27C5, 0x300B, 0x35DB, 0x2CE1,
-    0x2787, 0x2787, 0x2787, 0x2787, 0x2787, 0x2787, 0x2787, 0x2787,
-]
+# Beta reset values, one a beta table index, from the table that the beta table
+# generator writes (make beta-table).
+BETA_TABLE = ROOT / "sw" / "beta_table.txt"
+
+
+def read_beta_table(path=BETA_TABLE):
+    values = {}
+    for line in path.read_text().splitlines():
+        if not line.strip() or line.startswith("#"):
+            continue
+        fields = line.split()
+        values[int(fields[0])] = int(fields[4], 16)
+    if sorted(values) != list(range(16)):
+        raise SystemExit(f"{path}: needs one line for each index 0 to 15")
+    return [values[index] for index in range(16)]
+
+
+BETA_RESET = read_beta_table()
 
 SAT_NAMES = [
     ("TX_DAC", "DAC word"),

@@ -6,7 +6,7 @@ Three scripts in ``dv/model`` make everything the C++ harness reads, at test tim
 
 * ``channel.py --out DIR`` writes the far-end and echo pulse responses of the four reference loops at the eight rates (``--rates 0,1`` picks fewer),
 * ``noise.py --out DIR`` writes the noise shaping filters and the impulse-noise schedules,
-* ``receiver.py --out DIR`` runs the double-precision receiver and writes its SNR bounds, detector S-curves and the default beta table.
+* ``receiver.py --out DIR`` runs the double-precision receiver and writes its SNR bounds, detector S-curves and its own beta tables.
 
 Each script checks its own output and exits non-zero when a check fails.
 Nothing they write is committed.
@@ -495,306 +495,130 @@ On loop3 and loop4 the tracking optimum also lies 0.8 and 1.2 UI before the M&M 
 Beta table
 ~~~~~~~~~~
 
-The beta table comes from a sweep of both gauges in 50 m steps, up to 68 dB of loss at 2 MHz.
-The default run uses background noise only, and ``--beta-noise white+next`` repeats the sweep with the NEXT source added.
-For every length we take c[-1] at the tracking optimum, so beta = -c[-1] makes c[-1] + beta zero there.
-Each index gets the beta of each gauge interpolated at the centre of its 4 dB bin, and the table holds the mean of the two gauges.
-The values are in the c[-1] format (Q2.14, 16 bits).
+The reset values of the beta table come from the bit-exact model, because the block's sign-error LMS at its final gear settles c[-1] away from the MMSE solution.
+``make beta-table`` makes them outside CI in about 17 minutes on one core (7.6 minutes for the sweep script and 9.3 minutes for the generator), writes ``sw/beta_table.txt`` and regenerates the register files from it.
+``sw/gen_regmap.py`` takes the reset value of every ``CFG_BETA`` entry from that file.
+
+* ``dv/model/beta_sweep.py`` writes the far-end pulse at 4 MBd of every cable of the sweep with the functions of ``channel.py``, the background and NEXT filters of ``noise.py``, and each cable's tracking phase from ``receiver.py`` with NEXT (the MMSE minimum reached downhill from the M&M lock).
+* ``dv/model/beta_table.cpp`` runs one cable at a time. The far end's transmitter model sends 2-PAM idle, as a master does in phase 1, through the harness's channel model (DAC history, pulse convolution and the noise sources). The ADC instants of this end are placed so that the selected sample of every symbol lies at the tracking phase.
+* The bit-exact receive front end, AGC and equalizer run the slave's receive-alone stages at the reset configuration: 200 symbols of wait, ``agc_time`` of PGA acquisition, the latch, then stage ADAPT through the gear schedule, with ``atten_from_g`` from ``gear_time_2``.
+* c[-1] is averaged over 30,000 symbols that start 10,000 symbols after ``gear_time_3``. The index is the one the AGC gives at the end of that window.
+
+A cable is settled when its decisions over the window match the far-end symbols (best lag, not inverted) with an error rate of at most 1e-3, and the mean c[-1] of the two halves of the window differ by at most 0.005, which is less than one phase step of the c[-1] slope.
+A cable that does not settle at the fixed phase is run again from its M&M lock, and it steps to the tracking phase one step every 64 symbols from ``gear_time_2`` on, so that it arrives before gear 3.
+Its row gives the second run.
+
+We use beta = -c[-1], which makes c[-1] + beta zero at the tracking phase.
+An index takes the mean beta of the settled cables that land in it.
+An index that no settled cable reaches takes the entry of the nearest index that one does, the lower on a tie.
+
+The sweep runs both gauges from 100 m in 100 m steps, to 2,000 m of 0.4 mm and 2,600 m of 0.5 mm, which is past 73 dB of loss at 2 MHz.
+The estimate column is ``o_atten`` in dB at the end of the window.
+
+==========  ==========  ==================  =============  ============  ================  ===============  ===================  =============  =====  ===============
+gauge (mm)  length (m)  loss at 2 MHz (dB)  phase (steps)  c[-1], model  c[-1], bit-exact  SNR, model (dB)  SNR, bit-exact (dB)  estimate (dB)  index  result
+==========  ==========  ==================  =============  ============  ================  ===============  ===================  =============  =====  ===============
+0.4         100         3.67                2              -0.15016      -0.15026          45.83            40.07                5.0            1      settled
+0.4         200         7.33                12             -0.27403      -0.27397          41.49            37.94                7.5            1      settled
+0.4         300         10.99               8              -0.29461      -0.29444          39.21            36.71                10.0           2      settled
+0.4         400         14.65               -1             -0.27980      -0.27941          37.30            35.23                12.5           3      settled
+0.4         500         18.32               -11            -0.26443      -0.26363          35.47            33.86                14.5           3      settled
+0.4         600         21.98               -23            -0.24134      -0.23834          33.68            32.14                17.0           4      settled
+0.4         700         25.65               -36            -0.22014      -0.17074          31.86            24.93                19.0           4      settled
+0.4         800         29.31               -48            -0.21143      -0.20605          29.71            28.50                22.0           5      settled
+0.4         900         32.97               -57            -0.23084      -0.11073          27.03            20.08                23.5           5      settled, walked
+0.4         1000        36.64               -63            -0.27460                        23.95                                                       error rate 0.24
+0.4         1100        40.30               -71            -0.30988                        20.85                                                       inverted
+0.4         1200        43.97               -81            -0.33121                        17.98                                                       error rate 0.50
+0.4         1300        47.63               -95            -0.31208                        15.46                                                       inverted
+0.4         1400        51.29               -110           -0.26341                        13.33                                                       error rate 0.50
+0.4         1500        54.96               -128           -0.16899                        11.60                                                       inverted
+0.4         1600        58.62               -148           -0.03737                        10.21                                                       error rate 0.50
+0.4         1700        62.28               -169           0.11235                         9.10                                                        error rate 0.50
+0.4         1800        65.95               -193           0.29426                         8.20                                                        inverted
+0.4         1900        69.61               -217           0.46980                         7.46                                                        inverted
+0.4         2000        73.28               -243           0.66044                         6.84                                                        error rate 0.50
+0.5         100         2.94                -10            -0.07026      -0.07025          48.26            41.06                4.5            1      settled
+0.5         200         5.87                5              -0.20386      -0.20399          43.68            39.18                6.5            1      settled
+0.5         300         8.81                7              -0.26210      -0.26199          40.97            37.66                8.0            2      settled
+0.5         400         11.75               4              -0.28352      -0.28303          39.03            36.63                10.5           2      settled
+0.5         500         14.69               -2             -0.28466      -0.28429          37.37            35.34                12.5           3      settled
+0.5         600         17.63               -10            -0.27448      -0.27368          35.89            34.14                14.0           3      settled
+0.5         700         20.56               -20            -0.25611      -0.25458          34.58            33.03                16.0           4      settled
+0.5         800         23.50               -31            -0.23418      -0.23126          33.27            31.79                18.0           4      settled
+0.5         900         26.44               -40            -0.23344      -0.12579          31.53            20.21                18.5           4      settled
+0.5         1000        29.38               -44            -0.26900      -0.26461          29.05            28.01                22.0           5      settled
+0.5         1100        32.32               -45            -0.33359      -0.29770          26.07            24.07                23.5           5      settled
+0.5         1200        35.26               -47            -0.40038                        23.06                                                       drift -0.008
+0.5         1300        38.20               -53            -0.44174                        20.28                                                       error rate 0.29
+0.5         1400        41.13               -61            -0.47054                        17.81                                                       error rate 0.50
+0.5         1500        44.07               -71            -0.48340                        15.64                                                       error rate 0.50
+0.5         1600        47.01               -84            -0.46532                        13.78                                                       error rate 0.50
+0.5         1700        49.95               -99            -0.42150                        12.22                                                       inverted
+0.5         1800        52.89               -115           -0.35750                        10.92                                                       error rate 0.50
+0.5         1900        55.83               -133           -0.26493                        9.86                                                        inverted
+0.5         2000        58.76               -153           -0.14733                        9.01                                                        error rate 0.50
+0.5         2100        61.70               -174           -0.01992                        8.31                                                        inverted
+0.5         2200        64.64               -196           0.11954                         7.72                                                        inverted
+0.5         2300        67.58               -218           0.25638                         7.22                                                        inverted
+0.5         2400        70.52               -239           0.38573                         6.78                                                        error rate 0.50
+0.5         2500        73.46               -261           0.52407                         6.38                                                        inverted
+0.5         2600        76.40               -283           0.65989                         6.02                                                        error rate 0.50
+==========  ==========  ==================  =============  ============  ================  ===============  ===================  =============  =====  ===============
+
+The resulting table, at 4 MBd with background noise and NEXT from one disturber:
 
 .. list-table::
    :header-rows: 1
 
    * - index
-     - loss at 2 MHz (dB)
-     - beta, background
+     - beta
      - Q2.14
      - hex
-     - beta, with NEXT
-     - Q2.14
-     - hex
+     - cables
    * - 0
-     - 0 to 4
-     - 0.10727
-     - 1758
-     - 0x06de
-     - 0.06501
-     - 1065
-     - 0x0429
+     - 0.17462
+     - 2861
+     - 0x0b2d
+     - none, entry of index 1
    * - 1
-     - 4 to 8
-     - 0.46219
-     - 7573
-     - 0x1d95
-     - 0.22846
-     - 3743
-     - 0x0e9f
+     - 0.17462
+     - 2861
+     - 0x0b2d
+     - 0.4 mm 100 and 200 m, 0.5 mm 100 and 200 m
    * - 2
-     - 8 to 12
-     - 0.57456
-     - 9414
-     - 0x24c6
-     - 0.28358
-     - 4646
-     - 0x1226
+     - 0.27982
+     - 4585
+     - 0x11e9
+     - 0.4 mm 300 m, 0.5 mm 300 and 400 m
    * - 3
-     - 12 to 16
-     - 0.61254
-     - 10036
-     - 0x2734
-     - 0.28601
-     - 4686
-     - 0x124e
+     - 0.27526
+     - 4510
+     - 0x119e
+     - 0.4 mm 400 and 500 m, 0.5 mm 500 and 600 m
    * - 4
-     - 16 to 20
-     - 0.63352
-     - 10380
-     - 0x288c
-     - 0.26965
-     - 4418
-     - 0x1142
+     - 0.20414
+     - 3345
+     - 0x0d11
+     - 0.4 mm 600 and 700 m, 0.5 mm 700 to 900 m
    * - 5
-     - 20 to 24
-     - 0.63268
-     - 10366
-     - 0x287e
-     - 0.24150
-     - 3957
-     - 0x0f75
-   * - 6
-     - 24 to 28
-     - 0.61474
-     - 10072
-     - 0x2758
-     - 0.22522
-     - 3690
-     - 0x0e6a
-   * - 7
-     - 28 to 32
-     - 0.64937
-     - 10639
-     - 0x298f
-     - 0.24882
-     - 4077
-     - 0x0fed
-   * - 8
-     - 32 to 36
-     - 0.71210
-     - 11667
-     - 0x2d93
-     - 0.30640
-     - 5020
-     - 0x139c
-   * - 9
-     - 36 to 40
-     - 0.76625
-     - 12554
-     - 0x310a
-     - 0.36329
-     - 5952
-     - 0x1740
-   * - 10
-     - 40 to 44
-     - 0.81285
-     - 13318
-     - 0x3406
-     - 0.39738
-     - 6511
-     - 0x196f
-   * - 11
-     - 44 to 48
-     - 0.84297
-     - 13811
-     - 0x35f3
-     - 0.39896
-     - 6537
-     - 0x1989
-   * - 12
-     - 48 to 52
-     - 0.85549
-     - 14016
-     - 0x36c0
-     - 0.35252
-     - 5776
-     - 0x1690
-   * - 13
-     - 52 to 56
-     - 0.82548
-     - 13525
-     - 0x34d5
-     - 0.25884
-     - 4241
-     - 0x1091
-   * - 14
-     - 56 to 60
-     - 0.77862
-     - 12757
-     - 0x31d5
-     - 0.11977
-     - 1962
-     - 0x07aa
-   * - 15
-     - 60 and above
-     - 0.71311
-     - 11684
-     - 0x2da4
-     - -0.04674
-     - -766
-     - 0xfd02
+     - 0.21977
+     - 3601
+     - 0x0e11
+     - 0.4 mm 800 and 900 m, 0.5 mm 1,000 and 1,100 m
+   * - 6 to 15
+     - 0.21977
+     - 3601
+     - 0x0e11
+     - none, entry of index 5
 
-The table holds for 4 MBd only, because the index and the beta both depend on the rate.
-It also depends on the noise.
-With NEXT the optimum moves earlier and c[-1] there is about half as large, so the phase target must be measured with the noise its table was made for.
+Note the following about this table:
 
-Index from the AGC
-~~~~~~~~~~~~~~~~~~
-
-The block does not measure the loss at Nyquist.
-gdf_agc indexes the table with its attenuation estimate, the receive-alone power deficit against a full-scale sine at the ADC, referred to the line.
-The model computes the same quantity from the far-end 2-PAM signal and the noise at the ADC.
-On the reference loops it is 16.0, 22.4, 26.2 and 31.8 dB (index 4 to 7), while the loss at Nyquist is 22 to 64 dB (index 5 to 15).
-A table indexed by the loss at Nyquist therefore gives loop2 to loop4 the beta of a much shorter loop, and their phase settles away from the optimum.
-The model writes a second table indexed by the AGC's estimate, ``beta_table_agc.txt``, and that is the one to load while the AGC computes the index as it does now.
-Above 34 dB, past the longest loop of the sweep, its entries hold the last value.
-
-.. list-table::
-   :header-rows: 1
-
-   * - index
-     - AGC attenuation (dB)
-     - beta, background
-     - Q2.14
-     - hex
-     - beta, with NEXT
-     - Q2.14
-     - hex
-   * - 0
-     - 0 to 4
-     - 0.09647
-     - 1581
-     - 0x062d
-     - 0.05822
-     - 954
-     - 0x03ba
-   * - 1
-     - 4 to 8
-     - 0.09704
-     - 1590
-     - 0x0636
-     - 0.06050
-     - 991
-     - 0x03df
-   * - 2
-     - 8 to 12
-     - 0.55931
-     - 9164
-     - 0x23cc
-     - 0.27637
-     - 4528
-     - 0x11b0
-   * - 3
-     - 12 to 16
-     - 0.63062
-     - 10332
-     - 0x285c
-     - 0.27383
-     - 4486
-     - 0x1186
-   * - 4
-     - 16 to 20
-     - 0.62140
-     - 10181
-     - 0x27c5
-     - 0.22901
-     - 3752
-     - 0x0ea8
-   * - 5
-     - 20 to 24
-     - 0.75069
-     - 12299
-     - 0x300b
-     - 0.35206
-     - 5768
-     - 0x1688
-   * - 6
-     - 24 to 28
-     - 0.84151
-     - 13787
-     - 0x35db
-     - 0.36138
-     - 5921
-     - 0x1721
-   * - 7
-     - 28 to 32
-     - 0.70124
-     - 11489
-     - 0x2ce1
-     - -0.03929
-     - -644
-     - 0xfd7c
-   * - 8
-     - 32 to 36
-     - 0.61763
-     - 10119
-     - 0x2787
-     - -0.31982
-     - -5240
-     - 0xeb88
-   * - 9
-     - 36 to 40
-     - 0.61763
-     - 10119
-     - 0x2787
-     - -0.31982
-     - -5240
-     - 0xeb88
-   * - 10
-     - 40 to 44
-     - 0.61763
-     - 10119
-     - 0x2787
-     - -0.31982
-     - -5240
-     - 0xeb88
-   * - 11
-     - 44 to 48
-     - 0.61763
-     - 10119
-     - 0x2787
-     - -0.31982
-     - -5240
-     - 0xeb88
-   * - 12
-     - 48 to 52
-     - 0.61763
-     - 10119
-     - 0x2787
-     - -0.31982
-     - -5240
-     - 0xeb88
-   * - 13
-     - 52 to 56
-     - 0.61763
-     - 10119
-     - 0x2787
-     - -0.31982
-     - -5240
-     - 0xeb88
-   * - 14
-     - 56 to 60
-     - 0.61763
-     - 10119
-     - 0x2787
-     - -0.31982
-     - -5240
-     - 0xeb88
-   * - 15
-     - 60 and above
-     - 0.61763
-     - 10119
-     - 0x2787
-     - -0.31982
-     - -5240
-     - 0xeb88
+* No cable settles beyond 33 dB of loss at 2 MHz (0.4 mm past 900 m, 0.5 mm past 1,100 m), where the model's SNR bound falls below about 24 dB. There the decision-directed start of the equalizer fails at the fixed phase and from the M&M lock alike. It ends with wrong decisions, an inverted cursor or a c[-1] that still moves, so indices 6 to 15 hold no measured entry. Among the reference loops this leaves loop2 to loop4 without a settled row at 4 MBd.
+* No cable of the sweep gives index 0, because the estimate of the shortest cable is already 4.5 dB.
+* Three settled rows (0.4 mm 700 and 900 m, 0.5 mm 900 m) reach an SNR 7 to 11 dB below the model's bound, with c[-1] well short of the model's. They settle at a worse point of the sign-error LMS, and they pull the mean of their index toward zero.
+* Within one index beta spreads by up to 0.2 (index 1), because c[-1] at the tracking phase is not a function of the estimate alone.
+* The table holds for 4 MBd, the reset transmit gain and the reference noise only.
 
 Checks
 ------
