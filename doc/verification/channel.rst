@@ -496,7 +496,7 @@ Beta table
 ~~~~~~~~~~
 
 The reset values of the beta table come from the bit-exact model, because the block's sign-error LMS at its final gear settles c[-1] away from the MMSE solution.
-``make beta-table`` makes them outside CI in about 17 minutes on one core (7.6 minutes for the sweep script and 9.3 minutes for the generator), writes ``sw/beta_table.txt`` and regenerates the register files from it.
+``make beta-table`` makes them outside CI in about 15 minutes (7 for the sweep script and 8 for the generator), writes ``sw/beta_table.txt`` and regenerates the register files from it.
 ``sw/gen_regmap.py`` takes the reset value of every ``CFG_BETA`` entry from that file.
 
 * ``dv/model/beta_sweep.py`` writes the far-end pulse at 4 MBd of every cable of the sweep with the functions of ``channel.py``, the background and NEXT filters of ``noise.py``, and each cable's tracking phase from ``receiver.py`` with NEXT (the MMSE minimum reached downhill from the M&M lock).
@@ -614,7 +614,7 @@ The resulting table, at 4 MBd with background noise and NEXT from one disturber:
 
 Note the following about this table:
 
-* No cable settles beyond 33 dB of loss at 2 MHz (0.4 mm past 900 m, 0.5 mm past 1,100 m), where the model's SNR bound falls below about 24 dB. There the decision-directed start of the equalizer fails at the fixed phase and from the M&M lock alike. It ends with wrong decisions, an inverted cursor or a c[-1] that still moves, so indices 6 to 15 hold no measured entry. Among the reference loops this leaves loop2 to loop4 without a settled row at 4 MBd.
+* No cable settles beyond 33 dB of loss at 2 MHz (0.4 mm past 900 m, 0.5 mm past 1,100 m), where the model's SNR bound falls below about 24 dB. There the decision-directed start of the equalizer fails at the fixed phase and from the M&M lock alike. It ends with wrong decisions, an inverted cursor or a c[-1] that still moves, so indices 6 to 15 hold no measured entry. Reference loop1 (0.5 mm, 750 m) lies between two rows of index 4, and loop2 to loop4 lie past the last settled row.
 * No cable of the sweep gives index 0, because the estimate of the shortest cable is already 4.5 dB.
 * Three settled rows (0.4 mm 700 and 900 m, 0.5 mm 900 m) reach an SNR 7 to 11 dB below the model's bound, with c[-1] well short of the model's. They settle at a worse point of the sign-error LMS, and they pull the mean of their index toward zero.
 * Within one index beta spreads by up to 0.2 (index 1), because c[-1] at the tracking phase is not a function of the estimate alone.
@@ -634,6 +634,10 @@ Checks
      - symmetric FIRs, PSD within 0.5 dB of the target down to 30 dB below its peak and within -40 dB of the peak elsewhere, variance within 0.2 dB of the PSD integral, white variance against the Butterworth noise bandwidth, NEXT rising 4.5 dB an octave, unit burst filter, a non-empty burst schedule
    * - ``receiver.py``
      - symmetric shaping filter used as its own matched filter, filter sizes, the noise FIRs of ``noise.py`` run through the matched filter against the autocorrelation the model uses (power within 0.1 dB), MMSE inside (0, 1) at every phase, an M&M zero near the peak, the optimum inside the sweep, defined slopes, the Monte-Carlo MSE, every beta inside Q2.14
+   * - ``beta_sweep.py``
+     - an M&M lock and a tracking instant after the first DAC word for every cable
+   * - ``beta_table.cpp``
+     - exits non-zero on a missing or unreadable file and when no cable settles
 
 All three run in about two minutes together, most of it the beta sweep (``--skip-beta`` leaves it out).
 

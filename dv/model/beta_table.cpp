@@ -139,7 +139,6 @@ Result run_cable(const Cable& cable, const std::string& dir, uint64_t seed, bool
 
   uint64_t dac_index = 0;
   int symbols = 0;
-  int64_t cycle = 0;
   for (uint64_t adc_index = 0; symbols < total; ++adc_index) {
     const double t = static_cast<double>(adc_index) * strobe + offset + walk_steps * step;
 
@@ -155,11 +154,11 @@ Result run_cable(const Cable& cable, const std::string& dir, uint64_t seed, bool
     // ADC WORD WITH THE CODE IN FORCE
     const double volts = dac.convolve(pulse, t, 1.0) + noise.next();
     const double gain = std::pow(10.0, kPgaStepDb * codes.front() / 20.0);
-    const int adc = static_cast<int>(std::min(2047.0, std::max(-2048.0, std::nearbyint(volts * gain * kAdcLsbPerVolt))));
+    const double word = std::nearbyint(volts * gain * kAdcLsbPerVolt);
+    const int adc = static_cast<int>(std::min(2047.0, std::max(-2048.0, word)));
     codes.pop_front();
     codes.push_back(agc.pga_code());
     RxfeOut out = rxfe.sample(adc, agc.pga_code(), cfg);
-    cycle += 6;
     if (!out.valid) continue;
 
     // RECEIVE-ALONE STAGES
@@ -184,7 +183,7 @@ Result run_cable(const Cable& cable, const std::string& dir, uint64_t seed, bool
     AgcTick tick = agc.tick(mode, cfg, out.adc_power, static_cast<int>(dfe.g_visible()));
     agc.residual(out.sample, mode, cfg);
     agc.land_shift();
-    dfe.residual(cycle, out.sample, out.idx, agc.norm_shift(), mode, cfg, false, false);
+    dfe.residual(symbols, out.sample, out.idx, agc.norm_shift(), mode, cfg, false, false);
     DfeDecision decision = dfe.take();
     if (decision.valid) decided.push_back(decision.level);
 

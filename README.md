@@ -64,7 +64,7 @@ It runs lint, elaboration, every unit and link test, the formal proofs, the cove
 | `make coverage` | line and branch coverage of the passing tests, by unit, against 90% |
 | `make mutants` | the one-line fault table of `dv/mutants/`, each fault on a copy of the RTL against its catching test |
 | `make synth`, `make synth-unit UNIT=gdf_ec` | synthesis at the slow corner |
-| `make beta-table` | the beta table's reset values from the bit-exact front end, AGC and equalizer over a cable sweep, outside CI (about 17 minutes) |
+| `make beta-table` | the beta table's reset values from the bit-exact front end, AGC and equalizer over a cable sweep, outside CI (about 15 minutes) |
 | `make pnr UNIT=gdf_ec`, `make equiv UNIT=gdf_ec`, `make gate-reset` | layout of one unit, its equivalence proof, and the netlist leaving reset from unknown values |
 
 The whole block is past 40,000 cells, so layout runs unit by unit from the one configuration in `syn/config.mk` and the one constraint file `syn/gdf.sdc`.
