@@ -840,344 +840,132 @@ Two effects remain.
 Beta table
 ~~~~~~~~~~
 
-The beta table comes from a sweep of both gauges at 4 MBd in 50 m steps, up to 68 dB of loss at 2 MHz.
-The default run uses background noise only, and ``--beta-noise white+next`` repeats the sweep with the NEXT source added.
-For every length we take c[-1] at the MMSE-optimal phase, so beta = -c[-1] makes c[-1] + beta zero there.
-Each index gets the beta of each gauge interpolated at the centre of its 4 dB bin, and the table holds the mean of the two gauges.
-The values are in the c[-1] format (Q2.14, 16 bits).
+The reset values of the beta table come from the bit-exact model, because the block's sign-error LMS at its final gear settles c[-1] away from the MMSE solution.
+``make beta-table`` makes them outside CI in about 15 minutes (7 for the sweep script and 8 for the generator), writes ``sw/beta_table.txt`` and regenerates the register files from it.
+``sw/gen_regmap.py`` takes the reset value of every ``CFG_BETA`` entry from that file.
+
+* ``dv/model/beta_sweep.py`` writes the far-end pulse at 4 MBd of every cable of the sweep with the functions of ``channel.py``, the background and NEXT filters of ``noise.py``, and each cable's tracking phase from ``receiver.py`` with NEXT (the MMSE minimum reached downhill from the M&M lock).
+* ``dv/model/beta_table.cpp`` runs one cable at a time. The far end's transmitter model sends 2-PAM idle, as a master does in phase 1, through the harness's channel model (DAC history, pulse convolution and the noise sources). The ADC instants of this end are placed so that the selected sample of every symbol lies at the tracking phase.
+* The bit-exact receive front end, AGC and equalizer run the slave's receive-alone stages at the reset configuration: 200 symbols of wait, ``agc_time`` of PGA acquisition, the latch, then stage ADAPT through the gear schedule, with ``atten_from_g`` from ``gear_time_2``.
+* c[-1] is averaged over 30,000 symbols that start 10,000 symbols after ``gear_time_3``. The index is the one the AGC gives at the end of that window.
+
+A cable is settled when its decisions over the window match the far-end symbols (best lag, not inverted) with an error rate of at most 1e-3, and the mean c[-1] of the two halves of the window differ by at most 0.005, which is less than one phase step of the c[-1] slope.
+A cable that does not settle at the fixed phase is run again from its M&M lock, and it steps to the tracking phase one step every 64 symbols from ``gear_time_2`` on, so that it arrives before gear 3.
+Its row gives the second run.
+
+We use beta = -c[-1], which makes c[-1] + beta zero at the tracking phase.
+An index takes the mean beta of the settled cables that land in it.
+An index that no settled cable reaches takes the entry of the nearest index that one does, the lower on a tie.
+
+The sweep runs both gauges from 100 m in 100 m steps, to 2,000 m of 0.4 mm and 2,600 m of 0.5 mm, which is past 73 dB of loss at 2 MHz.
+The estimate column is ``o_atten`` in dB at the end of the window.
+
+==========  ==========  ==================  =============  ============  ================  ===============  ===================  =============  =====  ===============
+gauge (mm)  length (m)  loss at 2 MHz (dB)  phase (steps)  c[-1], model  c[-1], bit-exact  SNR, model (dB)  SNR, bit-exact (dB)  estimate (dB)  index  result
+==========  ==========  ==================  =============  ============  ================  ===============  ===================  =============  =====  ===============
+0.4         100         3.67                2              -0.15016      -0.15026          45.83            40.07                5.0            1      settled
+0.4         200         7.33                12             -0.27403      -0.27397          41.49            37.94                7.5            1      settled
+0.4         300         10.99               8              -0.29461      -0.29444          39.21            36.71                10.0           2      settled
+0.4         400         14.65               -1             -0.27980      -0.27941          37.30            35.23                12.5           3      settled
+0.4         500         18.32               -11            -0.26443      -0.26363          35.47            33.86                14.5           3      settled
+0.4         600         21.98               -23            -0.24134      -0.23834          33.68            32.14                17.0           4      settled
+0.4         700         25.65               -36            -0.22014      -0.17074          31.86            24.93                19.0           4      settled
+0.4         800         29.31               -48            -0.21143      -0.20605          29.71            28.50                22.0           5      settled
+0.4         900         32.97               -57            -0.23084      -0.11073          27.03            20.08                23.5           5      settled, walked
+0.4         1000        36.64               -63            -0.27460                        23.95                                                       error rate 0.24
+0.4         1100        40.30               -71            -0.30988                        20.85                                                       inverted
+0.4         1200        43.97               -81            -0.33121                        17.98                                                       error rate 0.50
+0.4         1300        47.63               -95            -0.31208                        15.46                                                       inverted
+0.4         1400        51.29               -110           -0.26341                        13.33                                                       error rate 0.50
+0.4         1500        54.96               -128           -0.16899                        11.60                                                       inverted
+0.4         1600        58.62               -148           -0.03737                        10.21                                                       error rate 0.50
+0.4         1700        62.28               -169           0.11235                         9.10                                                        error rate 0.50
+0.4         1800        65.95               -193           0.29426                         8.20                                                        inverted
+0.4         1900        69.61               -217           0.46980                         7.46                                                        inverted
+0.4         2000        73.28               -243           0.66044                         6.84                                                        error rate 0.50
+0.5         100         2.94                -10            -0.07026      -0.07025          48.26            41.06                4.5            1      settled
+0.5         200         5.87                5              -0.20386      -0.20399          43.68            39.18                6.5            1      settled
+0.5         300         8.81                7              -0.26210      -0.26199          40.97            37.66                8.0            2      settled
+0.5         400         11.75               4              -0.28352      -0.28303          39.03            36.63                10.5           2      settled
+0.5         500         14.69               -2             -0.28466      -0.28429          37.37            35.34                12.5           3      settled
+0.5         600         17.63               -10            -0.27448      -0.27368          35.89            34.14                14.0           3      settled
+0.5         700         20.56               -20            -0.25611      -0.25458          34.58            33.03                16.0           4      settled
+0.5         800         23.50               -31            -0.23418      -0.23126          33.27            31.79                18.0           4      settled
+0.5         900         26.44               -40            -0.23344      -0.12579          31.53            20.21                18.5           4      settled
+0.5         1000        29.38               -44            -0.26900      -0.26461          29.05            28.01                22.0           5      settled
+0.5         1100        32.32               -45            -0.33359      -0.29770          26.07            24.07                23.5           5      settled
+0.5         1200        35.26               -47            -0.40038                        23.06                                                       drift -0.008
+0.5         1300        38.20               -53            -0.44174                        20.28                                                       error rate 0.29
+0.5         1400        41.13               -61            -0.47054                        17.81                                                       error rate 0.50
+0.5         1500        44.07               -71            -0.48340                        15.64                                                       error rate 0.50
+0.5         1600        47.01               -84            -0.46532                        13.78                                                       error rate 0.50
+0.5         1700        49.95               -99            -0.42150                        12.22                                                       inverted
+0.5         1800        52.89               -115           -0.35750                        10.92                                                       error rate 0.50
+0.5         1900        55.83               -133           -0.26493                        9.86                                                        inverted
+0.5         2000        58.76               -153           -0.14733                        9.01                                                        error rate 0.50
+0.5         2100        61.70               -174           -0.01992                        8.31                                                        inverted
+0.5         2200        64.64               -196           0.11954                         7.72                                                        inverted
+0.5         2300        67.58               -218           0.25638                         7.22                                                        inverted
+0.5         2400        70.52               -239           0.38573                         6.78                                                        error rate 0.50
+0.5         2500        73.46               -261           0.52407                         6.38                                                        inverted
+0.5         2600        76.40               -283           0.65989                         6.02                                                        error rate 0.50
+==========  ==========  ==================  =============  ============  ================  ===============  ===================  =============  =====  ===============
+
+The resulting table, at 4 MBd with background noise and NEXT from one disturber:
 
 .. list-table::
    :header-rows: 1
 
    * - index
-     - loss at 2 MHz (dB)
-     - beta, background
+     - beta
      - Q2.14
      - hex
-     - beta, with NEXT
-     - Q2.14
-     - hex
+     - cables
    * - 0
-     - 0 to 4
-     - 0.27503
-     - 4506
-     - 0x119a
-     - -0.54319
-     - -8900
-     - 0xdd3c
+     - 0.17462
+     - 2861
+     - 0x0b2d
+     - none, entry of index 1
    * - 1
-     - 4 to 8
-     - 0.48754
-     - 7988
-     - 0x1f34
-     - 0.25303
-     - 4146
-     - 0x1032
+     - 0.17462
+     - 2861
+     - 0x0b2d
+     - 0.4 mm 100 and 200 m, 0.5 mm 100 and 200 m
    * - 2
-     - 8 to 12
-     - 0.58236
-     - 9541
-     - 0x2545
-     - 0.28847
-     - 4726
-     - 0x1276
+     - 0.27982
+     - 4585
+     - 0x11e9
+     - 0.4 mm 300 m, 0.5 mm 300 and 400 m
    * - 3
-     - 12 to 16
-     - 0.61580
-     - 10089
-     - 0x2769
-     - 0.29074
-     - 4763
-     - 0x129b
+     - 0.27526
+     - 4510
+     - 0x119e
+     - 0.4 mm 400 and 500 m, 0.5 mm 500 and 600 m
    * - 4
-     - 16 to 20
-     - 0.63352
-     - 10380
-     - 0x288c
-     - 0.27319
-     - 4476
-     - 0x117c
+     - 0.20414
+     - 3345
+     - 0x0d11
+     - 0.4 mm 600 and 700 m, 0.5 mm 700 to 900 m
    * - 5
-     - 20 to 24
-     - 0.63269
-     - 10366
-     - 0x287e
-     - 0.24150
-     - 3957
-     - 0x0f75
-   * - 6
-     - 24 to 28
-     - 0.61474
-     - 10072
-     - 0x2758
-     - 0.22522
-     - 3690
-     - 0x0e6a
-   * - 7
-     - 28 to 32
-     - 0.64595
-     - 10583
-     - 0x2957
-     - 0.24882
-     - 4077
-     - 0x0fed
-   * - 8
-     - 32 to 36
-     - 0.71209
-     - 11667
-     - 0x2d93
-     - 0.30640
-     - 5020
-     - 0x139c
-   * - 9
-     - 36 to 40
-     - 0.76623
-     - 12554
-     - 0x310a
-     - 0.36329
-     - 5952
-     - 0x1740
-   * - 10
-     - 40 to 44
-     - 0.81281
-     - 13317
-     - 0x3405
-     - 0.39737
-     - 6510
-     - 0x196e
-   * - 11
-     - 44 to 48
-     - 0.84289
-     - 13810
-     - 0x35f2
-     - 0.39894
-     - 6536
-     - 0x1988
-   * - 12
-     - 48 to 52
-     - 0.85529
-     - 14013
-     - 0x36bd
-     - 0.35249
-     - 5775
-     - 0x168f
-   * - 13
-     - 52 to 56
-     - 0.82514
-     - 13519
-     - 0x34cf
-     - 0.25879
-     - 4240
-     - 0x1090
-   * - 14
-     - 56 to 60
-     - 0.77807
-     - 12748
-     - 0x31cc
-     - 0.11972
-     - 1961
-     - 0x07a9
-   * - 15
-     - 60 and above
-     - 0.71235
-     - 11671
-     - 0x2d97
-     - -0.04680
-     - -767
-     - 0xfd01
+     - 0.21977
+     - 3601
+     - 0x0e11
+     - 0.4 mm 800 and 900 m, 0.5 mm 1,000 and 1,100 m
+   * - 6 to 15
+     - 0.21977
+     - 3601
+     - 0x0e11
+     - none, entry of index 5
 
-The table holds for 4 MBd only, because the index and the beta both depend on the rate, and so it serves loop1 and loop5.
-It also depends on the noise.
-With NEXT the optimum moves earlier and c[-1] there is about half as large, so the phase target must be measured with the noise its table was made for.
-On the 50 m 0.5 mm loop with NEXT the MMSE-optimal phase jumps to -106 steps, where c[-1] is 1.98, while its neighbours in the sweep stay near the peak.
-Index 0 of both tables with NEXT, and index 1 of the one indexed by the AGC, blend that loop with its neighbours and are not a usable beta.
+Note the following about this table:
 
-Index from the AGC
-~~~~~~~~~~~~~~~~~~
+* No cable settles beyond 33 dB of loss at 2 MHz (0.4 mm past 900 m, 0.5 mm past 1,100 m), where the model's SNR bound falls below about 24 dB. There the decision-directed start of the equalizer fails at the fixed phase and from the M&M lock alike. It ends with wrong decisions, an inverted cursor or a c[-1] that still moves, so indices 6 to 15 hold no measured entry. Reference loop1 (0.5 mm, 750 m) lies between two rows of index 4, and loop2 to loop4 lie past the last settled row.
+* No cable of the sweep gives index 0, because the estimate of the shortest cable is already 4.5 dB.
+* Three settled rows (0.4 mm 700 and 900 m, 0.5 mm 900 m) reach an SNR 7 to 11 dB below the model's bound, with c[-1] well short of the model's. They settle at a worse point of the sign-error LMS, and they pull the mean of their index toward zero.
+* Within one index beta spreads by up to 0.2 (index 1), because c[-1] at the tracking phase is not a function of the estimate alone.
+* The table holds for 4 MBd, the reset transmit gain and the reference noise only.
 
-The block does not measure the loss at Nyquist.
-gdf_agc indexes the table with its attenuation estimate, the receive-alone power deficit against a full-scale sine at the ADC, referred to the line.
-The model computes the same quantity from the far-end 2-PAM signal and the noise at the ADC.
-
-.. list-table::
-   :header-rows: 1
-
-   * - loop
-     - AGC attenuation (dB)
-     - index
-     - beta at the MMSE-optimal phase, background
-     - beta at the MMSE-optimal phase, with NEXT
-   * - loop1
-     - 17.27
-     - 4
-     - 0.63235
-     - 0.24143
-   * - loop2
-     - 27.12
-     - 6
-     - 0.28661
-     - -1.80996
-   * - loop3
-     - 31.49
-     - 7
-     - -1.98275
-     - -1.63623
-   * - loop4
-     - 35.90
-     - 8
-     - -1.97939
-     - -1.89054
-   * - loop5
-     - 8.70
-     - 2
-     - 0.39321
-     - 0.19889
-
-Loops 2 to 4 fall on indices 6 to 8.
-With NEXT the 4 MBd table holds 0.40, 0.13 and -0.31 there, the betas of 4 MBd loops of the same attenuation, while those loops need -1.81, -1.64 and -1.89 at their own rates.
-Loops at other rates therefore need tables of their own.
-The model writes a second 4 MBd table indexed by the AGC's estimate, ``beta_table_agc.txt``.
-Above 34 dB, past the longest loop of the sweep, its entries hold the last value.
-
-.. list-table::
-   :header-rows: 1
-
-   * - index
-     - AGC attenuation (dB)
-     - beta, background
-     - Q2.14
-     - hex
-     - beta, with NEXT
-     - Q2.14
-     - hex
-   * - 0
-     - 0 to 4
-     - 0.25426
-     - 4166
-     - 0x1046
-     - -0.93130
-     - -15258
-     - 0xc466
-   * - 1
-     - 4 to 8
-     - 0.25426
-     - 4166
-     - 0x1046
-     - -0.93130
-     - -15258
-     - 0xc466
-   * - 2
-     - 8 to 12
-     - 0.50811
-     - 8325
-     - 0x2085
-     - 0.26092
-     - 4275
-     - 0x10b3
-   * - 3
-     - 12 to 16
-     - 0.62037
-     - 10164
-     - 0x27b4
-     - 0.29072
-     - 4763
-     - 0x129b
-   * - 4
-     - 16 to 20
-     - 0.62279
-     - 10204
-     - 0x27dc
-     - 0.23553
-     - 3859
-     - 0x0f13
-   * - 5
-     - 20 to 24
-     - 0.70446
-     - 11542
-     - 0x2d16
-     - 0.30538
-     - 5003
-     - 0x138b
-   * - 6
-     - 24 to 28
-     - 0.83395
-     - 13663
-     - 0x355f
-     - 0.39626
-     - 6492
-     - 0x195c
-   * - 7
-     - 28 to 32
-     - 0.75657
-     - 12396
-     - 0x306c
-     - 0.12762
-     - 2091
-     - 0x082b
-   * - 8
-     - 32 to 36
-     - 0.61977
-     - 10154
-     - 0x27aa
-     - -0.30706
-     - -5031
-     - 0xec59
-   * - 9
-     - 36 to 40
-     - 0.61655
-     - 10102
-     - 0x2776
-     - -0.31988
-     - -5241
-     - 0xeb87
-   * - 10
-     - 40 to 44
-     - 0.61655
-     - 10102
-     - 0x2776
-     - -0.31988
-     - -5241
-     - 0xeb87
-   * - 11
-     - 44 to 48
-     - 0.61655
-     - 10102
-     - 0x2776
-     - -0.31988
-     - -5241
-     - 0xeb87
-   * - 12
-     - 48 to 52
-     - 0.61655
-     - 10102
-     - 0x2776
-     - -0.31988
-     - -5241
-     - 0xeb87
-   * - 13
-     - 52 to 56
-     - 0.61655
-     - 10102
-     - 0x2776
-     - -0.31988
-     - -5241
-     - 0xeb87
-   * - 14
-     - 56 to 60
-     - 0.61655
-     - 10102
-     - 0x2776
-     - -0.31988
-     - -5241
-     - 0xeb87
-   * - 15
-     - 60 and above
-     - 0.61655
-     - 10102
-     - 0x2776
-     - -0.31988
-     - -5241
-     - 0xeb87
+The receiver model also writes its own tables from the MMSE solution (``beta_table.txt`` and ``beta_table_agc.txt`` in its output folder), which we keep for comparison with the bit-exact ones.
 
 Checks
 ------
@@ -1193,6 +981,10 @@ Checks
      - symmetric FIRs, PSD within 0.5 dB of the target down to 30 dB below its peak and within -40 dB of the peak elsewhere, variance within 0.2 dB of the PSD integral, white variance against the Butterworth noise bandwidth, NEXT rising 4.5 dB an octave, unit burst filter, a non-empty burst schedule
    * - ``receiver.py``
      - symmetric shaping filter used as its own matched filter, filter sizes, the noise FIRs of ``noise.py`` run through the matched filter against the autocorrelation the model uses at every loop rate (power within 0.1 dB), MMSE inside (0, 1) at every phase, an M&M zero near the peak, a feasible phase on every loop, both optima inside the sweep, defined slopes, both optima below the infinite DFE bound, the Monte-Carlo MSE at both, every beta inside Q2.14
+   * - ``beta_sweep.py``
+     - an M&M lock and a tracking instant after the first DAC word for every cable
+   * - ``beta_table.cpp``
+     - exits non-zero on a missing or unreadable file and when no cable settles
 
 The run times below were taken on an 8-core machine shared with other work, at a load average of 15 to 19.
 

@@ -37,11 +37,12 @@ static_assert(sizeof(kConfigRegisters) == sizeof(kConfigResets), "one reset valu
 
 constexpr int kMaxConst = 4;
 
-// The register header gives one reset value for the whole beta array, so the entries'
-// own reset values are taken from the register table of the interface document.
-constexpr uint32_t kBetaResets[GDF_CFG_BETA_COUNT] = {0x062D, 0x0636, 0x23CC, 0x285C, 0x27C5, 0x300B,
-                                                      0x35DB, 0x2CE1, 0x2787, 0x2787, 0x2787, 0x2787,
-                                                      0x2787, 0x2787, 0x2787, 0x2787};
+constexpr uint32_t kBetaResets[GDF_CFG_BETA_COUNT] = {
+    GDF_CFG_BETA_RESET_0,  GDF_CFG_BETA_RESET_1,  GDF_CFG_BETA_RESET_2,  GDF_CFG_BETA_RESET_3,
+    GDF_CFG_BETA_RESET_4,  GDF_CFG_BETA_RESET_5,  GDF_CFG_BETA_RESET_6,  GDF_CFG_BETA_RESET_7,
+    GDF_CFG_BETA_RESET_8,  GDF_CFG_BETA_RESET_9,  GDF_CFG_BETA_RESET_10, GDF_CFG_BETA_RESET_11,
+    GDF_CFG_BETA_RESET_12, GDF_CFG_BETA_RESET_13, GDF_CFG_BETA_RESET_14, GDF_CFG_BETA_RESET_15,
+};
 
 }  // namespace
 
