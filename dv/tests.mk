@@ -74,3 +74,11 @@ TESTS += replay_slave
 TESTS += replay_retrain
 TESTS += replay_reset
 include dv/replay/replay.mk
+
+TESTS += regs_reset
+TESTS += regs_access
+TESTS += regs_irq
+TESTS += regs_apply
+TESTS += regs_sat
+TESTS += regs_soft_reset
+include dv/regs/regs.mk
