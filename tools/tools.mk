@@ -78,18 +78,13 @@ pnr:
 	$(PNR_FLOW) $(PNR_TARGET) || { echo fail > $(CHECKS)/pnr-$(UNIT); echo "pnr $(UNIT): fail"; exit 1; }
 	@$(MAKE) --no-print-directory pnr-report UNIT=$(UNIT)
 
-# Reads the finished layout back in the router and judges slack at both
-# corners, unrouted nets and router DRC. The flow's run target hides the exit
-# status, so the judge fails on a missing or short report instead.
+# Judges the finished layout from the flow's own metrics and reports: worst
+# setup and hold slack over both corners, unrouted nets and router DRC.
 pnr-report:
 	@mkdir -p $(CHECKS)
-	@rm -f $(PNR_DIR)/signoff.rpt $(PNR_DIR)/signoff.rpt.paths
-	@PNR_REPORT=$(abspath $(PNR_DIR))/signoff.rpt $(PNR_FLOW) run \
-	  RUN_SCRIPT=$(CURDIR)/syn/pnr_report.tcl > $(PNR_DIR)/signoff.log 2>&1; \
-	python3 syn/pnr_check.py --unit $(UNIT) --report $(PNR_DIR)/signoff.rpt \
-	  --logs $(PNR_DIR)/logs/$(PNR_BASE) --drc $(PNR_DIR)/reports/$(PNR_BASE)/5_route_drc.rpt \
-	  --check $(CHECKS)/pnr-$(UNIT)
-	@echo "worst paths $(PNR_DIR)/signoff.rpt.paths"
+	@python3 syn/layout_check.py route --unit $(UNIT) --logs $(PNR_DIR)/logs/$(PNR_BASE) \
+	  --drc $(PNR_DIR)/reports/$(PNR_BASE)/5_route_drc.rpt --check $(CHECKS)/pnr-$(UNIT)
+	@echo "worst paths $(PNR_DIR)/reports/$(PNR_BASE)/6_finish.rpt"
 
 # The flow redoes every stage on each call unless the synthesis results it
 # starts from are marked as old.
@@ -103,7 +98,7 @@ pnr-drc:
 	@test -f $(PNR_DIR)/results/$(PNR_BASE)/6_final.gds || { echo "no layout of $(UNIT): run make pnr"; exit 1; }
 	@rm -f $(PNR_DIR)/reports/$(PNR_BASE)/6_drc.lyrdb
 	@$(PNR_FLOW) $(PNR_KEEP) drc > $(PNR_DIR)/drc.log 2>&1; \
-	python3 syn/drc_summary.py --unit $(UNIT) --lyrdb $(PNR_DIR)/reports/$(PNR_BASE)/6_drc.lyrdb \
+	python3 syn/layout_check.py drc --unit $(UNIT) --lyrdb $(PNR_DIR)/reports/$(PNR_BASE)/6_drc.lyrdb \
 	  --check $(CHECKS)/drc-$(UNIT)
 
 # EQUIVALENCE
