@@ -35,12 +35,13 @@ Acceptance
 
 A unit passes layout when all of the following hold on the final database, with the extracted parasitics:
 
-* setup slack at the slow corner (1.08 V) is zero or more,
-* hold slack at the fast corner (1.32 V) is zero or more,
-* every signal net with two or more pins is routed,
+* the worst setup slack over the slow (1.08 V) and fast (1.32 V) corners is zero or more,
+* the worst hold slack over both corners is zero or more,
+* every signal net is routed,
 * the router reports no DRC violation.
 
-``make pnr UNIT=<unit>`` runs the flow and then ``make pnr-report UNIT=<unit>``, which reads the final database back, writes ``signoff.rpt`` and the worst paths of both corners under ``build/pnr/<unit>``, and gives the verdict.
+``make pnr UNIT=<unit>`` runs the flow and then ``make pnr-report UNIT=<unit>``, which reads the metrics and reports that the flow wrote with ``syn/layout_check.py`` and gives the verdict.
+The worst paths of both corners are in the flow's final report under ``build/pnr/<unit>``.
 ``make equiv UNIT=<unit>`` proves the routed netlist equal to the RTL, and passes only on the checker's exit status 0.
 
 Whole-block synthesis

@@ -78,5 +78,5 @@ The loop model needs NumPy and SciPy, which `.ci/run` installs from the Python p
 | `dv/` | the link harness, the unit testbenches of the echo canceller and equalizer, the bit-exact model, the loop and receiver models, proofs, coverage and mutants |
 | `doc/` | specification, interface, design review, physical design, verification notes and the known issues |
 | `sw/` | the register header and the register map it is generated from |
-| `syn/` | constraints and layout settings |
+| `syn/` | constraints, layout settings and the reader of the layout reports |
 | `tools/` | the commands of the synthesis, layout, simulation and equivalence tools |
