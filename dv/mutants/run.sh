@@ -4,7 +4,7 @@
 # fails on it (its watchdog included). A survivor passes only if waivers.tsv
 # lists it and prove.sh proves it equivalent. A build error, a wall-clock
 # time-out, a failing baseline, a failed proof or a line that is gone fail the
-# check, because nothing was decided.
+# check, because nothing was decided. MUTANT_IDS="m29 m30" runs those rows only.
 
 set -u
 cd "$(dirname "$0")/../.."
@@ -17,7 +17,7 @@ checks=$build/checks
 test_build=${TEST_BUILD:-$build/test}
 jobs=${MUTANT_JOBS:-$(( $(nproc) / 2 > 0 ? $(nproc) / 2 : 1 ))}
 mkdir -p "$work" "$checks"
-rm -f "$checks"/mutant-* "$checks"/mutants
+rm -f "$checks"/mutants
 
 fail_all() {
   echo "mutants: $1"
@@ -28,6 +28,19 @@ fail_all() {
 [ -f "$table" ] || fail_all "no table $table"
 header=$(head -n 1 "$table")
 [ "$header" = "$(printf 'id\tfile\tline\told\tnew\tclass\ttest')" ] || fail_all "unexpected header in $table"
+
+# Rows to run, every row unless MUTANT_IDS names some
+if [ -n "${MUTANT_IDS:-}" ]; then
+  selected=$work/selected.tsv
+  head -n 1 "$table" > "$selected"
+  for id in $MUTANT_IDS; do
+    awk -F '\t' -v id="$id" '$1 == id' "$table" | grep . >> "$selected" || fail_all "no row $id in $table"
+  done
+  table=$selected
+  for id in $MUTANT_IDS; do rm -f "$checks/mutant-$id"; done
+else
+  rm -f "$checks"/mutant-*
+fi
 
 rows=$(tail -n +2 "$table" | grep -c .)
 if [ "$rows" -eq 0 ]; then

@@ -350,7 +350,8 @@ void RegsTest::access_types() {
       const std::string what = reg.name + "[" + std::to_string(n) + "]";
       switch (reg.access) {
         case Access::kRW: {
-          const uint32_t patterns[] = {0xFFFFFFFFu, 0x00000000u, 0xA5A5A5A5u, 0x5A5A5A5Au, bench.random()()};
+          const uint32_t patterns[] = {0xFFFFFFFFu, 0x00000000u, 0xA5A5A5A5u, 0x5A5A5A5Au,
+                                       static_cast<uint32_t>(bench.random()())};
           for (uint32_t pattern : patterns) {
             write_ok(address, pattern, what + " write");
             const uint32_t value = read_ok(address, what + " read back");
@@ -737,8 +738,10 @@ void RegsTest::soft_reset() {
           entry.second);
   }
 
-  // A second soft reset raises no retrain event, and a read whose access
-  // phase is the first cycle after it is served
+  // A second soft reset raises no retrain event and counts no saturation,
+  // and a read whose access phase is the first cycle after it is served
+  const Register& sat = map.get("SAT_COUNT");
+  for (uint32_t n = 0; n < sat.count; ++n) read_ok(sat.address(n), "SAT_COUNT clear");
   clear_irq_status();
   const Transfer again = bench.write(GDF_CTRL_OFFSET, GDF_CTRL_SOFT_RESET_MASK, 0xF, 0);
   expect_transfer(again, false, 1, "CTRL.SOFT_RESET again");
@@ -751,6 +754,13 @@ void RegsTest::soft_reset() {
         "a hard reset", field_get(first.data, GDF_STATUS_CAUSE_MASK), reset_cause_);
   bench.run_symbols(4);
   check(read_ok(GDF_IRQ_STATUS_OFFSET, "IRQ_STATUS") == 0, "a soft reset raised an interrupt status bit");
+
+  // SAT_EC_STEP is left to regs_reset, which fails on it
+  for (uint32_t n = 0; n < sat.count; ++n) {
+    if (n == GDF_SAT_EC_STEP) continue;
+    const uint32_t count = read_ok(sat.address(n), "SAT_COUNT after the soft reset");
+    check(count == 0, "SAT_COUNT[%u] counted %u across a soft reset in the quiet state", n, count);
+  }
   check(!bench.top().o_irq, "o_irq high after a soft reset with the status clear");
   write_ok(GDF_IRQ_ENABLE_OFFSET, 0, "IRQ_ENABLE off");
   clear_irq_status();
