@@ -23,7 +23,7 @@ Failing checks
 * ``test-regs_reset`` fails. ``SAT_COUNT[18]`` (SAT_EC_STEP) counts from the first cycles after a hard reset, in the quiet state with the ADC input at zero, although no unit uses the step taps yet. Its event is either undriven at the top level or driven by something other than a step tap saturation.
 * ``mutant-m26`` survives (``gdf_dfe_ffe.sv``, reset value of ``rd_valid_r``). Its only reader is an accumulator that the first pass overwrites, so it looks equivalent, but no proof finished.
 * ``mutant-m27`` survives (``gdf_dfe_fbf.sv``, reset value of the FBF saturation flag). The first residual clears the flag before any decision reads it, so it looks equivalent at the unit's ports, but no proof finished.
-* ``coverage`` fails on the register file alone, at 76.9% of its lines and 83.0% of its branches, because only passing tests are merged and most of its registers are reached by the link tests alone. Every other unit is at 97% or more of its lines and branches (``make coverage``).
+* ``coverage`` was last measured failing on the register file alone, at 76.9% of its lines and 83.0% of its branches. The register tests now reach 100% of both on their own (``make coverage-report`` after the five passing register tests), but a full ``make coverage`` has not been run since, so the line stays until one passes.
 
 Missed targets
 --------------
@@ -31,7 +31,6 @@ Missed targets
 * Echo return loss enhancement at the master is about 22 dB at the start of data mode against the 50 dB target. This was estimated from residuals dumped in a build folder (the residual echo against the master's own transmit symbols), not by a make target. The canceller itself reaches 67 dB on the unit testbench (``make test-ec_converge``). A master phase step moves the echo sampling phase by 1/128 UI, about -37 dB of the echo, and the canceller needs 1,000 to 2,500 symbols to recover, while the 8-bit boost count covers 255.
 * Steady-state slicer SNR on reference loop 1 is 24 to 29.5 dB against the double-precision model's 33.9 dB, so the 0.5 dB window is missed. The SNR on the other three reference loops was not measured.
 * The mean sampling phase settles about 40 steps of 1/128 UI from the model's MMSE-optimal phase with crosstalk, against 2, because the beta table was made for background noise only. RMS jitter over 500,000 symbols and the Mueller and Mueller drift were not measured, because the link does not hold data mode that long.
-* The mutant table has 28 rows against 30, because the register file has no test of its own and its rows were not drawn.
 
 Design weaknesses
 -----------------

@@ -1,0 +1,35 @@
+Mutants
+=======
+
+The mutant table ``dv/mutants/mutants.tsv`` holds 30 one-line faults, each with the old and new text of its line and the test that must catch it.
+``dv/mutants/draw.py`` draws the lines with ``shuf`` from a fixed random source, two or three a unit, half in control logic, and picks each fault from a fixed list of operators.
+A unit is drawn once, when it first appears in ``dv/mutants/units.txt``, so later draws only add rows, and the table is committed before any run.
+
+``make mutants`` applies each row to its own copy of the RTL and runs its test on it (``MUTANT_IDS="m29 m30"`` runs chosen rows).
+A row passes when its test fails on the copy.
+A survivor passes only when ``dv/mutants/waivers.tsv`` gives its reason and ``dv/mutants/prove.sh`` proves it equivalent with eqy, from ``dv/mutants/equiv/<id>.eqy``.
+A build error, a time-out, a baseline that fails, a failed proof or a line that is gone fail the row, because nothing was decided.
+
+Register file rows
+------------------
+
+The register file's two rows were drawn with the register tests, after those tests were written.
+
+.. list-table::
+   :header-rows: 1
+
+   * - row
+     - line
+     - fault
+     - test
+     - result
+   * - m29
+     - ``gdf_regs.sv`` 65, ``o_pready`` timing
+     - ``!snap_wait`` to ``snap_wait``
+     - ``regs_access``
+     - killed: the first read after reset waits past 16 cycles
+   * - m30
+     - ``gdf_regs.sv`` 314, apply pulse
+     - ``1'b1`` to ``1'b0``
+     - ``regs_apply``
+     - killed: the register file's own assertion on the constellation apply fires at the first apply

@@ -48,7 +48,7 @@ These failures and every missed target are listed in `doc/known_issues.rst`, and
 | link harness throughput, two ends | | 50,000 to 90,000 cycles a second in Verilator | `make test-link_cold_start` |
 | CI run on this 8-core machine, fresh clone | half an hour | 770 s for `make ci` | `.ci/run` |
 
-The layout, equivalence and gate-level figures are in `doc/physical.rst`, the proofs and coverage in `doc/verification/formal.rst`, and the loop model and the double-precision bounds in `doc/verification/channel.rst`.
+The layout, equivalence and gate-level figures are in `doc/physical.rst`, the proofs and coverage in `doc/verification/formal.rst`, the register tests in `doc/verification/registers.rst`, the mutant table in `doc/verification/mutants.rst`, and the loop model and the double-precision bounds in `doc/verification/channel.rst`.
 
 ## Building and testing
 
