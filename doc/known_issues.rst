@@ -21,8 +21,6 @@ Failing checks
 * ``test-link_ppm_minus`` fails for the same reason as the cold start.
 * ``test-replay_retrain`` fails on its cycle watchdog. The design and the model agree at every cycle for 499,000 symbols, through the retrain, but the end under test does not reach data mode again against the model far end before the watchdog.
 * ``test-regs_reset`` fails. ``SAT_COUNT[18]`` (SAT_EC_STEP) counts from the first cycles after a hard reset, in the quiet state with the ADC input at zero, although no unit uses the step taps yet. Its event is either undriven at the top level or driven by something other than a step tap saturation.
-* ``mutant-m26`` survives (``gdf_dfe_ffe.sv``, reset value of ``rd_valid_r``). Its only reader is an accumulator that the first pass overwrites, so it looks equivalent, but no proof finished.
-* ``mutant-m27`` survives (``gdf_dfe_fbf.sv``, reset value of the FBF saturation flag). The first residual clears the flag before any decision reads it, so it looks equivalent at the unit's ports, but no proof finished.
 * ``coverage`` was last measured failing on the register file alone, at 76.9% of its lines and 83.0% of its branches. The register tests now reach 100% of both on their own (``make coverage-report`` after the five passing register tests), but a full ``make coverage`` has not been run since, so the line stays until one passes.
 
 Missed targets

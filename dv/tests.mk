@@ -55,6 +55,9 @@ TESTS += dfe_reset
 TESTS += dfe_random
 include dv/dfe/dfe.mk
 
+TESTS += dfe_parts_reset
+include dv/dfe/dfe_parts.mk
+
 TESTS += tlm_ted
 TESTS += tlm_ted_bounds
 TESTS += tlm_tloop

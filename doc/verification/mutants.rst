@@ -33,3 +33,29 @@ The register file's two rows were drawn with the register tests, after those tes
      - ``1'b1`` to ``1'b0``
      - ``regs_apply``
      - killed: the register file's own assertion on the constellation apply fires at the first apply
+
+Survivors of the equalizer
+--------------------------
+
+Rows m26 and m27 survived ``dfe_random``, because no pass of the equalizer can start before the first residual after reset, and that residual clears what they change.
+At the ports of ``gdf_dfe`` they are equivalent, but eqy at that level splits the unit into about 8,400 partitions, far too many for the mutant run.
+At the ports of the FFE and FBF parts they are not, so ``dfe_parts_reset`` runs both parts alone with a clearing pass in the first cycle after reset and catches both.
+
+.. list-table::
+   :header-rows: 1
+
+   * - row
+     - line
+     - fault
+     - test
+     - result
+   * - m26
+     - ``gdf_dfe_ffe.sv`` 77, reset value of ``rd_valid_r``
+     - ``1'b0`` to ``1'b1``
+     - ``dfe_parts_reset``
+     - killed: the FFE's assertion that the accumulator is seeded once a pass fires at the first issue
+   * - m27
+     - ``gdf_dfe_fbf.sv`` 192, reset value of ``o_sat_coef``
+     - ``1'b0`` to ``1'b1``
+     - ``dfe_parts_reset``
+     - killed: a saturation pulse in the first cycle after reset
