@@ -15,10 +15,10 @@ module gdf_dfe_parts_reset_tb;
   gdf_tb_watchdog #(.CYCLES(1000)) u_watchdog (.i_clk(clk));
 
   // STIMULUS
-  logic                  issue = 1'b0;
-  logic [DFE_SLOT_W-1:0] slot = '0;
-  logic                  gain_go = 1'b0;
-  logic                  newest_go = 1'b0;
+  logic                                       issue = 1'b0;
+  logic        [     DFE_SLOT_W-1:0]          slot = '0;
+  logic                                       gain_go = 1'b0;
+  logic                                       newest_go = 1'b0;
 
   // FFE
   logic signed [DFE_GAIN_PROD_W-1:0]          ffe_gain_product;
@@ -113,9 +113,13 @@ module gdf_dfe_parts_reset_tb;
       @(negedge clk);
     end
 
-    for (int p = 0; p < FFE_TAPS - 1; p++) expect_that(ffe_coef[p] == '0, $sformatf("FFE tap %0d not cleared", p));
-    for (int m = 0; m < FBF_TAPS; m++) expect_that(fbf_coef[m] == '0, $sformatf("FBF tap %0d not cleared", m));
-    expect_that(ffe_g == G_INIT, $sformatf("g 0x%04x after a clearing pass, expected 0x%04x", ffe_g, G_INIT));
+    for (int p = 0; p < FFE_TAPS - 1; p++) begin
+      expect_that(ffe_coef[p] == '0, $sformatf("FFE tap %0d not cleared", p));
+    end
+    for (int m = 0; m < FBF_TAPS; m++) begin
+      expect_that(fbf_coef[m] == '0, $sformatf("FBF tap %0d not cleared", m));
+    end
+    expect_that(ffe_g == G_INIT, $sformatf("g 0x%04x after clearing", ffe_g));
 
     if (errors != 0) $fatal(1, "FAIL: %0d of %0d checks", errors, checks);
     $display("PASS: %0d checks", checks);

@@ -1,4 +1,3 @@
-// One gdf_top with an APB master and a front end that only keeps time.
 #pragma once
 
 #include <cstdint>

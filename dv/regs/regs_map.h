@@ -1,4 +1,3 @@
-// Register list read from the software register header at run time.
 #pragma once
 
 #include <cstdint>
