@@ -28,13 +28,13 @@ Every transfer is checked for its wait states (one, two for a read of the snapsh
    * - ``regs_access``
      - every RW register with five patterns and all 16 strobe patterns against a model, the constellation code above 4 stored as 4, refused writes to RO and RC registers, W1P reads, W1C writes of ones, every unmapped word (read and write, random byte offset, with and without idle cycles) and every RW register unchanged after them, then 2,000 random back-to-back and waited transfers against the model
    * - ``regs_irq``
-     - a software retrain sets ``IRQ_STATUS.RETRAIN`` and a cause of its own with the quiet state, ``o_irq`` in the cycle after enable, mask and clear, writes of zero and strobed-off writes keep the bit, a snapshot (busy at once, zero reads while it runs, ``SNAP_DONE`` and ``o_irq``), every snapshot word after reset (g at ``G_INIT``, every other word zero) and a request during a capture ignored
+     - a software retrain sets ``IRQ_STATUS.RETRAIN`` and a cause of its own with the quiet state, ``o_irq`` in the cycle after enable, mask and clear, writes of zero and strobed-off writes keep the bit, a snapshot (busy at once, zero reads while it runs, ``SNAP_DONE`` and ``o_irq``), every snapshot word after reset (g at ``G_INIT``, every other word zero), a request during a capture ignored, a command with its strobe low ignored, and a capture ended by a soft reset (no ``SNAP_DONE``, a zero read inside the soft reset, the words kept)
    * - ``regs_apply``
      - a master in phase 1, a shadow write that leaves ``ACTIVE`` alone, apply (``ACTIVE`` copied, retrain event, a third cause, quiet state, a silent DAC, ``o_afe_rate`` held for seven receive symbols and following within twelve), an apply that changes nothing still retrains, and back to the reset values
    * - ``regs_sat``
-     - ``SAT_TX_DAC`` at the largest transmit gain against the clamped words seen on ``o_dac_data``, read-to-clear, a refused write, then ``SAT_RX_DC`` with back-to-back reads during a full-scale square against an independent model of the gain undo and DC removal, the counter stopping at 65535, a read of the saturated counter losing nothing after it
+     - ``SAT_TX_DAC`` at the largest transmit gain against the clamped words seen on ``o_dac_data``, read-to-clear, a refused write, then ``SAT_RX_DC`` with back-to-back reads and refused writes during a full-scale square against an independent model of the gain undo and DC removal, the counter stopping at 65535, a read of the saturated counter losing nothing after it
    * - ``regs_soft_reset``
-     - a soft reset with the other ``CTRL`` bits set and a ``CTRL`` write inside it both ignored, configuration, ``ACTIVE`` and the interrupt status kept, the reset cause and the quiet state, no retrain event and no saturation counted across a soft reset, and a read in the first cycle after it
+     - soft resets with the other ``CTRL`` bits set and a ``CTRL`` write inside one, all ignored, configuration, ``ACTIVE`` and the interrupt status kept, the reset cause and the quiet state, no retrain event and no saturation counted across a soft reset, and a read in the first cycle after it
 
 Results
 -------
@@ -54,13 +54,13 @@ Run with ``make test-regs_reset`` and the other five targets on one seed.
      - 18,422
      - pass
    * - ``regs_irq``
-     - 1,401
+     - 1,581
      - pass
    * - ``regs_apply``
-     - 359
+     - 367
      - pass
    * - ``regs_sat``
-     - 8,292
+     - 8,527
      - pass, 2,855 clamped DAC words and 67,660 clamped DC-free samples counted
    * - ``regs_soft_reset``
      - 440

@@ -493,6 +493,12 @@ void RegsTest::interrupts_and_retrain() {
   write_ok(GDF_IRQ_ENABLE_OFFSET, 0, "IRQ_ENABLE off");
   clear_irq_status();
   check(!bench.top().o_irq, "o_irq high after clearing");
+
+  // A command bit with its strobe low starts nothing
+  write_ok(GDF_CTRL_OFFSET, GDF_CTRL_RETRAIN_MASK | GDF_CTRL_SNAP_REQ_MASK, "CTRL strobed off", 0x0);
+  bench.run_symbols(2);
+  check(read_ok(GDF_IRQ_STATUS_OFFSET, "IRQ_STATUS") == 0, "a CTRL write with its strobe low started a command");
+  check(!status_field("SNAP_BUSY"), "a CTRL write with its strobe low started a snapshot");
 }
 
 // SNAPSHOT
@@ -536,6 +542,24 @@ void RegsTest::snapshot() {
   check(!busy_again, "a request during a capture started a second capture");
   check(read_ok(GDF_IRQ_STATUS_OFFSET, "IRQ_STATUS") == 0, "a second SNAP_DONE after an ignored request");
   write_ok(GDF_IRQ_ENABLE_OFFSET, 0, "IRQ_ENABLE off");
+
+  // A soft reset ends a capture without SNAP_DONE, a read inside the soft
+  // reset returns zero, and the RAM keeps its words
+  write_ok(GDF_CTRL_OFFSET, GDF_CTRL_SNAP_REQ_MASK, "CTRL.SNAP_REQ");
+  bench.run(20);
+  write_ok(GDF_CTRL_OFFSET, GDF_CTRL_SOFT_RESET_MASK, "CTRL.SOFT_RESET during a capture");
+  const uint32_t inside = read_ok(snap.address(GDF_SNAP_G_WORD), "SNAP read during the soft reset");
+  check(inside == 0, "SNAP[%u] reads 0x%08X during a soft reset", GDF_SNAP_G_WORD, inside);
+  check(!status_field("SNAP_BUSY"), "a soft reset left the capture running");
+  bench.run_symbols(20);
+  check(read_ok(GDF_IRQ_STATUS_OFFSET, "IRQ_STATUS") == 0, "SNAP_DONE after a capture ended by a soft reset");
+  for (uint32_t word = 0; word < snap.count; word += 7) {
+    const uint32_t value = read_ok(snap.address(word), "SNAP read after the soft reset");
+    const uint32_t expected = word == GDF_SNAP_G_WORD ? g_init : 0;
+    check(value == expected, "SNAP[%u] 0x%08X after a soft reset, expected 0x%08X", word, value, expected);
+  }
+  const uint32_t g_word = read_ok(snap.address(GDF_SNAP_G_WORD), "SNAP g word after the soft reset");
+  check(g_word == g_init, "SNAP g word 0x%08X after a soft reset, expected 0x%08X", g_word, g_init);
 }
 
 // SHADOWED RATE AND CONSTELLATION
@@ -663,7 +687,12 @@ void RegsTest::dc_saturation() {
   bench.adc_source = [](uint64_t strobe) { return strobe & 1 ? kAdcMax : -kAdcMax - 1; };
   uint64_t total = 0;
   const uint64_t stop = bench.adc_strobes() + 4 * 500;
-  while (bench.adc_strobes() < stop) total += read_ok(counter, "SAT_COUNT[SAT_RX_DC] back to back");
+  int reads = 0;
+  while (bench.adc_strobes() < stop) {
+    total += read_ok(counter, "SAT_COUNT[SAT_RX_DC] back to back");
+    // A refused write between the reads must neither clear nor add
+    if (++reads % 16 == 0) expect_transfer(bench.write(counter, 0, 0xF, 0), true, 1, "write to SAT_RX_DC");
+  }
   bench.adc_source = [](uint64_t) { return kAdcMax; };
   bench.run_symbols(4);
   total += read_ok(counter, "SAT_COUNT[SAT_RX_DC] after the square");
@@ -743,7 +772,7 @@ void RegsTest::soft_reset() {
   const Register& sat = map.get("SAT_COUNT");
   for (uint32_t n = 0; n < sat.count; ++n) read_ok(sat.address(n), "SAT_COUNT clear");
   clear_irq_status();
-  const Transfer again = bench.write(GDF_CTRL_OFFSET, GDF_CTRL_SOFT_RESET_MASK, 0xF, 0);
+  const Transfer again = bench.write(GDF_CTRL_OFFSET, GDF_CTRL_SOFT_RESET_MASK | GDF_CTRL_RETRAIN_MASK, 0xF, 0);
   expect_transfer(again, false, 1, "CTRL.SOFT_RESET again");
   const uint64_t first_after = again.setup_cycle + 2 + kSoftResetCycles;
   const Transfer first = bench.read(GDF_STATUS_OFFSET, static_cast<int>(first_after - 1 - bench.cycle()));
