@@ -10,7 +10,7 @@ The front end is a stub that keeps time.
 It gives ADC and DAC strobes a quarter symbol apart at the rate on ``o_afe_rate``, acknowledges every phase step three cycles after its request and drives a sample that each test chooses.
 There is no far end, so the streams never open.
 In every cycle the harness checks that ``o_pready`` and ``o_phase_req`` are low while ``i_rst_n`` is low, and that ``o_tx_tready``, ``o_rx_tvalid`` and ``o_link_up`` stay low.
-The width of ``i_paddr`` is the make variable ``REGS_ADDR_W`` (12 by default), and the unmapped sweep covers the whole address space of that width.
+The width of ``i_paddr`` is read from the built model and given to the harness as ``+paddr_width``, and the unmapped sweep covers the whole address space of that width.
 
 Tests
 -----

@@ -15,8 +15,8 @@ constexpr int kMaxWaits = 16;
 
 }  // namespace
 
-Bench::Bench(int argc, char** argv, uint64_t max_cycles, uint32_t seed)
-    : context_(new VerilatedContext), random_(seed), max_cycles_(max_cycles) {
+Bench::Bench(int argc, char** argv, uint64_t max_cycles, uint32_t seed, int address_width)
+    : context_(new VerilatedContext), random_(seed), max_cycles_(max_cycles), address_width_(address_width) {
   context_->commandArgs(argc, argv);
   top_.reset(new Vgdf_top(context_.get(), "top"));
   Vgdf_top& t = *top_;
@@ -140,7 +140,7 @@ Transfer Bench::hard_reset(int cycles, uint32_t address) {
   t.i_penable = 1;
   for (int i = 0; i < cycles - 2; ++i) step();
   t.i_penable = 0;
-  t.i_paddr = address & (kAddrSpace - 1);
+  t.i_paddr = address & (address_space() - 1);
   t.i_pwrite = 0;
   t.i_pstrb = 0;
   step();
@@ -190,7 +190,7 @@ Transfer Bench::transfer(bool write, uint32_t address, uint32_t data, uint8_t st
   t.i_psel = 1;
   t.i_penable = 0;
   t.i_pwrite = write;
-  t.i_paddr = address & (kAddrSpace - 1);
+  t.i_paddr = address & (address_space() - 1);
   t.i_pwdata = write ? data : random_();
   t.i_pstrb = write ? strobes : 0;
   t.i_pprot = random_() & 7;

@@ -10,14 +10,7 @@
 #include "Vgdf_top.h"
 #include "verilated.h"
 
-#ifndef REGS_ADDR_W
-#define REGS_ADDR_W 12
-#endif
-
 namespace regsbench {
-
-constexpr int kAddrWidth = REGS_ADDR_W;
-constexpr uint32_t kAddrSpace = 1u << kAddrWidth;
 
 struct Transfer {
   uint32_t data = 0;
@@ -28,7 +21,7 @@ struct Transfer {
 
 class Bench {
  public:
-  Bench(int argc, char** argv, uint64_t max_cycles, uint32_t seed);
+  Bench(int argc, char** argv, uint64_t max_cycles, uint32_t seed, int address_width);
   ~Bench();
 
   // CLOCK
@@ -36,6 +29,8 @@ class Bench {
   void run(uint64_t cycles);
   void run_symbols(uint64_t symbols);  // receive symbols, four ADC strobes each
   uint64_t cycle() const { return cycle_; }
+  int address_width() const { return address_width_; }
+  uint32_t address_space() const { return 1u << address_width_; }
 
   // RESETS
   // Holds i_rst_n low with the bus in an access phase, and ends with the setup
@@ -75,6 +70,7 @@ class Bench {
   std::mt19937 random_;
   uint64_t cycle_ = 0;
   uint64_t max_cycles_;
+  int address_width_;
 
   int strobe_timer_ = 0;
   uint64_t adc_strobes_ = 0;

@@ -31,6 +31,7 @@ struct Options {
   uint32_t seed = 1;
   std::string header;
   std::string test;
+  int address_width = 0;
 };
 
 uint32_t lowest_bit(uint32_t mask) { return mask & (~mask + 1); }
@@ -111,7 +112,8 @@ class DcModel {
 
 class RegsTest {
  public:
-  RegsTest(int argc, char** argv, const Options& options) : bench(argc, argv, options.max_cycles, options.seed) {
+  RegsTest(int argc, char** argv, const Options& options)
+      : bench(argc, argv, options.max_cycles, options.seed, options.address_width) {
     const std::string error = map.read(options.header);
     if (!error.empty()) {
       std::printf("FAIL: register header: %s\n", error.c_str());
@@ -273,8 +275,8 @@ void RegsTest::parser_matches_header() {
         "header reading: SNAP window");
   check(map.get("IRQ_STATUS").access == Access::kW1C && map.get("CTRL").access == Access::kW1P,
         "header reading: access types");
-  check(map.get("SNAP").address(map.get("SNAP").count) <= kAddrSpace, "snapshot window inside the %d-bit address",
-        kAddrWidth);
+  check(map.get("SNAP").address(map.get("SNAP").count) <= bench.address_space(),
+        "snapshot window outside the %d-bit address", bench.address_width());
 }
 
 // FIRST ACCESS AFTER A HARD RESET
@@ -410,7 +412,7 @@ void RegsTest::access_types() {
 void RegsTest::unmapped_addresses() {
   hard_reset("the unmapped addresses");
   int unmapped = 0;
-  for (uint32_t address = 0; address < kAddrSpace; address += 4) {
+  for (uint32_t address = 0; address < bench.address_space(); address += 4) {
     uint32_t entry = 0;
     if (map.at(address, &entry)) continue;
     ++unmapped;
@@ -420,7 +422,7 @@ void RegsTest::unmapped_addresses() {
     expect_transfer(bench.read(address | low, unmapped & 1), true, 1, std::string(name) + " read");
     expect_transfer(bench.write(address | low, 0xFFFFFFFFu, 0xF, unmapped & 2), true, 1, std::string(name) + " write");
   }
-  check(unmapped > 0, "no unmapped address in a %d-bit space", kAddrWidth);
+  check(unmapped > 0, "no unmapped address in a %d-bit space", bench.address_width());
 
   for (const auto& entry : model_) {
     const uint32_t value = read_ok(entry.first, "register after the unmapped writes");
@@ -853,9 +855,14 @@ int main(int argc, char** argv) {
     if (regsbench::plusarg(argv[i], "seed", &value)) options.seed = static_cast<uint32_t>(std::stoul(value));
     if (regsbench::plusarg(argv[i], "regs_header", &value)) options.header = value;
     if (regsbench::plusarg(argv[i], "test", &value)) options.test = value;
+    if (regsbench::plusarg(argv[i], "paddr_width", &value)) options.address_width = std::stoi(value);
   }
   if (options.header.empty()) {
     std::printf("FAIL: +regs_header=FILE not given\n");
+    return 1;
+  }
+  if (options.address_width < 8 || options.address_width > 16) {
+    std::printf("FAIL: +paddr_width=N missing or out of range\n");
     return 1;
   }
   regsbench::RegsTest test(argc, argv, options);
