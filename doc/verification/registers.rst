@@ -34,7 +34,7 @@ Every transfer is checked for its wait states (one, two for a read of the snapsh
    * - ``regs_sat``
      - ``SAT_TX_DAC`` at the largest transmit gain against the clamped words seen on ``o_dac_data``, read-to-clear, a refused write, then ``SAT_RX_DC`` with back-to-back reads and refused writes during a full-scale square against an independent model of the gain undo and DC removal, the counter stopping at 65535, a read of the saturated counter losing nothing after it
    * - ``regs_soft_reset``
-     - soft resets with the other ``CTRL`` bits set and a ``CTRL`` write inside one, all ignored, configuration, ``ACTIVE`` and the interrupt status kept, the reset cause and the quiet state, no retrain event and no saturation counted across a soft reset (``SAT_EC_STEP`` is left to ``regs_reset``), and a read in the first cycle after it
+     - soft resets with the other ``CTRL`` bits set and a ``CTRL`` write inside one, all ignored, a command acting in the last soft reset cycle ignored and one acting in the cycle after taken, configuration, ``ACTIVE`` and the interrupt status kept, the reset cause and the quiet state, no retrain event and no saturation counted across a soft reset (``SAT_EC_STEP`` is left to ``regs_reset``), and a read in the first cycle after it
 
 Results
 -------
@@ -63,7 +63,7 @@ Run with ``make test-regs_reset`` and the other five targets on one seed.
      - 8,527
      - pass, 2,855 clamped DAC words and 67,660 clamped DC-free samples counted
    * - ``regs_soft_reset``
-     - 440
+     - 453
      - pass
 
 The five passing tests alone cover every line and every branch of the register file (241 lines, 53 branches) in ``make coverage-report``.

@@ -786,6 +786,26 @@ void RegsTest::soft_reset() {
   bench.run_symbols(4);
   check(read_ok(GDF_IRQ_STATUS_OFFSET, "IRQ_STATUS") == 0, "a soft reset raised an interrupt status bit");
 
+  // The soft reset lasts exactly its four cycles: a command that acts in the
+  // last of them is ignored, and one that acts in the cycle after is taken
+  const Transfer third = bench.write(GDF_CTRL_OFFSET, GDF_CTRL_SOFT_RESET_MASK, 0xF, 0);
+  const uint64_t last = third.setup_cycle + 1 + kSoftResetCycles;
+  const Transfer late =
+      bench.write(GDF_CTRL_OFFSET, GDF_CTRL_RETRAIN_MASK, 0xF, static_cast<int>(last - 1 - bench.cycle()));
+  check(late.setup_cycle + 1 == last, "CTRL write not placed at the last cycle of the soft reset");
+  bench.run_symbols(2);
+  check(read_ok(GDF_IRQ_STATUS_OFFSET, "IRQ_STATUS") == 0, "a retrain acting in the last soft reset cycle was taken");
+  const Transfer fourth = bench.write(GDF_CTRL_OFFSET, GDF_CTRL_SOFT_RESET_MASK, 0xF, 0);
+  const uint64_t next = fourth.setup_cycle + 2 + kSoftResetCycles;
+  const Transfer taken =
+      bench.write(GDF_CTRL_OFFSET, GDF_CTRL_RETRAIN_MASK, 0xF, static_cast<int>(next - 1 - bench.cycle()));
+  check(taken.setup_cycle + 1 == next, "CTRL write not placed at the first cycle after the soft reset");
+  bench.run_symbols(2);
+  check(read_ok(GDF_IRQ_STATUS_OFFSET, "IRQ_STATUS") == GDF_IRQ_STATUS_RETRAIN_MASK,
+        "a retrain acting in the first cycle after the soft reset was ignored");
+  check(status_field("CAUSE") != reset_cause_, "the retrain after the soft reset left the reset cause");
+  clear_irq_status();
+
   // SAT_EC_STEP is left to regs_reset, which fails on it
   for (uint32_t n = 0; n < sat.count; ++n) {
     if (n == GDF_SAT_EC_STEP) continue;
