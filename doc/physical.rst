@@ -42,6 +42,7 @@ A unit passes layout when all of the following hold on the final database, with 
 
 ``make pnr UNIT=<unit>`` runs the flow and then ``make pnr-report UNIT=<unit>``, which reads the metrics and reports that the flow wrote with ``syn/layout_check.py`` and gives the verdict.
 The worst paths of both corners are in the flow's final report under ``build/pnr/<unit>``.
+The unit results below were judged when only setup at the slow corner and hold at the fast corner counted, but none of their four slacks is negative, so they pass this rule as well.
 ``make equiv UNIT=<unit>`` proves the routed netlist equal to the RTL, and passes only on the checker's exit status 0.
 
 Whole-block synthesis
@@ -308,4 +309,3 @@ Not run
 * An equivalence check of the whole block. Each unit is checked on its own.
 * LVS, and DRC with the kit's full sign-off deck. DRC here is the router's own check and the platform's KLayout deck.
 * A top-level functional test of the synthesized netlist. Only the reset test above runs on it.
-* Setup at the fast corner and hold at the slow corner are reported for information and are not part of the verdict.

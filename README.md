@@ -46,6 +46,7 @@ These failures and every missed target are listed in `doc/known_issues.rst`, and
 | whole block synthesis, slow corner | 96 MHz | 143,562 cells, met by the layout estimate with 0.04 ns to spare | `make synth` |
 | unit layouts, slow and fast corners | no negative slack, no DRC | every unit met (see `doc/physical.rst`) | `make pnr UNIT=...` |
 | link harness throughput, two ends | | 50,000 to 90,000 cycles a second in Verilator | `make test-link_cold_start` |
+| register file line and branch coverage, register tests alone | 90% | 100% of 241 lines and 53 branches | `make coverage-report` after the `regs_*` tests |
 | CI run on this 8-core machine, fresh clone | half an hour | 770 s for `make ci` | `.ci/run` |
 
 The layout, equivalence and gate-level figures are in `doc/physical.rst`, the proofs and coverage in `doc/verification/formal.rst`, the register tests in `doc/verification/registers.rst`, the mutant table in `doc/verification/mutants.rst`, and the loop model and the double-precision bounds in `doc/verification/channel.rst`.
