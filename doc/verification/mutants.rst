@@ -59,3 +59,11 @@ At the ports of the FFE and FBF parts they are not, so ``dfe_parts_reset`` runs 
      - ``1'b0`` to ``1'b1``
      - ``dfe_parts_reset``
      - killed: a saturation pulse in the first cycle after reset
+
+Results
+-------
+
+``make mutants`` with two rows at a time, after ``dfe_parts_reset`` was added, passed all 30 rows in about an hour on the shared machine.
+29 rows were killed by their tests.
+m08 survived ``tlm_ted`` and is waived, and its eqy proof passed in the same run.
+Every catching test passed on the unchanged RTL first.
