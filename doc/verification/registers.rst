@@ -63,7 +63,7 @@ Run with ``make test-regs_reset`` and the other five targets on one seed.
      - 8,527
      - pass, 2,855 clamped DAC words and 67,660 clamped DC-free samples counted
    * - ``regs_soft_reset``
-     - 453
+     - 455
      - pass
 
 The five passing tests alone cover every line and every branch of the register file (241 lines, 53 branches) in ``make coverage-report``.

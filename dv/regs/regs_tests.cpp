@@ -160,6 +160,7 @@ class RegsTest {
   void dac_saturation();
   void dc_saturation();
   void soft_reset();
+  bool retrain_after_soft_reset(int cycles);
   void hard_reset(const char* label);
   void clear_irq_status();
   uint32_t status_field(const char* field);
@@ -735,6 +736,20 @@ void RegsTest::dc_saturation() {
 }
 
 // SOFT RESET
+// A soft reset, then a retrain command that acts the given number of cycles
+// after the first soft reset cycle. Returns whether the retrain was taken.
+bool RegsTest::retrain_after_soft_reset(int cycles) {
+  const Transfer reset = bench.write(GDF_CTRL_OFFSET, GDF_CTRL_SOFT_RESET_MASK, 0xF, 0);
+  const uint64_t acts = reset.setup_cycle + 2 + static_cast<uint64_t>(cycles);
+  const Transfer command =
+      bench.write(GDF_CTRL_OFFSET, GDF_CTRL_RETRAIN_MASK, 0xF, static_cast<int>(acts - 1 - bench.cycle()));
+  check(command.setup_cycle + 1 == acts, "retrain not placed %d cycles into the soft reset", cycles);
+  bench.run_symbols(2);
+  const uint32_t status = read_ok(GDF_IRQ_STATUS_OFFSET, "IRQ_STATUS after a retrain near a soft reset");
+  check((status & ~GDF_IRQ_STATUS_RETRAIN_MASK) == 0, "IRQ_STATUS 0x%08X after a retrain near a soft reset", status);
+  return status != 0;
+}
+
 void RegsTest::soft_reset() {
   hard_reset("the soft reset");
 
@@ -788,20 +803,8 @@ void RegsTest::soft_reset() {
 
   // The soft reset lasts exactly its four cycles: a command that acts in the
   // last of them is ignored, and one that acts in the cycle after is taken
-  const Transfer third = bench.write(GDF_CTRL_OFFSET, GDF_CTRL_SOFT_RESET_MASK, 0xF, 0);
-  const uint64_t last = third.setup_cycle + 1 + kSoftResetCycles;
-  const Transfer late =
-      bench.write(GDF_CTRL_OFFSET, GDF_CTRL_RETRAIN_MASK, 0xF, static_cast<int>(last - 1 - bench.cycle()));
-  check(late.setup_cycle + 1 == last, "CTRL write not placed at the last cycle of the soft reset");
-  bench.run_symbols(2);
-  check(read_ok(GDF_IRQ_STATUS_OFFSET, "IRQ_STATUS") == 0, "a retrain acting in the last soft reset cycle was taken");
-  const Transfer fourth = bench.write(GDF_CTRL_OFFSET, GDF_CTRL_SOFT_RESET_MASK, 0xF, 0);
-  const uint64_t next = fourth.setup_cycle + 2 + kSoftResetCycles;
-  const Transfer taken =
-      bench.write(GDF_CTRL_OFFSET, GDF_CTRL_RETRAIN_MASK, 0xF, static_cast<int>(next - 1 - bench.cycle()));
-  check(taken.setup_cycle + 1 == next, "CTRL write not placed at the first cycle after the soft reset");
-  bench.run_symbols(2);
-  check(read_ok(GDF_IRQ_STATUS_OFFSET, "IRQ_STATUS") == GDF_IRQ_STATUS_RETRAIN_MASK,
+  check(!retrain_after_soft_reset(kSoftResetCycles - 1), "a retrain acting in the last soft reset cycle was taken");
+  check(retrain_after_soft_reset(kSoftResetCycles),
         "a retrain acting in the first cycle after the soft reset was ignored");
   check(status_field("CAUSE") != reset_cause_, "the retrain after the soft reset left the reset cause");
   clear_irq_status();
