@@ -56,6 +56,9 @@ TESTS += dfe_reset
 TESTS += dfe_random
 include dv/dfe/dfe.mk
 
+TESTS += dfe_parts_reset
+include dv/dfe/dfe_parts.mk
+
 TESTS += tlm_ted
 TESTS += tlm_ted_bounds
 TESTS += tlm_tloop
@@ -77,3 +80,11 @@ TESTS += replay_slave
 TESTS += replay_retrain
 TESTS += replay_reset
 include dv/replay/replay.mk
+
+TESTS += regs_reset
+TESTS += regs_access
+TESTS += regs_irq
+TESTS += regs_apply
+TESTS += regs_sat
+TESTS += regs_soft_reset
+include dv/regs/regs.mk

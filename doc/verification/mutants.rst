@@ -1,0 +1,69 @@
+Mutants
+=======
+
+The mutant table ``dv/mutants/mutants.tsv`` holds 30 one-line faults, each with the old and new text of its line and the test that must catch it.
+``dv/mutants/draw.py`` draws the lines with ``shuf`` from a fixed random source, two or three a unit, half in control logic, and picks each fault from a fixed list of operators.
+A unit is drawn once, when it first appears in ``dv/mutants/units.txt``, so later draws only add rows, and the table is committed before any run.
+
+``make mutants`` applies each row to its own copy of the RTL and runs its test on it (``MUTANT_IDS="m29 m30"`` runs chosen rows).
+A row passes when its test fails on the copy.
+A survivor passes only when ``dv/mutants/waivers.tsv`` gives its reason and ``dv/mutants/prove.sh`` proves it equivalent with eqy, from ``dv/mutants/equiv/<id>.eqy``.
+A build error, a time-out, a baseline that fails, a failed proof or a line that is gone fail the row, because nothing was decided.
+
+Register file rows
+------------------
+
+The register file's two rows were drawn with the register tests, after those tests were written.
+
+.. list-table::
+   :header-rows: 1
+
+   * - row
+     - line
+     - fault
+     - test
+     - result
+   * - m29
+     - ``gdf_regs.sv`` 65, ``o_pready`` timing
+     - ``!snap_wait`` to ``snap_wait``
+     - ``regs_access``
+     - killed: the first read after reset waits past 16 cycles
+   * - m30
+     - ``gdf_regs.sv`` 314, apply pulse
+     - ``1'b1`` to ``1'b0``
+     - ``regs_apply``
+     - killed: the register file's own assertion on the constellation apply fires at the first apply
+
+Survivors of the equalizer
+--------------------------
+
+Rows m26 and m27 survived ``dfe_random``, because no pass of the equalizer can start before the first residual after reset, and that residual clears what they change.
+At the ports of ``gdf_dfe`` they are equivalent, but eqy at that level splits the unit into about 8,400 partitions, far too many for the mutant run.
+At the ports of the FFE and FBF parts they are not, so ``dfe_parts_reset`` runs both parts alone with a clearing pass in the first cycle after reset and catches both.
+
+.. list-table::
+   :header-rows: 1
+
+   * - row
+     - line
+     - fault
+     - test
+     - result
+   * - m26
+     - ``gdf_dfe_ffe.sv`` 77, reset value of ``rd_valid_r``
+     - ``1'b0`` to ``1'b1``
+     - ``dfe_parts_reset``
+     - killed: the FFE's assertion that the accumulator is seeded once a pass fires at the first issue
+   * - m27
+     - ``gdf_dfe_fbf.sv`` 192, reset value of ``o_sat_coef``
+     - ``1'b0`` to ``1'b1``
+     - ``dfe_parts_reset``
+     - killed: a saturation pulse in the first cycle after reset
+
+Results
+-------
+
+``make mutants`` with two rows at a time, after ``dfe_parts_reset`` was added, passed all 30 rows in about an hour on the shared machine.
+29 rows were killed by their tests.
+m08 survived ``tlm_ted`` and is waived, and its eqy proof passed in the same run.
+Every catching test passed on the unchanged RTL first.
