@@ -1,5 +1,6 @@
 #include "link_channel.h"
 
+#include <algorithm>
 #include <cmath>
 #include <cstdio>
 #include <cstdlib>
@@ -90,6 +91,8 @@ bool Pulse::load(const std::string& path, std::string& error) {
     return false;
   }
   points_ = std::move(data);
+  segments_.assign(points_.size() + 1, Segment{0.0, 0.0});
+  for (size_t i = 0; i + 1 < points_.size(); ++i) segments_[i] = {points_[i], points_[i + 1] - points_[i]};
   sample_rate_ = header.sample_rate;
   symbol_rate_ = header.symbol_rate;
   t0_ = header.t0;
@@ -109,20 +112,31 @@ double Pulse::at(double t) const {
 // DAC HISTORY
 void DacHistory::push(double time, double volts) { samples_.push_back({time, volts}); }
 
+// The same sum as Pulse::at over every sample, on the samples the pulse reaches at t, found first
+// so that the loop has no branch. Two zero segments past the end take rounding at the far edge.
 double DacHistory::convolve(const Pulse& pulse, double t, double sign) const {
+  const double t0 = pulse.t0_;
+  const double rate = pulse.sample_rate_;
+  const Pulse::Segment* segments = pulse.segments_.data();
+  size_t high = samples_.size();
+  while (high > start_ && samples_[high - 1].time > t - t0) --high;
+  auto first = std::lower_bound(samples_.begin() + static_cast<long>(start_), samples_.begin() + static_cast<long>(high),
+                                t - pulse.span(), [](const DacSample& sample, double time) { return sample.time < time; });
   double sum = 0.0;
-  double span = pulse.span();
-  for (auto it = samples_.rbegin(); it != samples_.rend(); ++it) {
-    double age = t - it->time;
-    if (age > span) break;
-    if (age < 0.0 || it->volts == 0.0) continue;
-    sum += it->volts * pulse.at(age);
+  for (size_t k = static_cast<size_t>(first - samples_.begin()); k < high; ++k) {
+    double x = (t - samples_[k].time - t0) * rate;
+    size_t i = static_cast<size_t>(x);
+    sum += samples_[k].volts * (segments[i].value + (x - static_cast<double>(i)) * segments[i].slope);
   }
   return sign * sum;
 }
 
 void DacHistory::prune(double before) {
-  while (!samples_.empty() && samples_.front().time < before) samples_.pop_front();
+  while (start_ < samples_.size() && samples_[start_].time < before) ++start_;
+  if (start_ > 4096 && start_ * 2 > samples_.size()) {
+    samples_.erase(samples_.begin(), samples_.begin() + static_cast<long>(start_));
+    start_ = 0;
+  }
 }
 
 // NOISE

@@ -20,7 +20,13 @@ class Pulse {
   bool loaded() const { return !points_.empty(); }
 
  private:
+  friend class DacHistory;
+  struct Segment {
+    double value;
+    double slope;  // to the next point
+  };
   std::vector<double> points_;
+  std::vector<Segment> segments_;
   double sample_rate_ = 0.0;
   double symbol_rate_ = 0.0;
   double t0_ = 0.0;
@@ -33,15 +39,20 @@ struct DacSample {
   double volts;  // at the line into a matched load
 };
 
+// Kept in one vector from a moving start, so the convolution walks contiguous memory.
 class DacHistory {
  public:
   void push(double time, double volts);
   double convolve(const Pulse& pulse, double t, double sign) const;
   void prune(double before);
-  void clear() { samples_.clear(); }
+  void clear() {
+    samples_.clear();
+    start_ = 0;
+  }
 
  private:
-  std::deque<DacSample> samples_;
+  std::vector<DacSample> samples_;
+  size_t start_ = 0;
 };
 
 // NOISE
