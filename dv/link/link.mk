@@ -7,20 +7,30 @@
 LINK_TESTS := link_cold_start link_reset_hard_master link_reset_hard_slave
 LINK_TESTS += link_reset_soft_master link_reset_soft_slave link_rx_backpressure
 LINK_TESTS += link_rate_change link_crossed_pair link_impulse_burst link_ppm_plus link_ppm_minus
+LINK_TESTS += link_crossed_pam8 link_crossed_pam16 link_crossed_pam32
+LINK_TESTS += link_pam4 link_pam8 link_pam16 link_pam32 link_agc_step_master link_agc_step_slave
 
 LINK_DIR      = $(TEST_BUILD)/link
 LINK_MODEL    = $(LINK_DIR)/model
-LINK_FILES   := dv/link/link_tests.cpp dv/link/link_bench.cpp dv/link/link_channel.cpp
+LINK_FILES   := dv/link/link.vlt dv/link/link_tests.cpp dv/link/link_bench.cpp dv/link/link_channel.cpp
+LINK_FILES   += dv/tlm/gdf_tlm_front.cpp dv/tlm/gdf_tlm_types.cpp dv/tlm/gdf_tlm_pkg.cpp
 LINK_SEED    ?= 1
 LINK_CYCLES  ?= 20000000
 LINK_TIMEOUT ?= 3600
 LINK_ARGS    ?=
 LINK_PYTHON  ?= python3
 
-# The harness headers sit beside its sources, and the register map comes from the software header.
-LINK_FLAGS = -CFLAGS "-std=c++17 -O2 -I$(CURDIR)/dv/link -I$(CURDIR)/sw"
+# PAM-32 runs on a short loop, which the loop model must provide.
+LINK_SHORT_LOOP ?= loop5
+LINK_ARGS_link_pam32         = +loop=$(LINK_SHORT_LOOP)
+LINK_ARGS_link_crossed_pam32 = +loop=$(LINK_SHORT_LOOP)
 
-.PHONY: link-build link-model
+# The harness headers sit beside its sources, the front end model in dv/tlm, and the register map
+# comes from the software header.
+LINK_INCLUDES = -I$(CURDIR)/dv/link -I$(CURDIR)/dv/tlm -I$(CURDIR)/sw
+LINK_FLAGS    = -CFLAGS "-std=c++17 -O2 $(LINK_INCLUDES)"
+
+.PHONY: link-build link-model link-fast-build link-speed link-targets
 
 link-build: T_DIR   = $(LINK_DIR)
 link-build: T_TOP   = gdf_top
@@ -57,7 +67,56 @@ test-$(1): build-$(1)
 	@sh dv/common/run_test.sh $(1) $(TEST_BUILD)/$(1) $(LINK_TIMEOUT) $(LINK_DIR)/obj/sim \
 	  +verilator+rand+reset+2 +verilator+seed+$(LINK_SEED) \
 	  +verilator+coverage+file+$(TEST_BUILD)/$(1)/coverage.dat +max_cycles=$(LINK_CYCLES) \
-	  +test=$(1) +seed=$(LINK_SEED) +channel=$(LINK_MODEL) +model=$(LINK_MODEL) $(LINK_ARGS)
+	  +test=$(1) +seed=$(LINK_SEED) +channel=$(LINK_MODEL) +model=$(LINK_MODEL) $(LINK_ARGS_$(1)) $(LINK_ARGS)
 endef
 
 $(foreach test,$(LINK_TESTS),$(eval $(call link_test,$(test))))
+
+# FAST HARNESS
+# The same sources without coverage counters and with -O3, for the target runs and the speed
+# measurement. Verilator only. LINK_THREADS sets Verilator's threads and each count gets its own folder.
+LINK_THREADS  ?= 1
+LINK_FAST_DIR  = $(TEST_BUILD)/link-fast-t$(LINK_THREADS)
+LINK_FAST_OPTS = --cc --exe --build --assert -O3 --x-assign unique --x-initial unique
+LINK_FAST_OPTS += --threads $(LINK_THREADS) --build-jobs $(BUILD_JOBS) --quiet-build
+LINK_FAST_OPTS += -Wno-fatal -Wno-lint -Wno-style -Wwarn-IMPLICIT -Werror-IMPLICIT
+LINK_FAST_OPTS += -CFLAGS "-std=c++17 -O3 $(LINK_INCLUDES)" -MAKEFLAGS "OPT_FAST=-O3 OPT_GLOBAL=-O3"
+
+link-fast-build:
+	@mkdir -p $(LINK_FAST_DIR)
+	@flock $(LINK_FAST_DIR)/build.lock sh -c '\
+	  sed -E "s#(^|[[:space:]+])rtl/#\1$(RTL_DIR)/#g" $(RTL_DIR)/gdf.f > $(LINK_FAST_DIR)/rtl.f.new && \
+	  { cmp -s $(LINK_FAST_DIR)/rtl.f.new $(LINK_FAST_DIR)/rtl.f || mv $(LINK_FAST_DIR)/rtl.f.new $(LINK_FAST_DIR)/rtl.f; } && \
+	  verilator $(LINK_FAST_OPTS) -Mdir $(LINK_FAST_DIR)/obj --top-module gdf_top -o sim \
+	    -f $(LINK_FAST_DIR)/rtl.f $(SRAM_MODELS) $(addprefix $(CURDIR)/,$(LINK_FILES)) \
+	    > $(LINK_FAST_DIR)/build.log 2>&1' || { \
+	  echo "fast link harness: build failed, see $(LINK_FAST_DIR)/build.log"; tail -n 20 $(LINK_FAST_DIR)/build.log; exit 1; }
+
+# Cycles a second of both builds on the same run, one after the other: reset, configuration and
+# LINK_SPEED_SYMBOLS symbols of activation on loop 1 at 4 MBd.
+LINK_SPEED_SYMBOLS ?= 20000
+LINK_SPEED_RUN = +test=link_speed +seed=1 +channel=$(LINK_MODEL) +model=$(LINK_MODEL) +budget=$(LINK_SPEED_SYMBOLS)
+
+link-speed: link-build link-fast-build link-model
+	@for build in $(LINK_DIR) $(LINK_FAST_DIR); do \
+	  printf '%s: ' $$build; \
+	  $$build/obj/sim +verilator+rand+reset+2 +verilator+seed+1 +verilator+coverage+file+$$build/speed.dat \
+	    $(LINK_SPEED_RUN) > $$build/speed.log 2>&1 || { echo fail; tail -n 5 $$build/speed.log; exit 1; }; \
+	  grep '^result: .* cycles a second' $$build/speed.log || { echo "no throughput line"; exit 1; }; \
+	done
+
+# TARGET RUNS
+# Outside CI, on the fast harness: the 500,000-symbol tracking run with the crystals 100 ppm apart,
+# gated on the phase targets, then the same run tracking on M&M alone, whose drift is printed.
+LINK_TARGET_TIMEOUT ?= 14400
+LINK_TARGET_CYCLES  ?= 80000000
+LINK_TARGET_RUNS    := link_track link_track_mm
+
+link-targets: link-fast-build link-model
+	@status=0; for run in $(LINK_TARGET_RUNS); do \
+	  mkdir -p $(TEST_BUILD)/$$run; \
+	  sh dv/common/run_test.sh $$run $(TEST_BUILD)/$$run $(LINK_TARGET_TIMEOUT) $(LINK_FAST_DIR)/obj/sim \
+	    +verilator+rand+reset+2 +verilator+seed+$(LINK_SEED) +max_cycles=$(LINK_TARGET_CYCLES) \
+	    +test=$$run +seed=$(LINK_SEED) +channel=$(LINK_MODEL) +model=$(LINK_MODEL) $(LINK_ARGS) || status=1; \
+	  grep '^result: ' $(TEST_BUILD)/$$run/sim.log; \
+	done; exit $$status

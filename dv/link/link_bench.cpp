@@ -6,6 +6,7 @@
 #include <cstdlib>
 #include <sstream>
 
+#include "Vgdf_top___024root.h"
 #include "gdf_regs.h"
 
 namespace linkbench {
@@ -36,7 +37,7 @@ void ApbMaster::drive(Vgdf_top& top) {
   top.i_psel = 1;
   top.i_penable = state_ == State::kAccess;
   top.i_pwrite = op.write;
-  top.i_paddr = op.addr & 0xfff;
+  top.i_paddr = op.addr & 0x1fff;
   top.i_pwdata = op.data;
   top.i_pstrb = op.write ? 0xf : 0x0;
   top.i_pprot = 0;
@@ -56,7 +57,7 @@ void Scoreboard::received(uint8_t data, uint8_t user, uint64_t cycle) {
   if (failed) return;
   if (user & 0x2) {
     ++sessions_;
-    start_alignment(true);
+    open();
   } else if (!in_session_) {
     fail("receive beat before the first beat of a session");
     return;
@@ -69,14 +70,25 @@ void Scoreboard::received(uint8_t data, uint8_t user, uint64_t cycle) {
     return;
   }
   if (tolerate_suspect && (user & 0x1)) {
-    if (!in_suspect_) ++suspect_gaps_;
+    if (!in_suspect_) {
+      ++suspect_gaps_;
+      suspect_run_ = 0;
+    }
     in_suspect_ = true;
+    ++suspect_run_;
     ++unchecked_;
     return;
   }
   if (in_suspect_) {
     in_suspect_ = false;
-    start_alignment(false);
+    // each suspect beat stood for one sent symbol, data or idle
+    if (aligned_) {
+      start_alignment(false, suspect_run_);
+    } else {
+      bool session = session_start_;
+      start_alignment(false, limit_ + suspect_run_ + buffer_.size());
+      session_start_ = session;
+    }
   }
   if (!aligned_) {
     buffer_.push_back({static_cast<uint8_t>(data & mask), user});
@@ -86,27 +98,58 @@ void Scoreboard::received(uint8_t data, uint8_t user, uint64_t cycle) {
   check(static_cast<uint8_t>(data & mask), user);
 }
 
-void Scoreboard::start_alignment(bool session) {
+// A new receive opening. Beats accepted before the sender's last reset never arrive in it. After
+// that reset the opening starts at the first beat accepted since, otherwise it may skip the beats a
+// closing loses.
+void Scoreboard::open() {
+  size_t limit = 0;
+  if (before_reset_ > 0) {
+    lost_at_reset_ += before_reset_;
+    expected_.erase(expected_.begin(), expected_.begin() + static_cast<long>(before_reset_));
+    before_reset_ = 0;
+  }
+  if (!sender_reset_) limit = kInFlight + (receiver_closed_ ? static_cast<size_t>(accepted_ - closed_at_) : 0);
+  sender_reset_ = false;
+  receiver_closed_ = false;
+  in_suspect_ = false;
+  start_alignment(true, limit);
+}
+
+void Scoreboard::sender_reset() {
+  before_reset_ = expected_.size();
+  sender_reset_ = true;
+}
+
+void Scoreboard::receiver_closed() {
+  if (receiver_closed_) return;
+  receiver_closed_ = true;
+  closed_at_ = accepted_;
+}
+
+void Scoreboard::start_alignment(bool session, size_t limit) {
   if (session) in_session_ = true;
   session_start_ = session;
+  limit_ = limit;
   aligned_ = false;
   buffer_.clear();
   ones_run_ = 0;
 }
 
-// Finds the smallest count of leading expected beats, lost at the start of a session or in an
-// overflow, after which the buffered beats match with idle beats allowed in between. Leading
-// received beats that match nothing are dropped and counted as wrong.
+void Scoreboard::consume(size_t beats) {
+  expected_.erase(expected_.begin(), expected_.begin() + static_cast<long>(beats));
+  before_reset_ = before_reset_ > beats ? before_reset_ - beats : 0;
+}
+
+// Finds the smallest count of leading expected beats, up to the limit of this alignment, after
+// which the buffered beats match with idle beats allowed in between. Leading received beats that
+// match nothing are dropped and counted as wrong.
 bool Scoreboard::try_align() {
   std::vector<size_t> data_at;
   for (size_t b = 0; b < buffer_.size(); ++b)
     if (buffer_[b].first != mask) data_at.push_back(b);
   if (data_at.size() < kAlignBeats) return false;
 
-  // Beats sent while the receiving end was not yet in data mode never arrive, so a session start
-  // may skip any number of them.
-  size_t limit = std::min<size_t>(expected_.size(), kMaxSkip + (unchecked_ - unchecked_at_align_));
-  if (session_start_) limit = expected_.size();
+  size_t limit = std::min(expected_.size(), limit_);
   for (size_t drop = 0; drop + kAlignBeats <= data_at.size(); ++drop) {
     size_t first = drop == 0 ? 0 : data_at[drop - 1] + 1;
     for (size_t skip = 0; skip <= limit; ++skip) {
@@ -141,11 +184,12 @@ bool Scoreboard::try_align() {
         for (size_t b = first; b < buffer_.size() && b < first + 8; ++b) text << " " << unsigned(buffer_[b].first);
         error(text.str(), drop);
       }
-      expected_.erase(expected_.begin(), expected_.begin() + static_cast<long>(skip));
+      consume(skip);
       if (after_drop_)
         dropped_ += skip;
       else
         skipped_ += skip;
+      if (session_start_) opening_skip_ += skip;
       after_drop_ = false;
       session_start_ = false;
       unchecked_at_align_ = unchecked_;
@@ -159,7 +203,8 @@ bool Scoreboard::try_align() {
   }
   if (data_at.size() > 4 * kAlignBeats) {
     std::ostringstream text;
-    text << "no alignment of the receive stream with the sent beats; received" << std::hex;
+    text << "no alignment of the receive stream with the sent beats within a skip of " << limit << "; received"
+         << std::hex;
     for (size_t b = data_at.front(); b < buffer_.size(); ++b)
       text << " " << unsigned(buffer_[b].first) << ((buffer_[b].second & 1) ? "s" : "");
     text << "; sent";
@@ -184,7 +229,7 @@ bool Scoreboard::check(uint8_t data, uint8_t user) {
   bool good = need < expected_.size() && expected_[need] == data && ones_run_ >= need;
   if (!good && tolerate_drops) {
     ++drop_gaps_;
-    start_alignment(false);
+    start_alignment(false, expected_.size());
     after_drop_ = true;
     buffer_.push_back({data, user});
     return true;
@@ -204,15 +249,29 @@ bool Scoreboard::check(uint8_t data, uint8_t user) {
     for (size_t k = 0; k < expected_.size() && k < 16; ++k) text << " " << unsigned(expected_[k]);
     error(text.str(), 1);
     ++error_gaps_;
-    start_alignment(false);
+    start_alignment(false, kMaxSkip);
     buffer_.push_back({data, user});
     return false;
   }
-  expected_.erase(expected_.begin(), expected_.begin() + static_cast<long>(need + 1));
+  consume(need + 1);
   matched_ += need + 1;
   idles_ += ones_run_ - need;
   ones_run_ = 0;
   return true;
+}
+
+// MEASUREMENTS
+double Measure::erle_db() const {
+  if (echo_samples == 0 || echo_square <= 0.0) return 0.0;
+  if (residual_square <= 0.0) return 999.0;
+  return 10.0 * std::log10(echo_square / residual_square);
+}
+
+double Measure::phase_rms_jitter() const {
+  if (phase_samples == 0) return 0.0;
+  double mean = phase_mean();
+  double variance = phase_square / static_cast<double>(phase_samples) - mean * mean;
+  return std::sqrt(std::max(0.0, variance));
 }
 
 // ONE END
@@ -222,6 +281,19 @@ End::End(VerilatedContext* context, const EndSettings& end_settings)
   random_.seed(settings.seed);
   rx_base_ = settings.first_edge + ui() / 4.0;
   tx_base_ = settings.first_edge + ui() / 8.0;
+  uint32_t rxfe = GDF_CFG_RXFE_RESET;
+  front_cfg.rxfe.sample_phase = static_cast<int>((rxfe & GDF_CFG_RXFE_SAMPLE_PHASE_MASK) >> GDF_CFG_RXFE_SAMPLE_PHASE_SHIFT);
+  front_cfg.rxfe.dc_shift = static_cast<int>((rxfe & GDF_CFG_RXFE_DC_SHIFT_MASK) >> GDF_CFG_RXFE_DC_SHIFT_SHIFT);
+  front_cfg.rxfe.power_shift = static_cast<int>((rxfe & GDF_CFG_RXFE_POWER_SHIFT_MASK) >> GDF_CFG_RXFE_POWER_SHIFT_SHIFT);
+}
+
+void End::restart_front() {
+  total_front_.reset();
+  echo_front_.reset();
+  model_samples_.clear();
+  ec_inputs_.clear();
+  dac_strobes_ = 0;
+  have_frame_ = false;
 }
 
 double End::adc_time(int64_t n) const {
@@ -343,14 +415,12 @@ void Bench::log(const std::string& message) const {
 uint64_t Bench::symbols(int end) const { return ends[end]->cycle / kClocksPerSymbol[ends[end]->rate]; }
 
 // Received voltage at one end's ADC instant: far end through the loop, own echo through the hybrid.
-double Bench::received(int index, double t) {
+double Bench::received(int index, double t, double& echo) {
   End& own = *ends[index];
   End& far = *ends[1 - index];
-  double sign = settings.crossed ? -1.0 : 1.0;
-  double v = far.dac.convolve(far_pulse(far.rate), t, sign);
-  v += own.dac.convolve(echo_pulse(own.rate), t, 1.0);
-  v += own.noise.next();
-  return v;
+  double sign = settings.crossed ? -own.far_gain : own.far_gain;
+  echo = own.dac.convolve(echo_pulse(own.rate), t, 1.0);
+  return far.dac.convolve(far_pulse(far.rate), t, sign) + echo + own.noise.next();
 }
 
 void Bench::step() {
@@ -406,6 +476,7 @@ void Bench::before_edge(End& end, int index) {
     end.stats.dac_square += static_cast<double>(word) * word;
     ++end.stats.dac_window;
   }
+  observe(end, index);
 
   // rotator handshake: a step once requested always completes, even across a reset
   if (end.ack_now_) {
@@ -499,6 +570,7 @@ void Bench::after_edge(End& end, int index) {
       if (end.stats.link_up_cycle < 0) end.stats.link_up_cycle = static_cast<int64_t>(end.cycle);
     } else {
       ++end.stats.link_up_falls;
+      board[1 - index].receiver_closed();
     }
   }
 
@@ -535,6 +607,7 @@ void Bench::after_edge(End& end, int index) {
 
   // ADC strobe
   top.i_adc_valid = 0;
+  end.adc_now_ = false;
   double sample_time = end.adc_time(end.adc_index_);
   if (sample_time <= t) {
     for (auto& change : end.pga_pending_)
@@ -543,13 +616,19 @@ void Bench::after_edge(End& end, int index) {
       end.pga_applied_ = end.pga_pending_.front().code;
       end.pga_pending_.pop_front();
     }
-    double volts = received(index, sample_time);
+    double echo = 0.0;
+    double volts = received(index, sample_time, echo);
     double gain = std::pow(10.0, kPgaStepDb * end.pga_applied_ / 20.0);
     double value = std::nearbyint(volts * gain * kAdcLsbPerVolt);
     if (value > 2047.0 || value < -2048.0) ++end.stats.adc_clipped;
     value = std::min(2047.0, std::max(-2048.0, value));
+    double echo_value = std::min(2047.0, std::max(-2048.0, std::nearbyint(echo * gain * kAdcLsbPerVolt)));
     top.i_adc_valid = 1;
     top.i_adc_data = static_cast<uint16_t>(static_cast<int>(value) & 0xfff);
+    end.adc_now_ = true;
+    end.adc_total_word_ = static_cast<int>(value);
+    end.adc_echo_word_ = static_cast<int>(echo_value);
+    end.adc_instant_ = sample_time;
     end.stats.adc_square += value * value;
     ++end.stats.adc_window;
     ++end.adc_index_;
@@ -594,6 +673,79 @@ void Bench::after_edge(End& end, int index) {
   if ((end.cycle & 0x3ff) == 0) {
     double reach = std::max(far_pulse(end.rate).span(), echo_pulse(end.rate).span());
     end.dac.prune(t - reach - 4.0 * end.ui());
+  }
+}
+
+// Front end model and measurements, on the values of the cycle that ends at this edge. The model
+// runs on the whole ADC word, to check that it is in step with the design, and on its echo part.
+// The canceller's estimate is its input minus its residual, and residuals leave in input order.
+void Bench::observe(End& end, int index) {
+  const Vgdf_top___024root& net = *end.top->rootp;
+  if (!net.gdf_top__DOT__dp_rst_n) {
+    end.restart_front();
+    return;
+  }
+  const End& far = *ends[1 - index];
+
+  // far-end symbol frame, h[0] of every symbol on a DAC strobe of phase 0
+  if (end.dac_now_) {
+    if ((end.dac_strobes_ & 3) == 0) {
+      end.frame_start_ = end.dac_instant_ + kDacDelay;
+      end.have_frame_ = true;
+    }
+    ++end.dac_strobes_;
+  }
+
+  // model samples and the sampling phase against the model's optimum
+  if (end.adc_now_) {
+    int code = end.top->o_pga_code & 0x3f;
+    gdf_tlm::RxfeOut total = end.total_front_.sample(end.adc_total_word_, code, end.front_cfg);
+    gdf_tlm::RxfeOut echo = end.echo_front_.sample(end.adc_echo_word_, code, end.front_cfg);
+    if (total.valid) {
+      end.model_samples_.push_back({total.sample, echo.sample});
+      if (measuring && far.have_frame_ && optimum_fraction >= 0.0) {
+        double position = (end.adc_instant_ - far.frame_start_) / far.ui();
+        double error = (position - std::floor(position) - optimum_fraction) * kStepsPerUi;
+        error -= kStepsPerUi * std::floor(error / kStepsPerUi + 0.5);
+        end.measure.phase_sum += error;
+        end.measure.phase_square += error * error;
+        ++end.measure.phase_samples;
+      }
+    }
+  }
+
+  // the design's canceller input against the model
+  if (net.gdf_top__DOT__rx_valid) {
+    int64_t sample = static_cast<int64_t>(static_cast<int32_t>(net.gdf_top__DOT__rx_sample << 12) >> 12);
+    int64_t echo = 0;
+    ++end.stats.front_samples;
+    if (end.model_samples_.empty()) {
+      ++end.stats.front_mismatch;
+      if (end.stats.first_mismatch.empty()) end.stats.first_mismatch = "a design sample without a model sample";
+    } else {
+      auto expected = end.model_samples_.front();
+      end.model_samples_.pop_front();
+      echo = expected.second;
+      if (expected.first != sample) {
+        ++end.stats.front_mismatch;
+        if (end.stats.first_mismatch.empty())
+          end.stats.first_mismatch = "design " + std::to_string(sample) + ", model " + std::to_string(expected.first) +
+                                     " at cycle " + std::to_string(end.cycle);
+      }
+    }
+    end.ec_inputs_.push_back({sample, echo});
+  }
+  if (net.gdf_top__DOT__res_valid && !end.ec_inputs_.empty()) {
+    int64_t residual = static_cast<int64_t>(static_cast<int32_t>(net.gdf_top__DOT__residual << 12) >> 12);
+    auto input = end.ec_inputs_.front();
+    end.ec_inputs_.pop_front();
+    if (measuring) {
+      double echo = static_cast<double>(input.second);
+      double left = echo - static_cast<double>(input.first - residual);
+      end.measure.echo_square += echo * echo;
+      end.measure.residual_square += left * left;
+      ++end.measure.echo_samples;
+    }
   }
 }
 
@@ -652,13 +804,19 @@ void Bench::read_async(int end, uint32_t addr, std::function<void(uint32_t, bool
   ends[end]->apb.push(op);
 }
 
-void Bench::hard_reset(int end, int cycles) { ends[end]->hard_reset_cycles = cycles; }
+void Bench::hard_reset(int end, int cycles) {
+  ends[end]->hard_reset_cycles = cycles;
+  board[end].sender_reset();
+  board[1 - end].receiver_closed();
+}
 
 // The datapath reset lasts a few cycles from the write, and it may withdraw a phase request.
 void Bench::soft_reset(int end) {
   End& target = *ends[end];
   target.soft_reset_until = ~0ull;
   write(end, GDF_CTRL_OFFSET, GDF_CTRL_SOFT_RESET_MASK);
+  board[end].sender_reset();
+  board[1 - end].receiver_closed();
   target.soft_reset_until = target.cycle + 8;
 }
 

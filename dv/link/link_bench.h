@@ -10,6 +10,7 @@
 #include <vector>
 
 #include "Vgdf_top.h"
+#include "gdf_tlm_front.h"
 #include "link_channel.h"
 #include "verilated.h"
 
@@ -62,8 +63,13 @@ class Scoreboard {
   bool tolerate_drops = false;    // realign after a beat dropped for overflow
   bool tolerate_suspect = true;   // leave beats marked suspect unchecked and realign after them
 
-  void sent(uint8_t data) { expected_.push_back(data & mask); }
+  void sent(uint8_t data) {
+    expected_.push_back(data & mask);
+    ++accepted_;
+  }
   void received(uint8_t data, uint8_t user, uint64_t cycle);
+  void sender_reset();
+  void receiver_closed();
 
   uint64_t matched() const { return matched_; }
   uint64_t idles() const { return idles_; }
@@ -77,12 +83,28 @@ class Scoreboard {
   uint64_t drop_gaps() const { return drop_gaps_; }
   uint64_t suspect() const { return suspect_; }
   uint64_t pending() const { return expected_.size(); }
+  uint64_t lost_at_reset() const { return lost_at_reset_; }
+  uint64_t opening_skip() const { return opening_skip_; }
   bool aligned() const { return aligned_; }
+
+  // Beats a closing can lose: the symbols in the transmitter, the line and the equalizer, the
+  // 64-decision delay line and the 32-beat receive FIFO. A reopening after a retrain may lose these
+  // and every beat the sender accepted after the receiving end closed.
+  static constexpr size_t kInFlight = 160;
 
  private:
   static constexpr size_t kAlignBeats = 24;
-  static constexpr size_t kMaxSkip = 512;  // within a session, beyond the beats left unchecked
+  static constexpr size_t kMaxSkip = 512;  // after a wrong beat, to go on checking
   std::deque<uint8_t> expected_;
+  uint64_t accepted_ = 0;
+  size_t before_reset_ = 0;      // leading expected beats accepted before the sender's last reset
+  bool sender_reset_ = true;     // the next opening starts at the first beat after the reset
+  bool receiver_closed_ = false;
+  uint64_t closed_at_ = 0;       // accepted count when the receiving end closed
+  size_t limit_ = 0;             // skip allowed by the alignment in progress
+  uint64_t lost_at_reset_ = 0;
+  uint64_t opening_skip_ = 0;
+  uint64_t suspect_run_ = 0;
   std::deque<std::pair<uint8_t, uint8_t>> recent_;  // last received beats, for the failure message
   std::vector<std::pair<uint8_t, uint8_t>> buffer_;
   bool in_session_ = false;
@@ -105,11 +127,28 @@ class Scoreboard {
   uint64_t suspect_ = 0;
   uint64_t cycle_ = 0;
 
-  void start_alignment(bool session);
+  void open();
+  void start_alignment(bool session, size_t limit);
+  void consume(size_t beats);
   bool try_align();
   bool check(uint8_t data, uint8_t user);
   void fail(const std::string& message);
   void error(const std::string& message, uint64_t beats);
+};
+
+// MEASUREMENTS
+// Echo return loss enhancement and sampling phase of one end over a window that the test opens.
+struct Measure {
+  double echo_square = 0.0;      // echo component at the canceller input
+  double residual_square = 0.0;  // echo component minus the canceller's estimate
+  uint64_t echo_samples = 0;
+  double phase_sum = 0.0;  // sampling phase minus the model's optimum, 1/128 UI
+  double phase_square = 0.0;
+  uint64_t phase_samples = 0;
+  void clear() { *this = Measure(); }
+  double erle_db() const;
+  double phase_mean() const { return phase_samples ? phase_sum / static_cast<double>(phase_samples) : 0.0; }
+  double phase_rms_jitter() const;
 };
 
 // ONE END
@@ -140,6 +179,9 @@ struct EndStats {
   double adc_square = 0.0;
   uint64_t dac_window = 0;
   uint64_t adc_window = 0;
+  uint64_t front_samples = 0;   // receive samples of the design checked against the front end model
+  uint64_t front_mismatch = 0;  // of which differed
+  std::string first_mismatch;
 };
 
 class End {
@@ -178,6 +220,11 @@ class End {
   // stream drivers
   bool rx_stall = false;
 
+  // measurements
+  Measure measure;
+  gdf_tlm::Cfg front_cfg;  // receive front end fields of the configuration
+  double far_gain = 1.0;   // scales the far-end signal at this end's input
+
  private:
   friend class Bench;
   std::mt19937_64 random_;
@@ -213,6 +260,20 @@ class End {
 
   bool link_up_ = false;
   int afe_rate_ = -1;
+  // front end model in lockstep: the whole ADC word and its echo part
+  gdf_tlm::RxfeModel total_front_;
+  gdf_tlm::RxfeModel echo_front_;
+  bool adc_now_ = false;
+  int adc_total_word_ = 0;
+  int adc_echo_word_ = 0;
+  double adc_instant_ = 0.0;
+  std::deque<std::pair<int64_t, int64_t>> model_samples_;  // model output and its echo part
+  std::deque<std::pair<int64_t, int64_t>> ec_inputs_;      // canceller input and its echo part
+  uint64_t dac_strobes_ = 0;  // since the datapath reset
+  double frame_start_ = 0.0;  // analog start of the last symbol's first DAC word
+  bool have_frame_ = false;
+  void restart_front();
+
   bool rst_cycle_ = true;  // i_rst_n low in the cycle that ends at the next edge
   bool rst_prev_ = false;  // and in the cycle before it
   uint64_t dac_zero_run_ = 0;  // consecutive zero DAC words
@@ -275,6 +336,10 @@ class Bench {
   // per-cycle hook for tests
   std::function<void(int end)> on_edge;
 
+  // measurement window and the model's optimum phase as a fraction of a UI, negative if unknown
+  bool measuring = false;
+  double optimum_fraction = -1.0;
+
  private:
   Pulse far_[8];
   Pulse echo_[8];
@@ -286,7 +351,8 @@ class Bench {
   void edge(int index);
   void before_edge(End& end, int index);
   void after_edge(End& end, int index);
-  double received(int index, double t);
+  void observe(End& end, int index);
+  double received(int index, double t, double& echo);
 };
 
 }  // namespace linkbench

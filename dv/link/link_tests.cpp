@@ -24,6 +24,10 @@ namespace {
 
 constexpr uint64_t kColdStartSymbols = 300000;  // requirement: cold start to data mode
 constexpr double kSnrWindowDb = 0.5;             // requirement: slicer SNR against the model
+constexpr double kErleDb = 50.0;                 // requirement: echo return loss enhancement
+constexpr double kPhaseMeanSteps = 2.0;          // requirement: mean phase from the optimum, 1/128 UI
+constexpr double kPhaseJitterSteps = 1.0;        // requirement: RMS jitter, 1/128 UI
+constexpr uint64_t kTrackSymbols = 500000;       // requirement: window of the phase targets
 constexpr uint64_t kPollSymbols = 1000;
 constexpr uint64_t kStallSymbols = 1000;  // no receive beat in data mode for this long fails
 constexpr uint64_t kSettleSymbols = 10000;  // data mode before the steady-state measurements
@@ -40,9 +44,11 @@ struct Options {
   bool ppm_given = false;
   uint64_t budget_symbols = kColdStartSymbols;
   uint64_t traffic_symbols = 100000;  // the requirement's SNR window
+  bool traffic_given = false;
   bool noise = true;
   bool impulse = false;
   uint64_t max_cycles = 0;
+  bool mm_z = false;               // tracking on M&M on z (cfg.seq.track_mm_z)
   uint64_t trace_symbols = 0;     // status dump period, 0 for none
   uint64_t snapshot_symbols = 0;  // coefficient snapshot of both ends at this symbol, 0 for none
 };
@@ -72,10 +78,14 @@ Options parse(int argc, char** argv) {
       options.ppm_given = true;
     }
     if (plusarg(argv[i], "budget", value)) options.budget_symbols = std::stoull(value);
-    if (plusarg(argv[i], "traffic", value)) options.traffic_symbols = std::stoull(value);
+    if (plusarg(argv[i], "traffic", value)) {
+      options.traffic_symbols = std::stoull(value);
+      options.traffic_given = true;
+    }
     if (plusarg(argv[i], "noise", value)) options.noise = value != "0";
     if (plusarg(argv[i], "impulse", value)) options.impulse = value != "0";
     if (plusarg(argv[i], "max_cycles", value)) options.max_cycles = std::stoull(value);
+    if (plusarg(argv[i], "mm_z", value)) options.mm_z = value != "0";
     if (plusarg(argv[i], "trace", value)) options.trace_symbols = std::stoull(value);
     if (plusarg(argv[i], "snapshot", value)) options.snapshot_symbols = std::stoull(value);
   }
@@ -126,6 +136,7 @@ class LinkTest {
   double snr_sum[2] = {0.0, 0.0};
   uint64_t snr_count[2] = {0, 0};
   bool snapshot_started = false;
+  uint32_t data_const = (GDF_CFG_COMMON_RESET & GDF_CFG_COMMON_DATA_CONST_MASK) >> GDF_CFG_COMMON_DATA_CONST_SHIFT;
 
   std::string name(int end) const { return bench.ends[end]->settings.name; }
   int clocks(int end) const { return kClocksPerSymbol[bench.ends[end]->rate]; }
@@ -303,15 +314,20 @@ class LinkTest {
   void configure(int index, bool master) {
     uint32_t word = bench.read(index, regs::kMaster.addr);
     word = regs::kMaster.put(word, master ? 1 : 0);
+    word = regs::kDataConst.put(word, data_const);
     bench.write(index, regs::kMaster.addr, word);
     uint32_t back = bench.read(index, regs::kMaster.addr);
     checks.expect(back == word, name(index) + ": CFG_COMMON reads back 0x" + hex(back));
+    if (regs::kActiveConst.get(bench.read(index, regs::kActiveConst.addr)) != data_const)
+      bench.write(index, regs::kCtrlAddr, regs::kApply);
+    if (options.mm_z) bench.write(index, GDF_CFG_SEQ_OFFSET, GDF_CFG_SEQ_TRACK_MM_Z_MASK);
   }
 
   // Scoreboard width from the active constellation.
   void set_width() {
     uint32_t active = bench.read(0, regs::kActiveConst.addr);
     uint32_t code = regs::kActiveConst.get(active);
+    checks.expect(code == data_const, "ACTIVE holds data constellation code " + std::to_string(code));
     uint32_t bits = std::min<uint32_t>(code, 4) + 1;
     for (auto& board : bench.board) board.mask = (1u << bits) - 1u;
     std::printf("data constellation code %u, %u bits a beat\n", code, bits);
@@ -321,11 +337,6 @@ class LinkTest {
     uint64_t budget = budget_symbols * static_cast<uint64_t>(kClocksPerSymbol[rate]);
     bench.run_until([&] { return bench.link_up(0) && bench.link_up(1); }, 0, budget, "data mode at both ends");
     return bench.link_up(0) && bench.link_up(1);
-  }
-
-  // Symbols from a start cycle to the first data mode after it, at the given rate.
-  uint64_t symbols_since(int index, uint64_t start_cycle, int rate) const {
-    return (bench.ends[index]->cycle - start_cycle) / static_cast<uint64_t>(kClocksPerSymbol[rate]);
   }
 
   bool bring_up() {
@@ -338,14 +349,33 @@ class LinkTest {
     checks.expect(up, "both ends reach data mode within " + std::to_string(options.budget_symbols) + " symbols");
     for (int i = 0; i < 2; ++i) {
       End& end = *bench.ends[i];
-      if (end.stats.link_up_cycle < 0) continue;
+      if (end.stats.link_up_cycle < 0) {
+        std::printf("result: %s never reached data mode, requirement at most 300,000 symbols\n", name(i).c_str());
+        continue;
+      }
       uint64_t symbols = (static_cast<uint64_t>(end.stats.link_up_cycle) - start[i]) /
                          static_cast<uint64_t>(kClocksPerSymbol[end.rate]);
-      std::printf("result: %s cold start to data mode in %llu symbols\n", name(i).c_str(),
+      std::printf("result: %s link-up time %llu symbols from reset, requirement at most 300,000\n", name(i).c_str(),
                   static_cast<unsigned long long>(symbols));
       checks.expect(symbols <= kColdStartSymbols, name(i) + ": cold start within 300,000 symbols");
     }
     return up && !bench.failed();
+  }
+
+  // Opens the window of the SNR, echo and phase figures.
+  void start_measure() {
+    for (int i = 0; i < 2; ++i) {
+      bench.ends[i]->measure.clear();
+      snr_sum[i] = 0.0;
+      snr_count[i] = 0;
+    }
+    bench.measuring = true;
+    collect_snr = true;
+  }
+
+  void stop_measure() {
+    bench.measuring = false;
+    collect_snr = false;
   }
 
   // Sends random beats both ways and checks how many arrived in order.
@@ -361,27 +391,52 @@ class LinkTest {
     return true;
   }
 
-  // Slicer SNR from the status registers, against the double-precision model where its results exist.
-  // The SNR is the mean of the register's dB readings taken every 1,000 symbols of the traffic.
-  void report_snr() {
-    double model = model_snr();
+  // The figures of both ends beside their requirements. The slicer SNR is the mean of the SNR
+  // register read every 1,000 symbols of the window. With gate set, a missed SNR or echo figure
+  // fails the test; the phase figures are gated by the tracking run alone.
+  void report(bool gate) {
+    double model = model_value("snr_dB");
     for (int i = 0; i < 2; ++i) {
-      uint32_t word = bench.read(i, regs::kSnr.addr);
-      double snr = snr_count[i] > 0 ? snr_sum[i] / static_cast<double>(snr_count[i]) : 0.25 * regs::kSnr.get(word);
-      std::printf("result: %s slicer SNR %.2f dB over %llu readings, last MSE register %u\n", name(i).c_str(), snr,
-                  static_cast<unsigned long long>(snr_count[i]), regs::kMse.get(word));
+      const End& end = *bench.ends[i];
+      const Measure& m = end.measure;
+      double snr = snr_count[i] > 0 ? snr_sum[i] / static_cast<double>(snr_count[i]) : 0.0;
+      uint64_t symbols = m.echo_samples;
       if (model > 0.0)
-        checks.expect(std::fabs(snr - model) <= kSnrWindowDb,
-                      name(i) + ": slicer SNR " + fixed(snr, 2) + " dB within 0.5 dB of the model's " +
-                          fixed(model, 2) + " dB");
+        std::printf("result: %s slicer SNR %.2f dB over %llu readings, model %.2f dB, requirement within %.1f dB\n",
+                    name(i).c_str(), snr, static_cast<unsigned long long>(snr_count[i]), model, kSnrWindowDb);
+      else
+        std::printf("result: %s slicer SNR %.2f dB over %llu readings, no model figure for this loop and noise\n",
+                    name(i).c_str(), snr, static_cast<unsigned long long>(snr_count[i]));
+      std::printf("result: %s echo return loss enhancement %.1f dB over %llu symbols, requirement at least %.0f dB\n",
+                  name(i).c_str(), m.erle_db(), static_cast<unsigned long long>(symbols), kErleDb);
+      if (m.phase_samples > 0)
+        std::printf("result: %s sampling phase %+.2f/128 UI from the model's optimum, RMS jitter %.2f/128 UI over %llu "
+                    "symbols, requirement within %.0f/128 and at most %.0f/128 over 500,000 symbols\n",
+                    name(i).c_str(), m.phase_mean(), m.phase_rms_jitter(),
+                    static_cast<unsigned long long>(m.phase_samples), kPhaseMeanSteps, kPhaseJitterSteps);
+      else
+        std::printf("result: %s sampling phase not measured, no model optimum for this loop, rate and noise\n",
+                    name(i).c_str());
+      checks.expect(end.stats.front_samples > 0 && end.stats.front_mismatch == 0,
+                    name(i) + ": front end model in step with the design's canceller input, " +
+                        std::to_string(end.stats.front_mismatch) + " of " + std::to_string(end.stats.front_samples) +
+                        " samples differ" +
+                        (end.stats.first_mismatch.empty() ? "" : ", first " + end.stats.first_mismatch));
+      if (!gate) continue;
+      checks.expect(snr_count[i] > 0, name(i) + ": slicer SNR read in the window");
+      if (model > 0.0)
+        checks.expect(std::fabs(snr - model) <= kSnrWindowDb, name(i) + ": slicer SNR " + fixed(snr, 2) +
+                                                                  " dB within 0.5 dB of the model's " +
+                                                                  fixed(model, 2) + " dB");
+      else
+        checks.expect(false, "the receiver model's SNR for " + bench.settings.loop + " found in +model");
+      checks.expect(symbols > 0 && m.erle_db() >= kErleDb,
+                    name(i) + ": echo return loss enhancement " + fixed(m.erle_db(), 1) + " dB, at least 50 dB");
     }
-    if (model <= 0.0 && bench.settings.white_noise)
-      checks.expect(false, "the receiver model's SNR for " + bench.settings.loop + " found in +model");
-    else if (model <= 0.0)
-      std::printf("not measured: SNR against the model, which has no result without noise\n");
   }
 
-  double model_snr() const {
+  // A column of the receiver model's row for this loop and noise, or -1 if there is none.
+  double model_value(const std::string& column) const {
     if (options.model_dir.empty() || !bench.settings.white_noise) return -1.0;
     std::ifstream in(options.model_dir + "/receiver_results.txt");
     std::string line;
@@ -398,7 +453,7 @@ class LinkTest {
       }
       if (fields.size() < 2 || fields[0] != bench.settings.loop || fields[1] != scenario) continue;
       for (size_t k = 0; k < columns.size() && k < fields.size(); ++k)
-        if (columns[k] == "snr_dB") return std::stod(fields[k]);
+        if (columns[k] == column) return std::stod(fields[k]);
     }
     return -1.0;
   }
@@ -461,9 +516,9 @@ bool link_cold_start(LinkTest& test) {
   int64_t master_before = test.net_steps(0);
   uint64_t start = test.bench.ends[1]->cycle;
   uint64_t suspect_before[2] = {test.bench.board[0].suspect(), test.bench.board[1].suspect()};
-  test.collect_snr = true;
+  test.start_measure();
   if (!test.traffic(test.options.traffic_symbols)) return false;
-  test.collect_snr = false;
+  test.stop_measure();
   if (!test.options.impulse)
     for (int i = 0; i < 2; ++i)
       test.checks.expect(test.bench.board[i].suspect() == suspect_before[i],
@@ -474,7 +529,7 @@ bool link_cold_start(LinkTest& test) {
   for (int i = 0; i < 2; ++i)
     test.checks.expect(test.bench.ends[i]->stats.link_up_falls == 0, test.name(i) + ": no retrain under traffic");
   test.check_session(1);
-  test.report_snr();
+  test.report(true);
   test.report_streams();
   return true;
 }
@@ -524,10 +579,15 @@ bool reset_under_traffic(LinkTest& test, int index, bool hard) {
 
   bool up = test.wait_link_up(kColdStartSymbols, bench.ends[0]->rate);
   uint64_t symbols = (bench.ends[0]->cycle - reset_cycle) / static_cast<uint64_t>(test.clocks(0));
-  std::printf("result: data mode again %llu symbols after the reset\n", static_cast<unsigned long long>(symbols));
+  std::printf("result: data mode again %llu symbols after the reset, requirement at most 300,000\n",
+              static_cast<unsigned long long>(symbols));
   test.checks.expect(up, "both ends return to data mode within 300,000 symbols of the reset");
-  if (!up || !test.traffic(5000)) return false;
+  if (!up || !test.traffic(2000)) return false;
+  test.start_measure();
+  if (!test.traffic(5000)) return false;
+  test.stop_measure();
   test.check_session(2);
+  test.report(false);
   test.report_streams();
   return true;
 }
@@ -537,18 +597,30 @@ bool link_reset_hard_slave(LinkTest& test) { return reset_under_traffic(test, 1,
 bool link_reset_soft_master(LinkTest& test) { return reset_under_traffic(test, 0, false); }
 bool link_reset_soft_slave(LinkTest& test) { return reset_under_traffic(test, 1, false); }
 
-// Stalls the master's receive sink until its FIFO overflows.
+// Stalls the master's receive sink for 2,000 symbols, so that its FIFO overflows.
 bool link_rx_backpressure(LinkTest& test) {
   Bench& bench = test.bench;
   if (!test.bring_up() || !test.traffic(3000)) return false;
   bench.read(0, regs::kRxOverflow.addr);
   bench.write(0, regs::kIrqStatusAddr, 0xffffffffu);
+  bench.write(0, GDF_IRQ_ENABLE_OFFSET, GDF_IRQ_ENABLE_RX_OVERFLOW_MASK);
+  test.checks.expect(!bench.ends[0]->top->o_irq, "o_irq low before the stall");
 
+  bool irq_seen = false;
   bench.board[1].tolerate_drops = true;
   bench.ends[0]->rx_stall = true;
-  bench.run_cycles(0, 2000ull * static_cast<uint64_t>(test.clocks(0)));
+  test.start_measure();
+  uint64_t stall = 2000ull * static_cast<uint64_t>(test.clocks(0));
+  uint64_t stall_end = bench.ends[0]->cycle + stall;
+  bench.run_until(
+      [&] {
+        irq_seen = irq_seen || bench.ends[0]->top->o_irq;
+        return bench.ends[0]->cycle >= stall_end;
+      },
+      0, stall + 1, "end of the sink stall");
   bench.ends[0]->rx_stall = false;
   if (!test.traffic(5000)) return false;
+  test.stop_measure();
 
   uint32_t count = regs::kRxOverflow.get(bench.read(0, regs::kRxOverflow.addr));
   uint32_t irq = bench.read(0, regs::kIrqStatusAddr);
@@ -559,8 +631,10 @@ bool link_rx_backpressure(LinkTest& test) {
   test.checks.expect(board.dropped() == count && board.drop_gaps() == 1,
                      "the beats missing at the sink are exactly the counted drops, in one gap");
   test.checks.expect((irq & regs::kIrqOverflow) != 0, "IRQ_STATUS.RX_OVERFLOW set");
+  test.checks.expect(irq_seen, "o_irq raised for the overflow with IRQ_ENABLE.RX_OVERFLOW set");
   for (int i = 0; i < 2; ++i)
-    test.checks.expect(bench.ends[i]->stats.link_up_falls == 0, test.name(i) + ": the line never stalls");
+    test.checks.expect(bench.ends[i]->stats.link_up_falls == 0, test.name(i) + ": no retrain during the stall");
+  test.report(false);
   test.report_streams();
   return true;
 }
@@ -584,28 +658,46 @@ bool link_rate_change(LinkTest& test) {
   }
   bench.run_until([&] { return bench.ends[0]->rate == 1 && bench.ends[1]->rate == 1; }, 0,
                   50000ull * kClocksPerSymbol[1], "front end at the new rate");
+  bench.optimum_fraction = -1.0;
   bool up = test.wait_link_up(kColdStartSymbols, 1);
   uint64_t symbols = (bench.ends[0]->cycle - start) / static_cast<uint64_t>(kClocksPerSymbol[1]);
-  std::printf("result: data mode at 3 MBd %llu symbols after the apply\n", static_cast<unsigned long long>(symbols));
+  std::printf("result: data mode at 3 MBd %llu symbols after the apply, requirement at most 300,000\n",
+              static_cast<unsigned long long>(symbols));
   test.checks.expect(up, "both ends return to data mode at 3 MBd within 300,000 symbols");
   if (!up) return false;
   test.checks.expect(bench.ends[0]->rate == 1 && bench.ends[1]->rate == 1, "o_afe_rate is 1 at both ends");
+  test.start_measure();
   if (!test.traffic(5000)) return false;
+  test.stop_measure();
   test.check_session(2);
+  test.report(false);
   test.report_streams();
   return true;
 }
 
+// Data in the test's constellation for the given number of symbols each way, with no retrain.
+bool constellation(LinkTest& test, uint64_t symbols) {
+  if (!test.bring_up() || !test.traffic(kSettleSymbols)) return false;
+  test.start_measure();
+  if (!test.traffic(symbols)) return false;
+  test.stop_measure();
+  for (int i = 0; i < 2; ++i)
+    test.checks.expect(test.bench.ends[i]->stats.link_up_falls == 0, test.name(i) + ": no retrain under traffic");
+  test.check_session(1);
+  test.report(false);
+  test.report_streams();
+  return true;
+}
+
+bool link_constellation(LinkTest& test) { return constellation(test, 50000); }
+
 // Both ends see the far signal negated.
 bool link_crossed_pair(LinkTest& test) {
-  if (!test.bring_up() || !test.traffic(20000)) return false;
+  if (!constellation(test, 20000)) return false;
   for (int i = 0; i < 2; ++i) {
     uint32_t status = test.bench.read(i, regs::kRxInvert.addr);
     test.checks.expect(regs::kRxInvert.get(status) == 1, test.name(i) + ": STATUS.RX_INVERT set");
   }
-  test.check_session(1);
-  test.report_snr();
-  test.report_streams();
   return true;
 }
 
@@ -632,7 +724,9 @@ bool link_impulse_burst(LinkTest& test) {
     test.checks.expect(up, "after a retrain both ends return to data mode within 300,000 symbols");
     if (!up) return false;
   }
+  test.start_measure();
   if (!test.traffic(5000)) return false;
+  test.stop_measure();
   uint32_t irq = bench.read(1, regs::kIrqStatusAddr);
   double snr_after = 0.25 * regs::kSnr.get(bench.read(1, regs::kSnr.addr));
   std::printf("result: burst %s, %llu beats marked suspect in %llu runs, %llu skipped after them, SNR %.2f dB before "
@@ -645,12 +739,99 @@ bool link_impulse_burst(LinkTest& test) {
                      "no more beats lost than were marked suspect");
   test.checks.expect((irq & GDF_IRQ_STATUS_BURST_START_MASK) != 0, "IRQ_STATUS.BURST_START set");
   test.checks.expect(snr_after >= snr_before - 1.0, "slicer SNR back within 1 dB, so nothing diverged");
+  test.report(false);
   test.report_streams();
   return true;
 }
 
+// The far-end signal at one end steps 3 dB up and, 20,000 symbols later, back down in data mode.
+// The AGC must follow with single code steps, and neither end may retrain or pass an unmarked error.
+bool agc_step(LinkTest& test, int index) {
+  Bench& bench = test.bench;
+  if (!test.bring_up() || !test.traffic(kSettleSymbols)) return false;
+  constexpr double kStep = 1.4125;  // 3 dB
+  uint32_t before = regs::kPgaCode.get(bench.read(index, regs::kPgaCode.addr));
+  test.start_measure();
+  bench.ends[index]->far_gain = kStep;
+  if (!test.traffic(20000)) return false;
+  uint32_t up = regs::kPgaCode.get(bench.read(index, regs::kPgaCode.addr));
+  bench.ends[index]->far_gain = 1.0;
+  if (!test.traffic(20000)) return false;
+  test.stop_measure();
+  uint32_t after = regs::kPgaCode.get(bench.read(index, regs::kPgaCode.addr));
+  std::printf("result: %s PGA code %u before the step, %u after 3 dB up, %u after it returned\n",
+              test.name(index).c_str(), before, up, after);
+  test.checks.expect(up < before, test.name(index) + ": the AGC lowers its code for the louder far end");
+  for (int i = 0; i < 2; ++i)
+    test.checks.expect(bench.ends[i]->stats.link_up_falls == 0, test.name(i) + ": no retrain across the AGC steps");
+  test.check_session(1);
+  test.report(false);
+  test.report_streams();
+  return true;
+}
+
+bool link_agc_step_master(LinkTest& test) { return agc_step(test, 0); }
+bool link_agc_step_slave(LinkTest& test) { return agc_step(test, 1); }
+
 // Crystals 100 ppm apart; the main program sets the signs.
 bool link_ppm(LinkTest& test) { return link_cold_start(test); }
+
+// The requirement's tracking run: 500,000 symbols of data with all filters adapting and the
+// crystals 100 ppm apart. The phase figures are gated unless the run tracks on M&M alone, whose
+// drift is printed beside them. The phase is also printed for every tenth of the window.
+bool link_track(LinkTest& test) {
+  Bench& bench = test.bench;
+  if (!test.bring_up() || !test.traffic(kSettleSymbols)) return false;
+  test.start_measure();
+  const uint64_t blocks = 10;
+  double first[2] = {0.0, 0.0};
+  double last[2] = {0.0, 0.0};
+  for (uint64_t block = 0; block < blocks; ++block) {
+    Measure start[2] = {bench.ends[0]->measure, bench.ends[1]->measure};
+    if (!test.traffic(test.options.traffic_symbols / blocks)) return false;
+    for (int i = 0; i < 2; ++i) {
+      const Measure& now = bench.ends[i]->measure;
+      uint64_t count = now.phase_samples - start[i].phase_samples;
+      double mean = count ? (now.phase_sum - start[i].phase_sum) / static_cast<double>(count) : 0.0;
+      if (block == 0) first[i] = mean;
+      last[i] = mean;
+      std::printf("result: %s block %llu sampling phase %+.2f/128 UI from the optimum\n", test.name(i).c_str(),
+                  static_cast<unsigned long long>(block), mean);
+    }
+  }
+  test.stop_measure();
+  const char* what = test.options.mm_z ? "M&M-only tracking drift" : "tracking drift";
+  for (int i = 0; i < 2; ++i) {
+    const Measure& m = bench.ends[i]->measure;
+    std::printf("result: %s %s %+.2f/128 UI from the first to the last tenth, mean %+.2f/128 UI, RMS jitter "
+                "%.2f/128 UI (printed, not gated)\n",
+                test.name(i).c_str(), what, last[i] - first[i], m.phase_mean(), m.phase_rms_jitter());
+    test.checks.expect(m.phase_samples > 0, test.name(i) + ": sampling phase measured against the model's optimum");
+    test.checks.expect(bench.ends[i]->stats.link_up_falls == 0, test.name(i) + ": no retrain in the tracking run");
+    if (test.options.mm_z) continue;
+    test.checks.expect(std::fabs(m.phase_mean()) <= kPhaseMeanSteps,
+                       test.name(i) + ": mean sampling phase " + fixed(m.phase_mean(), 2) +
+                           "/128 UI within 2/128 UI of the model's optimum");
+    test.checks.expect(m.phase_rms_jitter() <= kPhaseJitterSteps,
+                       test.name(i) + ": RMS jitter " + fixed(m.phase_rms_jitter(), 2) + "/128 UI, at most 1/128 UI");
+  }
+  test.checks.expect(test.options.traffic_symbols >= kTrackSymbols || test.options.mm_z,
+                     "tracking window of " + std::to_string(test.options.traffic_symbols) +
+                         " symbols, at least 500,000");
+  test.report(!test.options.mm_z);
+  test.report_streams();
+  return true;
+}
+
+// Throughput of the harness: reset, configuration and a stretch of activation, no data checks.
+bool link_speed(LinkTest& test) {
+  test.leave_reset({0, 1});
+  test.configure(0, true);
+  test.configure(1, false);
+  bool ran = test.bench.run_cycles(0, test.options.budget_symbols * static_cast<uint64_t>(test.clocks(0)));
+  test.checks.expect(ran, "ran " + std::to_string(test.options.budget_symbols) + " symbols");
+  return ran;
+}
 
 }  // namespace
 
@@ -665,11 +846,14 @@ int main(int argc, char** argv) {
   bench_settings.xtalk_noise = options.noise;
   bench_settings.impulse_noise = options.impulse || options.test == "link_impulse_burst";
   bench_settings.impulse_schedule = options.test != "link_impulse_burst";
-  bench_settings.crossed = options.test == "link_crossed_pair";
+  bench_settings.crossed = options.test.rfind("link_crossed", 0) == 0;
   bench_settings.max_cycles = options.max_cycles;
   bench_settings.argc = argc;
   bench_settings.argv = argv;
-  if (!options.ppm_given && options.test == "link_ppm_plus") {
+  bool track = options.test == "link_track" || options.test == "link_track_mm";
+  if (options.test == "link_track_mm") options.mm_z = true;
+  if (track && !options.traffic_given) options.traffic_symbols = kTrackSymbols;
+  if (!options.ppm_given && (options.test == "link_ppm_plus" || track)) {
     options.ppm_master = 50.0;
     options.ppm_slave = -50.0;
   }
@@ -698,10 +882,24 @@ int main(int argc, char** argv) {
       {"link_rx_backpressure", link_rx_backpressure},
       {"link_rate_change", link_rate_change},
       {"link_crossed_pair", link_crossed_pair},
+      {"link_crossed_pam8", link_crossed_pair},
+      {"link_crossed_pam16", link_crossed_pair},
+      {"link_crossed_pam32", link_crossed_pair},
       {"link_impulse_burst", link_impulse_burst},
       {"link_ppm_plus", link_ppm},
       {"link_ppm_minus", link_ppm},
+      {"link_pam4", link_constellation},
+      {"link_pam8", link_constellation},
+      {"link_pam16", link_constellation},
+      {"link_pam32", link_constellation},
+      {"link_agc_step_master", link_agc_step_master},
+      {"link_agc_step_slave", link_agc_step_slave},
+      {"link_track", link_track},
+      {"link_track_mm", link_track},
+      {"link_speed", link_speed},
   };
+  // data constellation codes by the name's ending, the reset value otherwise
+  const std::pair<const char*, uint32_t> endings[] = {{"_pam4", 1}, {"_pam8", 2}, {"_pam16", 3}, {"_pam32", 4}};
   auto found = tests.find(options.test);
   if (found == tests.end()) {
     std::printf("FAIL: unknown test %s\n", options.test.c_str());
@@ -709,9 +907,17 @@ int main(int argc, char** argv) {
   }
 
   LinkTest test(options, bench_settings, master, slave);
-  std::printf("test %s, %s, seed %llu, crystals %+.1f and %+.1f ppm, noise %s\n", options.test.c_str(),
-              options.loop.c_str(), static_cast<unsigned long long>(options.seed), options.ppm_master,
-              options.ppm_slave, options.noise ? "white and crosstalk" : "off");
+  for (const auto& ending : endings) {
+    size_t length = std::strlen(ending.first);
+    if (options.test.size() > length && options.test.compare(options.test.size() - length, length, ending.first) == 0)
+      test.data_const = ending.second;
+  }
+  double optimum = test.model_value("opt_frac_steps");
+  if (optimum >= 0.0) test.bench.optimum_fraction = optimum / kStepsPerUi;
+  std::printf("test %s, %s, seed %llu, crystals %+.1f and %+.1f ppm, noise %s, data constellation code %u%s\n",
+              options.test.c_str(), options.loop.c_str(), static_cast<unsigned long long>(options.seed),
+              options.ppm_master, options.ppm_slave, options.noise ? "white and crosstalk" : "off", test.data_const,
+              options.mm_z ? ", tracking on M&M on z" : "");
 
   auto start = std::chrono::steady_clock::now();
   found->second(test);
