@@ -89,21 +89,65 @@ Scoreboard
 
 There is one scoreboard a direction.
 It queues the low bits of every beat the transmit port accepts and compares them with the beats that leave the far end's receive port.
+It follows the stream rule of the specification: a transmit port takes beats from the symbol after its own switch marker, the far receive port delivers from the symbol after that marker, both close at retrain and reset, and the first-beat bit (``tuser[1]``) marks the first beat of each receive opening.
 
-* A receive beat before the first one marked first (``tuser[1]``) fails.
-* A beat with a first mark starts a session.
-  The scoreboard buffers 24 data beats and finds the smallest number of queued beats to drop such that all of them match.
-  This allows for beats lost at the start of a session, when one end is in data mode before the other, and for beats left over from an earlier session.
-  Any number may be dropped there, and the count is reported.
-  A realignment within a session may drop at most 512 beats more than it left unchecked.
-* After alignment, every beat must match in order.
+* A receive beat before the first beat marked first fails.
+* The first opening after reset, and the first opening after a reset of the sending end, must start at the first beat accepted since that reset, with nothing skipped.
+  Beats accepted before that reset are dropped from the queue and reported.
+* A later opening after a retrain may skip the beats that the closing lost: at most 160 beats in flight (the transmitter, the line, the equalizer, the 64-decision delay line and the 32-beat receive FIFO), plus every beat the sending end accepted after the receiving end closed, before its own direction closed.
+* Within an opening every beat must match in order.
   An all-ones beat may also be idle, which the far transmitter sends when its FIFO runs empty, so a run of all-ones beats matches as long as it is at least as long as the all-ones beats that were sent there.
-* A wrong beat, and a received beat before an alignment that matches nothing, is counted and the stream realigns after it, so the test goes on to its later checks.
+* Beats marked suspect (``tuser[0]``) may be wrong, so they are left unchecked.
+  Each of them stands for one sent symbol, so the next unmarked beat may skip at most as many sent beats as there were suspect beats.
+* A wrong unmarked beat is counted, and the stream realigns after it so that the test goes on to its later checks.
   Any such beat fails the test at its end, and the first one is printed with the beats around it.
 * Unused upper bits of ``o_rx_tdata`` must be zero.
 * In the backpressure test the scoreboard realigns after a mismatch and counts the beats it had to drop, which must equal ``RX_OVERFLOW_COUNT``.
-* Beats marked suspect (``tuser[0]``) may be wrong, so the scoreboard leaves them unchecked and realigns on the first unmarked beat after them.
-  An error in an unmarked beat still fails, and the cold start test requires that no beat is marked suspect after its first 10,000 symbols of data.
+
+Measurements
+------------
+
+Every link test prints the figures below for both ends, each beside its requirement.
+``link_cold_start`` fails when the slicer SNR or the echo return loss enhancement misses, and the tracking run fails when a phase figure misses.
+The window is the test's data traffic after 10,000 symbols of data mode.
+
+.. list-table::
+   :header-rows: 1
+
+   * - figure
+     - how it is measured
+     - requirement
+   * - link-up time
+     - symbols from the end of reset to the first rise of ``o_link_up`` at that end
+     - at most 300,000 symbols
+   * - slicer SNR
+     - mean of the ``MSE.SNR`` readings, one every 1,000 symbols of the window, against ``snr_dB`` of the receiver model for the same loop and noise
+     - within 0.5 dB of the model
+   * - echo return loss enhancement
+     - echo power at the canceller input over the power of the echo left after the canceller's estimate
+     - at least 50 dB
+   * - sampling phase and RMS jitter
+     - mean and standard deviation of each receive sample's phase against the model's optimum, in 1/128 UI
+     - mean within 2/128 UI, jitter at most 1/128 UI, over 500,000 symbols with the crystals 100 ppm apart
+
+Echo return loss enhancement is measured from the design's own signals, with no file in between.
+The harness already forms the echo voltage of each end apart from the far-end signal and the noise.
+At every ADC strobe it also converts the echo alone to an ADC word, with the same PGA gain, rounding and limits as the whole sample.
+Two copies of the bit-exact receive front end model of ``dv/tlm`` run in lockstep with each end, one on the whole ADC word and one on its echo part, with the PGA code of the strobe cycle, and both restart with the datapath reset.
+The first copy must equal the design's canceller input (``rx_sample``) at every receive sample, which proves that the second copy is in step, and a mismatch fails every test.
+The canceller's estimate is its input minus its residual (``rx_sample`` minus ``residual``, paired in order), and the echo left is the echo part minus that estimate.
+These nets of ``gdf_top`` are made readable by ``dv/link/link.vlt``.
+The front end rounds the echo part on its own, which adds a noise about 60 dB below a typical echo, so figures above about 60 dB are limited by the method.
+
+The sampling phase comes from the harness's own strobe instants.
+The receiver model gives its optimum as t_s, the instant of the newest matched filter sample after the start of the DAC hold of the symbol's tap h[0], which the far transmitter sends on its DAC strobes of phase 0 counted from its datapath reset.
+For every receive sample the harness takes the instant of the selected ADC strobe (the one at which the front end model gives an output) minus the analog start of the far end's last phase-0 strobe, in the far end's UI.
+Its fraction of a UI, minus the fraction of the model's optimum (``opt_frac_steps``), is the phase error, wrapped to half a UI either side.
+Whole UIs are left out, because they only say which symbol the equalizer takes as its cursor.
+The model has an optimum for the four reference loops at 4 MBd, so the rate change prints no phase.
+
+The Mueller and Mueller drift is the phase figure of a run with ``CFG_SEQ.TRACK_MM_Z`` set (``+mm_z=1``), which keeps tracking on M&M on z.
+It is printed beside the targets, with the change of the mean phase from the first to the last tenth of the window, and it is not gated.
 
 Protocol checks
 ---------------
@@ -121,7 +165,9 @@ These run on every cycle of every test.
 Tests
 -----
 
-All tests run on loop 1 at 4 MBd with white and NEXT noise, crystals at +20 ppm (master) and -30 ppm (slave) unless the table says otherwise, and the register defaults apart from the role.
+All tests run on loop 1 at 4 MBd with white and NEXT noise, crystals at +20 ppm (master) and -30 ppm (slave), the data constellation PAM-4 and the register defaults apart from the role, unless the table says otherwise.
+A test whose name ends in ``_pam8``, ``_pam16`` or ``_pam32`` writes that constellation to ``CFG_COMMON.DATA_CONST`` and applies it before training.
+PAM-32 runs on a short loop, named by ``LINK_SHORT_LOOP`` (``loop5``), which the loop model must provide.
 Every test starts with an ID read whose access phase falls in the first cycle after reset, and expects the reset value with ``o_pready`` in the second cycle.
 
 .. list-table::
@@ -130,27 +176,48 @@ Every test starts with an ID read whose access phase falls in the first cycle af
    * - test
      - what it checks
    * - link_cold_start
-     - both ends reach data mode within 300,000 symbols of reset (the requirement's cold start target), and after 10,000 symbols of data to settle, 100,000 symbols of data pass both ways in order with no beat marked suspect, the slave's net phase steps follow the crystal offset within 24 steps and the master's stay within 24, one session with one first mark at each end, and the slicer SNR of both ends, averaged over readings every 1,000 symbols of those 100,000, is within 0.5 dB of the double-precision model for the same loop and noise
+     - both ends reach data mode within 300,000 symbols of reset, and after 10,000 symbols of data to settle, 100,000 symbols of data pass both ways in order with no beat marked suspect and no retrain, the slave's net phase steps follow the crystal offset within 24 steps and the master's stay within 24, one session with one first mark at each end, and at both ends the slicer SNR is within 0.5 dB of the model and the echo return loss enhancement is at least 50 dB over those 100,000 symbols
    * - link_reset_hard_master, link_reset_hard_slave
-     - one end is held in hard reset for 24 cycles in mid-traffic, its configuration returns to the reset value, the far end leaves data mode, both return to data mode within 300,000 symbols and data passes again in a second session
+     - one end is held in hard reset for 24 cycles in mid-traffic, an ID read has its access phase in the first cycle after the reset and the configuration reads its reset value, the far end leaves data mode, both return to data mode within 300,000 symbols and data passes again in a second session that starts at the first beat sent after the reset
    * - link_reset_soft_master, link_reset_soft_slave
-     - the same with ``CTRL.SOFT_RESET``, which must keep the configuration, and a status read just after the soft reset sees the quiet state
+     - the same with ``CTRL.SOFT_RESET``, which must keep the configuration, and a status read with its access phase in the first cycle after the soft reset sees the quiet state
    * - link_rx_backpressure
-     - the master's sink stalls for 2,000 symbols, the beats missing at the sink are exactly ``RX_OVERFLOW_COUNT``, ``IRQ_STATUS.RX_OVERFLOW`` is set, the offered beat is held, and neither end leaves data mode
+     - the master's sink stalls for 2,000 symbols with ``IRQ_ENABLE.RX_OVERFLOW`` set, the beats missing at the sink are exactly ``RX_OVERFLOW_COUNT`` in one gap, ``IRQ_STATUS.RX_OVERFLOW`` is set and ``o_irq`` rises, the offered beat is held, delivery resumes in order, and neither end leaves data mode
    * - link_rate_change
      - the shadow rate is written at both ends (``ACTIVE`` unchanged), an apply moves both to 3 MBd, the front end changes rate only while its end is silent, and both return to data mode at 3 MBd within 300,000 symbols with data passing
-   * - link_crossed_pair
-     - the far-end path is negated, both ends reach data mode with ``STATUS.RX_INVERT`` set, and 20,000 symbols of data pass
+   * - link_crossed_pair, link_crossed_pam8, link_crossed_pam16, link_crossed_pam32
+     - the far-end path is negated at both ends, both reach data mode in PAM-4, 8, 16 or 32 with ``STATUS.RX_INVERT`` set, and 20,000 symbols of data pass with no retrain
+   * - link_pam4, link_pam8, link_pam16, link_pam32
+     - 50,000 symbols of data each way in that constellation with no retrain
    * - link_impulse_burst
      - one impulse burst of the noise model's length and level hits the slave's input in data mode, the link recovers or retrains and returns to data mode, every corrupted beat is marked suspect and no more beats are lost than were marked, ``IRQ_STATUS.BURST_START`` is set, and the slave's SNR afterwards is within 1 dB of its value before
+   * - link_agc_step_master, link_agc_step_slave
+     - the far-end signal at that end steps 3 dB up for 20,000 symbols of data and back down for 20,000 more, the PGA code moves down after the step, and neither end retrains or passes a wrong unmarked beat
    * - link_ppm_plus, link_ppm_minus
      - as link_cold_start with the crystals at +50 and -50 ppm, and the other way round
+
+Target runs
+-----------
+
+``make link-targets`` runs the requirement's tracking targets on the fast harness, outside CI.
+It takes about an hour on an idle machine.
+
+.. list-table::
+   :header-rows: 1
+
+   * - run
+     - what it checks
+   * - link_track
+     - loop 1 at 4 MBd, crystals at +50 and -50 ppm, 500,000 symbols of data after 10,000 to settle: at both ends the mean sampling phase is within 2/128 UI of the model's optimum and the RMS jitter is at most 1/128 UI, with no retrain, and the SNR and echo figures are gated as in the cold start
+   * - link_track_mm
+     - the same run with ``CFG_SEQ.TRACK_MM_Z`` set, printing the Mueller and Mueller drift beside the targets, not gated
 
 Running
 -------
 
 ``make test-link_cold_start`` builds the harness and the model files under ``build/test/link`` and runs one test, and ``make test`` runs them all.
 ``SIM`` picks the simulator as for every test (see ``tools/``).
+``make link-fast-build`` builds the fast harness under ``build/test/link-fast-tN``, where N is ``LINK_THREADS`` (default 1), and ``make link-targets`` and ``make link-speed`` use it.
 The binary takes these plusargs besides the simulator's own.
 
 .. list-table::
@@ -170,6 +237,8 @@ The binary takes these plusargs besides the simulator's own.
      - crystal offsets
    * - ``+noise=0``, ``+impulse=1``
      - background noise off, impulse bursts on
+   * - ``+mm_z=1``
+     - set ``CFG_SEQ.TRACK_MM_Z`` at both ends, so tracking stays on M&M on z
    * - ``+budget=N``, ``+traffic=N``
      - symbols allowed to reach data mode, symbols of data after it
    * - ``+max_cycles=N``
@@ -182,24 +251,32 @@ The binary takes these plusargs besides the simulator's own.
 Throughput
 ----------
 
-We measured the harness on the complete design at 4 MBd with the loop model and noise on, counting the clock cycles of both instances together.
+The CI tests run the harness with line and branch coverage, which the coverage report needs.
+The target runs use a second build of the same sources without coverage (``make link-fast-build``).
+``make link-speed`` runs both builds one after the other on the same 20,000 symbols from reset on loop 1 at 4 MBd and prints the clock cycles a second of both instances together.
+Every link test prints the same figure at its end.
+
+The channel convolution took about a fifth of the time of the fast build, so it now runs on a contiguous history without branches.
+The rest is the design's own evaluation, with about 6% spent in the checks of the assertion switches.
 
 .. list-table::
    :header-rows: 1
 
-   * - simulator
+   * - build
      - cycles a second, both instances
-     - 300,000 symbols at 4 MBd
-   * - Verilator 5.052, line coverage on, one thread, idle machine
-     - about 90,000
-     - 2.7 minutes
-   * - Verilator, the same binary on a machine loaded with other jobs
-     - about 29,000
-     - 8 minutes
-   * - the project simulator's Verilator-compatible build
+   * - CI build (coverage, -O2), one thread
+     - 13,900 to 22,000
+   * - fast build, -O2, one thread
+     - 37,000 to 43,000
+   * - fast build, -O3, one thread
+     - 28,000 to 54,000
+   * - fast build, -O3, two threads (``LINK_THREADS=2``)
+     - 7,800 to 9,600
+   * - the project simulator's Verilator-compatible build, before these changes
      - about 5,000
-     - 48 minutes
 
-The loop model and noise cost little beside the design, because the harness alone runs a trivial top at over 600,000 cycles a second.
+We took these on the shared 8-core machine with a load of 11 to 20 from other jobs, so the spread is wide. Builds were compared on runs taken one after the other.
+The fast build is two to three times the CI build, and -O2 beat -O3 in every back-to-back pair.
+Verilator's threads cost far more than they gave, because each instance's evaluation is short and the two instances are evaluated in turn, so the fast build uses one thread.
+On an idle machine the CI build reached about 90,000 cycles a second before these changes.
 A test that never reaches data mode runs to its 300,000-symbol budget, so the reset tests, which need two activations, are the longest.
-

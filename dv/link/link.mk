@@ -73,14 +73,16 @@ endef
 $(foreach test,$(LINK_TESTS),$(eval $(call link_test,$(test))))
 
 # FAST HARNESS
-# The same sources without coverage counters and with -O3, for the target runs and the speed
-# measurement. Verilator only. LINK_THREADS sets Verilator's threads and each count gets its own folder.
+# The same sources without coverage counters, for the target runs and the speed measurement.
+# Verilator only. LINK_THREADS sets Verilator's threads and LINK_OPT the optimization level of
+# Verilator and the C++ compiler, and each pair gets its own folder. -O2 ran faster than -O3.
 LINK_THREADS  ?= 1
-LINK_FAST_DIR  = $(TEST_BUILD)/link-fast-t$(LINK_THREADS)
-LINK_FAST_OPTS = --cc --exe --build --assert -O3 --x-assign unique --x-initial unique
+LINK_OPT      ?= O2
+LINK_FAST_DIR  = $(TEST_BUILD)/link-fast-t$(LINK_THREADS)-$(LINK_OPT)
+LINK_FAST_OPTS = --cc --exe --build --assert -$(LINK_OPT) --x-assign unique --x-initial unique
 LINK_FAST_OPTS += --threads $(LINK_THREADS) --build-jobs $(BUILD_JOBS) --quiet-build
 LINK_FAST_OPTS += -Wno-fatal -Wno-lint -Wno-style -Wwarn-IMPLICIT -Werror-IMPLICIT
-LINK_FAST_OPTS += -CFLAGS "-std=c++17 -O3 $(LINK_INCLUDES)" -MAKEFLAGS "OPT_FAST=-O3 OPT_GLOBAL=-O3"
+LINK_FAST_OPTS += -CFLAGS "-std=c++17 -$(LINK_OPT) $(LINK_INCLUDES)" -MAKEFLAGS "OPT_FAST=-$(LINK_OPT) OPT_GLOBAL=-$(LINK_OPT)"
 
 link-fast-build:
 	@mkdir -p $(LINK_FAST_DIR)

@@ -136,6 +136,8 @@ class LinkTest {
   double snr_sum[2] = {0.0, 0.0};
   uint64_t snr_count[2] = {0, 0};
   bool snapshot_started = false;
+  bool measured = false;  // a measurement window was opened
+  bool reported = false;
   uint32_t data_const = (GDF_CFG_COMMON_RESET & GDF_CFG_COMMON_DATA_CONST_MASK) >> GDF_CFG_COMMON_DATA_CONST_SHIFT;
 
   std::string name(int end) const { return bench.ends[end]->settings.name; }
@@ -371,6 +373,7 @@ class LinkTest {
     }
     bench.measuring = true;
     collect_snr = true;
+    measured = true;
   }
 
   void stop_measure() {
@@ -395,6 +398,7 @@ class LinkTest {
   // register read every 1,000 symbols of the window. With gate set, a missed SNR or echo figure
   // fails the test; the phase figures are gated by the tracking run alone.
   void report(bool gate) {
+    reported = true;
     double model = model_value("snr_dB");
     for (int i = 0; i < 2; ++i) {
       const End& end = *bench.ends[i];
@@ -921,6 +925,12 @@ int main(int argc, char** argv) {
 
   auto start = std::chrono::steady_clock::now();
   found->second(test);
+  // a test that stopped inside its window still prints what it measured
+  if (test.measured && !test.reported) {
+    test.stop_measure();
+    test.report(false);
+    test.report_streams();
+  }
   for (const Scoreboard& board : test.bench.board)
     test.checks.expect(board.errors() == 0, board.name + ": " + std::to_string(board.errors()) +
                                                 " wrong beats without the suspect mark" +
