@@ -228,6 +228,10 @@ bool Scoreboard::check(uint8_t data, uint8_t user) {
   while (need < expected_.size() && expected_[need] == mask) ++need;
   bool good = need < expected_.size() && expected_[need] == data && ones_run_ >= need;
   if (!good && tolerate_drops) {
+    // all-ones beats received before the gap were the sent all-ones beats, not idle
+    size_t taken = std::min<size_t>(ones_run_, need);
+    consume(taken);
+    matched_ += taken;
     ++drop_gaps_;
     start_alignment(false, expected_.size());
     after_drop_ = true;

@@ -680,8 +680,8 @@ bool link_rate_change(LinkTest& test) {
 }
 
 // Data in the test's constellation for the given number of symbols each way, with no retrain.
-bool constellation(LinkTest& test, uint64_t symbols) {
-  if (!test.bring_up() || !test.traffic(kSettleSymbols)) return false;
+bool data_window(LinkTest& test, uint64_t symbols) {
+  if (!test.traffic(kSettleSymbols)) return false;
   test.start_measure();
   if (!test.traffic(symbols)) return false;
   test.stop_measure();
@@ -693,16 +693,16 @@ bool constellation(LinkTest& test, uint64_t symbols) {
   return true;
 }
 
-bool link_constellation(LinkTest& test) { return constellation(test, 50000); }
+bool link_constellation(LinkTest& test) { return test.bring_up() && data_window(test, 50000); }
 
-// Both ends see the far signal negated.
+// Both ends see the far signal negated, which they must find before data mode.
 bool link_crossed_pair(LinkTest& test) {
-  if (!constellation(test, 20000)) return false;
+  if (!test.bring_up()) return false;
   for (int i = 0; i < 2; ++i) {
     uint32_t status = test.bench.read(i, regs::kRxInvert.addr);
-    test.checks.expect(regs::kRxInvert.get(status) == 1, test.name(i) + ": STATUS.RX_INVERT set");
+    test.checks.expect(regs::kRxInvert.get(status) == 1, test.name(i) + ": STATUS.RX_INVERT set in data mode");
   }
-  return true;
+  return data_window(test, 20000);
 }
 
 // One impulse burst at the slave's input in data mode must end in recovery or retrain, and every
