@@ -8,17 +8,24 @@ Every other failure fails the run.
 Failing checks
 --------------
 
-* ``test-link_cold_start`` fails. Both ends reach data mode in about 104,000 symbols and pass data without unmarked errors for about 26,000 symbols, then the master's slicer SNR falls from 28 to 24 dB and its margin monitor retrains the link. The master's timing loop keeps stepping in tracking, because the beta table entry and the c[-1] the equalizer reaches at that phase differ, and each step costs echo cancellation (see the echo item below).
+* ``test-link_cold_start`` fails. Both ends reach data mode in about 103,900 symbols. Over the first 3,000 symbols of data after the 10,000 to settle, the master measures a slicer SNR of 26.3 dB and an echo return loss enhancement of 34.3 dB, and the slave 28.0 dB and 41.5 dB, against 33.9 dB within 0.5 dB and 50 dB. At about 130,000 symbols the master retrains on its margin (cause 5), and the slave then delivers wrong beats without the suspect mark (see the design weaknesses).
 * ``test-link_reset_hard_master`` fails for the same reason, before the reset under traffic is reached with a settled link.
 * ``test-link_reset_hard_slave`` fails for the same reason.
 * ``test-link_reset_soft_master`` fails for the same reason.
 * ``test-link_reset_soft_slave`` fails for the same reason.
-* ``test-link_rx_backpressure`` fails. Besides the retrain above, both ends retrained during the 2,000-symbol sink stall in an earlier run, so the line did not keep running under receive backpressure.
+* ``test-link_rx_backpressure`` fails. In the latest run neither end retrained during the 2,000-symbol stall, ``o_irq`` rose and 1,967 drops were counted, but the scoreboard found 1,969 beats missing. The scoreboard then took two all-ones beats before the gap as idle, which is corrected but not yet run again. In an earlier run both ends retrained during the stall.
 * ``test-link_rate_change`` fails for the same reason as the cold start, before the apply.
 * ``test-link_crossed_pair`` fails. With PAM-16 it delivered 9 wrong beats without the suspect mark and then a constant value. Not run again with PAM-4.
+* ``test-link_crossed_pam8`` fails. Both ends reach data mode at about 106,500 symbols, then the master retrains on its margin (cause 5) at about 135,000 symbols, with a slicer SNR of 22.8 dB, an echo return loss enhancement of 30.3 dB and an RMS jitter of 1.8/128 UI at the master before it.
+* ``test-link_crossed_pam16`` fails. Both ends reach data mode at about 106,500 symbols, and the master's first opening delivers 12 correct beats and then about 14 wrong beats without the suspect mark.
 * ``test-link_impulse_burst`` fails for the same reason as the cold start.
 * ``test-link_ppm_plus`` fails for the same reason as the cold start, after reaching data mode at about 111,700 symbols.
 * ``test-link_ppm_minus`` fails for the same reason as the cold start.
+* ``test-link_pam8`` fails. The first activation times out in phase 3B (cause 3) with the master's echo-converged and margin flags low, and the second reaches data mode at about 253,500 symbols. The master's receive port then opens 17 beats after the first beat the slave's transmit port accepted, so those 17 beats never arrive.
+* ``test-link_pam16`` fails in the same way, with 37 beats of the slave lost at the master's first opening.
+* ``test-link_pam32`` fails at once, because the loop model has no short loop (``loop5``) for PAM-32 at 4 MBd.
+* ``test-link_crossed_pam32`` fails at once for the same reason.
+* ``test-link_agc_step_master`` fails. The far-end signal at the master steps 3 dB up at about 114,000 symbols, and the master retrains about 2,000 symbols later with the burst cause (6). The larger signal gives slicer errors above the burst detector's threshold, and the freeze of every LMS during a burst keeps g from following the step. The slave then delivers wrong beats without the suspect mark.
 * ``test-replay_retrain`` fails on its cycle watchdog. The design and the model agree at every cycle for 499,000 symbols, through the retrain, but the end under test does not reach data mode again against the model far end before the watchdog.
 * ``mutant-m26`` survives (``gdf_dfe_ffe.sv``, reset value of ``rd_valid_r``). Its only reader is an accumulator that the first pass overwrites, so it looks equivalent, but no proof finished.
 * ``mutant-m27`` survives (``gdf_dfe_fbf.sv``, reset value of the FBF saturation flag). The first residual clears the flag before any decision reads it, so it looks equivalent at the unit's ports, but no proof finished.
@@ -27,16 +34,18 @@ Failing checks
 Missed targets
 --------------
 
-* Echo return loss enhancement at the master is about 22 dB at the start of data mode against the 50 dB target. This was estimated from residuals dumped in a build folder (the residual echo against the master's own transmit symbols), not by a make target. The canceller itself reaches 67 dB on the unit testbench (``make test-ec_converge``). A master phase step moves the echo sampling phase by 1/128 UI, about -37 dB of the echo, and the canceller needs 1,000 to 2,500 symbols to recover, while the 8-bit boost count covers 255.
+* Echo return loss enhancement over the first 3,000 symbols of data is 34.3 dB at the master and 41.5 dB at the slave against 50 dB, measured by the link harness from the canceller's input and residual (``make test-link_cold_start LINK_ARGS=+traffic=3000``). The canceller itself reaches 67 dB on the unit testbench (``make test-ec_converge``).
 * Steady-state slicer SNR on reference loop 1 is 24 to 29.5 dB against the double-precision model's 33.9 dB, so the 0.5 dB window is missed. The SNR on the other three reference loops was not measured.
-* The mean sampling phase settles about 40 steps of 1/128 UI from the model's MMSE-optimal phase with crosstalk, against 2, because the beta table was made for background noise only. RMS jitter over 500,000 symbols and the Mueller and Mueller drift were not measured, because the link does not hold data mode that long.
+* The mean sampling phase is +40.9/128 UI (master) and +43.1/128 UI (slave) from the model's MMSE-optimal phase with crosstalk over the first 3,000 symbols of data, against 2, with an RMS jitter of 0.5 and 0.3/128 UI. The 500,000-symbol run (``make link-targets``) and the Mueller and Mueller drift do not reach their windows, because the link does not hold data mode that long.
 * The mutant table has 28 rows against 30, because the register file has no test of its own and its rows were not drawn.
 
 Design weaknesses
 -----------------
 
 * A master phase step spoils echo cancellation for thousands of symbols, and a slave's echo path moves for a few symbols after each of its steps. Correction taps that learn the echo change per step are not built.
-* Beats that one end's transmit port accepts before the far end enters data mode are never delivered. In one run the slave entered data mode 5,100 symbols before the master and lost the beats it accepted in that gap. The specification does not yet say which beats of a session start arrive, and the link scoreboard skips any number of sent beats at a session start.
+* Beats that one end's transmit port accepts before the far end's receive port opens are never delivered (``test-link_pam8``, ``test-link_pam16``). The link scoreboard follows the rule of the stream specification, under which the first opening after a reset starts at the first accepted beat. A reopening after a retrain may lose at most 160 beats in flight plus the beats accepted after the receiving end closed, which is the harness's own bound, because the specification gives none.
+* After the far end retrains and goes quiet, the receiving end delivers wrong beats without the suspect mark until it leaves data mode itself (a PAM-4 stream of alternating 1 and 0 at the slave after the master's retrain in ``test-link_cold_start`` and ``test-link_agc_step_master``). Loss of signal pending should mark them.
+* A step of the far-end level in data mode reads as a decision-error burst, and the burst freeze holds g at its old value, so the burst does not end and the link retrains (``test-link_agc_step_master``).
 * ``margin_mse`` is one threshold for every constellation, so software must change it with the constellation.
 * The burst detector's large-error threshold (8 levels) cannot fire in PAM-16, whose half spacing is 2 levels.
 * The receive stream delays beats by 64 decisions, so a burst window above 64 is marked for its last 64 decisions only.
@@ -52,4 +61,4 @@ Not built or not run
 * No formal cover reaches phase 4 or the first received beat.
 * No layout of the whole block, no equivalence check of the whole block, no LVS and no full sign-off DRC (see the physical design notes).
 * The synthesized netlist runs only the reset test, not a top-level functional test.
-* The SNR, echo and phase targets on reference loops 2 to 4, the AGC step in tracking and the rate change between 4 and 3 MBd with a settled link were not reached, because the link does not hold data mode.
+* The SNR, echo and phase targets on reference loops 2 to 4 and the rate change between 4 and 3 MBd with a settled link were not reached, because the link does not hold data mode.

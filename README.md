@@ -42,10 +42,12 @@ These failures and every missed target are listed in `doc/known_issues.rst`, and
 | data after data mode | error free | 9,889 and 9,935 beats in order with no unmarked error in the first 10,000 symbols, then a margin retrain | `make test-link_cold_start` |
 | slicer SNR in data mode, loop 1 | within 0.5 dB of the model (33.9 dB) | slave 27.0 to 29.5 dB, master 24.0 to 28.0 dB | `make test-link_cold_start LINK_ARGS=+trace=2000` |
 | echo return loss enhancement, canceller unit on a synthetic echo | at least 50 dB after activation | 67 dB, equal to the model | `make test-ec_converge` |
+| echo return loss enhancement in the link, loop 1, first 3,000 symbols of data | at least 50 dB | master 34.3 dB, slave 41.5 dB | `make test-link_cold_start LINK_ARGS=+traffic=3000` |
+| mean sampling phase against the model's optimum, loop 1 | within 2/128 UI | master +40.9/128 UI, slave +43.1/128 UI, jitter 0.5 and 0.3/128 UI over 3,000 symbols | `make link-targets` for the 500,000-symbol run |
 | RTL against the bit-exact model, one end against a model far end | symbol for symbol | equal at every cycle: slave through data mode (114,000 symbols), master through phase 3B (130,000 symbols) | `make test-replay_slave test-replay_master` |
 | whole block synthesis, slow corner | 96 MHz | 143,562 cells, met by the layout estimate with 0.04 ns to spare | `make synth` |
 | unit layouts, slow and fast corners | no negative slack, no DRC | every unit met (see `doc/physical.rst`) | `make pnr UNIT=...` |
-| link harness throughput, two ends | | 50,000 to 90,000 cycles a second in Verilator | `make test-link_cold_start` |
+| link harness throughput, two ends, on a loaded machine | | 14,000 to 22,000 cycles a second with coverage, 37,000 to 43,000 without (see `doc/verification/link.rst`) | `make link-speed` |
 | CI run on this 8-core machine, fresh clone | half an hour | 770 s for `make ci` | `.ci/run` |
 
 The layout, equivalence and gate-level figures are in `doc/physical.rst`, the proofs and coverage in `doc/verification/formal.rst`, and the loop model and the double-precision bounds in `doc/verification/channel.rst`.
@@ -62,6 +64,8 @@ It runs lint, elaboration, every unit and link test, the formal proofs, the cove
 | `make test` | every test of `dv/tests.mk`, with assertions on, a cycle watchdog and a random initial state |
 | `make formal` | SymbiYosys proofs of the sequencer, the phase-step handshake and the streams |
 | `make coverage` | line and branch coverage of the passing tests, by unit, against 90% |
+| `make link-targets` | the 500,000-symbol tracking run and its Mueller and Mueller twin, outside CI |
+| `make link-speed` | cycles a second of the link harness with and without coverage |
 | `make mutants` | the one-line fault table of `dv/mutants/`, each fault on a copy of the RTL against its catching test |
 | `make synth`, `make synth-unit UNIT=gdf_ec` | synthesis at the slow corner |
 | `make pnr UNIT=gdf_ec`, `make equiv UNIT=gdf_ec`, `make gate-reset` | layout of one unit, its equivalence proof, and the netlist leaving reset from unknown values |
