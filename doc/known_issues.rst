@@ -8,7 +8,7 @@ Every other failure fails the run.
 Failing checks
 --------------
 
-* ``test-link_cold_start`` fails. Both ends reach data mode in about 103,900 symbols. Over the first 3,000 symbols of data after the 10,000 to settle, the master measures a slicer SNR of 26.3 dB and an echo return loss enhancement of 34.3 dB, and the slave 28.0 dB and 41.5 dB, against 33.9 dB within 0.5 dB and 50 dB. At about 130,000 symbols the master retrains on its margin (cause 5), and the slave then delivers wrong beats without the suspect mark (see the design weaknesses).
+* ``test-link_cold_start`` fails. Both ends reach data mode in about 103,900 symbols. Over the first 3,000 symbols of data after the 10,000 to settle, the master measures a slicer SNR of 26.3 dB and an echo return loss enhancement of 34.3 dB, and the slave 28.0 dB and 41.5 dB, against 33.9 dB within 0.5 dB and 50 dB. At about 130,000 symbols the master retrains on its margin (cause 5).
 * ``test-link_reset_hard_master`` fails for the same reason, before the reset under traffic is reached with a settled link.
 * ``test-link_reset_hard_slave`` fails for the same reason.
 * ``test-link_reset_soft_master`` fails for the same reason.
@@ -25,7 +25,7 @@ Failing checks
 * ``test-link_pam16`` fails in the same way, with 37 beats of the slave lost at the master's first opening.
 * ``test-link_pam32`` fails at once, because the loop model has no short loop (``loop5``) for PAM-32 at 4 MBd.
 * ``test-link_crossed_pam32`` fails at once for the same reason.
-* ``test-link_agc_step_master`` fails. The far-end signal at the master steps 3 dB up at about 114,000 symbols, and the master retrains about 2,000 symbols later with the burst cause (6). The larger signal gives slicer errors above the burst detector's threshold, and the freeze of every LMS during a burst keeps g from following the step. The slave then delivers wrong beats without the suspect mark.
+* ``test-link_agc_step_master`` fails. The far-end signal at the master steps 3 dB up at about 114,000 symbols, and the master retrains about 2,000 symbols later with the burst cause (6). The larger signal gives slicer errors above the burst detector's threshold, and the freeze of every LMS during a burst keeps g from following the step.
 * ``test-replay_retrain`` fails on its cycle watchdog. The design and the model agree at every cycle for 499,000 symbols, through the retrain, but the end under test does not reach data mode again against the model far end before the watchdog.
 * ``mutant-m26`` survives (``gdf_dfe_ffe.sv``, reset value of ``rd_valid_r``). Its only reader is an accumulator that the first pass overwrites, so it looks equivalent, but no proof finished.
 * ``mutant-m27`` survives (``gdf_dfe_fbf.sv``, reset value of the FBF saturation flag). The first residual clears the flag before any decision reads it, so it looks equivalent at the unit's ports, but no proof finished.
@@ -43,8 +43,8 @@ Design weaknesses
 -----------------
 
 * A master phase step spoils echo cancellation for thousands of symbols, and a slave's echo path moves for a few symbols after each of its steps. Correction taps that learn the echo change per step are not built.
-* Beats that one end's transmit port accepts before the far end's receive port opens are never delivered (``test-link_pam8``, ``test-link_pam16``). The link scoreboard follows the rule of the stream specification, under which the first opening after a reset starts at the first accepted beat. A reopening after a retrain may lose at most 160 beats in flight plus the beats accepted after the receiving end closed, which is the harness's own bound, because the specification gives none.
-* After the far end retrains and goes quiet, the receiving end delivers wrong beats without the suspect mark until it leaves data mode itself (a PAM-4 stream of alternating 1 and 0 at the slave after the master's retrain in ``test-link_cold_start`` and ``test-link_agc_step_master``). Loss of signal pending should mark them.
+* Beats that one end's transmit port accepts before the far end's receive port opens are never delivered (``test-link_pam8``, ``test-link_pam16``), against the stream specification's rule that a receive opening starts at the far end's first data symbol. The specification gives no bound for the beats a session loses at its end, so the link scoreboard uses its own (192 beats besides those accepted after the receiving end closed).
+* After the far end retrains and goes quiet, the receiving end delivers beats decoded from the silent line without the suspect mark until its monitor sees the silence (a PAM-4 stream of alternating 1 and 0 at the slave after the master's retrain in ``test-link_cold_start`` and ``test-link_agc_step_master``). The stream specification allows this, and the scoreboard counts these beats without checking them, but software receives them as data.
 * A step of the far-end level in data mode reads as a decision-error burst, and the burst freeze holds g at its old value, so the burst does not end and the link retrains (``test-link_agc_step_master``).
 * ``margin_mse`` is one threshold for every constellation, so software must change it with the constellation.
 * The burst detector's large-error threshold (8 levels) cannot fire in PAM-16, whose half spacing is 2 levels.

@@ -89,20 +89,25 @@ Scoreboard
 
 There is one scoreboard a direction.
 It queues the low bits of every beat the transmit port accepts and compares them with the beats that leave the far end's receive port.
-It follows the stream rule of the specification: a transmit port takes beats from the symbol after its own switch marker, the far receive port delivers from the symbol after that marker, both close at retrain and reset, and the first-beat bit (``tuser[1]``) marks the first beat of each receive opening.
+It follows the rule of the stream specification for the beats of a session: a transmit port takes beats only while its direction is open, the far receive direction opens exactly at its first data symbol, both close at retrain and reset, and the first-beat bit (``tuser[1]``) marks the first beat of each receive opening.
 
 * A receive beat before the first beat marked first fails.
-* The first opening after reset, and the first opening after a reset of the sending end, must start at the first beat accepted since that reset, with nothing skipped.
-  Beats accepted before that reset are dropped from the queue and reported.
-* A later opening after a retrain may skip the beats that the closing lost: at most 160 beats in flight (the transmitter, the line, the equalizer, the 64-decision delay line and the 32-beat receive FIFO), plus every beat the sending end accepted after the receiving end closed, before its own direction closed.
+* Every receive opening must start at the oldest beat the sending end still holds.
+  After a reset of the sending end (and at the first opening) that is the first beat accepted since the reset, with nothing skipped.
+  Beats accepted before that reset are dropped from the queue and counted as lost to the reset.
+* Otherwise the previous session may have lost beats at its end, and the opening may skip at most that many: every beat the sending end accepted after the receiving end closed, plus 192 for the sending FIFO (16), the symbols in the transmitter, the line and the equalizer, and, at a reset of the receiving end, its delay line (64), receive FIFO (32) and output register.
 * Within an opening every beat must match in order.
   An all-ones beat may also be idle, which the far transmitter sends when its FIFO runs empty, so a run of all-ones beats matches as long as it is at least as long as the all-ones beats that were sent there.
+* Once the sending end has closed its transmit direction (its ``o_link_up`` fell or it was reset), the first beat that does not match starts the beats decoded from the silent line.
+  They are counted and not checked until the next opening, because the receiving end gives a beat for every decision until it closes too.
 * Beats marked suspect (``tuser[0]``) may be wrong, so they are left unchecked.
   Each of them stands for one sent symbol, so the next unmarked beat may skip at most as many sent beats as there were suspect beats.
 * A wrong unmarked beat is counted, and the stream realigns after it so that the test goes on to its later checks.
   Any such beat fails the test at its end, and the first one is printed with the beats around it.
+  A wrong beat within the first 24 beats of an opening shows instead as a failed alignment, with both streams printed.
 * Unused upper bits of ``o_rx_tdata`` must be zero.
 * In the backpressure test the scoreboard realigns after a mismatch and counts the beats it had to drop, which must equal ``RX_OVERFLOW_COUNT``.
+  All-ones beats received just before the gap are taken as the sent all-ones beats there.
 
 Measurements
 ------------

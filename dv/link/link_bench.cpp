@@ -63,6 +63,10 @@ void Scoreboard::received(uint8_t data, uint8_t user, uint64_t cycle) {
     return;
   }
   if (user & 0x1) ++suspect_;
+  if (in_silence_) {
+    ++silent_;
+    return;
+  }
   recent_.push_back({data, user});
   if (recent_.size() > 16) recent_.pop_front();
   if (data & ~mask) {
@@ -111,6 +115,8 @@ void Scoreboard::open() {
   if (!sender_reset_) limit = kInFlight + (receiver_closed_ ? static_cast<size_t>(accepted_ - closed_at_) : 0);
   sender_reset_ = false;
   receiver_closed_ = false;
+  sender_closed_ = false;
+  in_silence_ = false;
   in_suspect_ = false;
   start_alignment(true, limit);
 }
@@ -118,6 +124,7 @@ void Scoreboard::open() {
 void Scoreboard::sender_reset() {
   before_reset_ = expected_.size();
   sender_reset_ = true;
+  sender_closed_ = true;
 }
 
 void Scoreboard::receiver_closed() {
@@ -201,6 +208,12 @@ bool Scoreboard::try_align() {
       return true;
     }
   }
+  if (sender_closed_ && data_at.size() >= kAlignBeats) {
+    in_silence_ = true;
+    silent_ += buffer_.size();
+    buffer_.clear();
+    return false;
+  }
   if (data_at.size() > 4 * kAlignBeats) {
     std::ostringstream text;
     text << "no alignment of the receive stream with the sent beats within a skip of " << limit << "; received"
@@ -227,6 +240,13 @@ bool Scoreboard::check(uint8_t data, uint8_t user) {
   size_t need = 0;
   while (need < expected_.size() && expected_[need] == mask) ++need;
   bool good = need < expected_.size() && expected_[need] == data && ones_run_ >= need;
+  // After the sender's transmit direction closed, the first beat that does not match starts the
+  // beats decoded from the silent line, which the receiving end gives until it closes too.
+  if (!good && sender_closed_) {
+    in_silence_ = true;
+    ++silent_;
+    return true;
+  }
   if (!good && tolerate_drops) {
     // all-ones beats received before the gap were the sent all-ones beats, not idle
     size_t taken = std::min<size_t>(ones_run_, need);
@@ -575,6 +595,7 @@ void Bench::after_edge(End& end, int index) {
     } else {
       ++end.stats.link_up_falls;
       board[1 - index].receiver_closed();
+      board[index].sender_closed();
     }
   }
 

@@ -69,6 +69,7 @@ class Scoreboard {
   }
   void received(uint8_t data, uint8_t user, uint64_t cycle);
   void sender_reset();
+  void sender_closed() { sender_closed_ = true; }
   void receiver_closed();
 
   uint64_t matched() const { return matched_; }
@@ -84,13 +85,15 @@ class Scoreboard {
   uint64_t suspect() const { return suspect_; }
   uint64_t pending() const { return expected_.size(); }
   uint64_t lost_at_reset() const { return lost_at_reset_; }
+  uint64_t silent() const { return silent_; }
   uint64_t opening_skip() const { return opening_skip_; }
   bool aligned() const { return aligned_; }
 
-  // Beats a closing can lose: the symbols in the transmitter, the line and the equalizer, the
-  // 64-decision delay line and the 32-beat receive FIFO. A reopening after a retrain may lose these
-  // and every beat the sender accepted after the receiving end closed.
-  static constexpr size_t kInFlight = 160;
+  // Beats the end of a session can lose besides those the sender accepted after the receiving end
+  // closed: the sender's FIFO (16), the symbols in the transmitter, the line and the equalizer
+  // (up to about 80), and at a reset of the receiving end its delay line (64), receive FIFO (32)
+  // and output register.
+  static constexpr size_t kInFlight = 192;
 
  private:
   static constexpr size_t kAlignBeats = 24;
@@ -100,6 +103,9 @@ class Scoreboard {
   size_t before_reset_ = 0;      // leading expected beats accepted before the sender's last reset
   bool sender_reset_ = true;     // the next opening starts at the first beat after the reset
   bool receiver_closed_ = false;
+  bool sender_closed_ = false;   // the sender's transmit direction closed in this session
+  bool in_silence_ = false;      // beats decoded from the silent line after that closing
+  uint64_t silent_ = 0;
   uint64_t closed_at_ = 0;       // accepted count when the receiving end closed
   size_t limit_ = 0;             // skip allowed by the alignment in progress
   uint64_t lost_at_reset_ = 0;

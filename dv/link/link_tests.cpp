@@ -467,10 +467,12 @@ class LinkTest {
       const Scoreboard& board = bench.board[i];
       std::printf(
           "result: %s: %llu beats matched, %llu idle, %llu sessions, %llu skipped at alignments, "
+          "%llu lost to a reset of the sender, %llu from a silent line after the sender closed, "
           "%llu suspect, %llu wrong in %llu runs\n",
           board.name.c_str(), static_cast<unsigned long long>(board.matched()),
           static_cast<unsigned long long>(board.idles()), static_cast<unsigned long long>(board.sessions()),
-          static_cast<unsigned long long>(board.skipped()), static_cast<unsigned long long>(board.suspect()),
+          static_cast<unsigned long long>(board.skipped()), static_cast<unsigned long long>(board.lost_at_reset()),
+          static_cast<unsigned long long>(board.silent()), static_cast<unsigned long long>(board.suspect()),
           static_cast<unsigned long long>(board.errors()), static_cast<unsigned long long>(board.error_gaps()));
     }
     for (int i = 0; i < 2; ++i) {
