@@ -13,7 +13,6 @@ Failing checks
 * ``test-link_reset_hard_slave`` fails for the same reason.
 * ``test-link_reset_soft_master`` fails for the same reason.
 * ``test-link_reset_soft_slave`` fails for the same reason.
-* ``test-link_rx_backpressure`` fails. In the latest run neither end retrained during the 2,000-symbol stall, ``o_irq`` rose and 1,967 drops were counted, but the scoreboard found 1,969 beats missing. The scoreboard then took two all-ones beats before the gap as idle, which is corrected but not yet run again. In an earlier run both ends retrained during the stall.
 * ``test-link_rate_change`` fails for the same reason as the cold start, before the apply.
 * ``test-link_crossed_pair`` fails. With PAM-16 it delivered 9 wrong beats without the suspect mark and then a constant value. Not run again with PAM-4.
 * ``test-link_crossed_pam8`` fails. Both ends reach data mode at about 106,500 symbols, then the master retrains on its margin (cause 5) at about 135,000 symbols, with a slicer SNR of 22.8 dB, an echo return loss enhancement of 30.3 dB and an RMS jitter of 1.8/128 UI at the master before it.
@@ -26,6 +25,8 @@ Failing checks
 * ``test-link_pam32`` fails at once, because the loop model has no short loop (``loop5``) for PAM-32 at 4 MBd.
 * ``test-link_crossed_pam32`` fails at once for the same reason.
 * ``test-link_agc_step_master`` fails. The far-end signal at the master steps 3 dB up at about 114,000 symbols, and the master retrains about 2,000 symbols later with the burst cause (6). The larger signal gives slicer errors above the burst detector's threshold, and the freeze of every LMS during a burst keeps g from following the step.
+* ``test-link_agc_step_slave`` fails in the same way, with the slave retraining on the burst cause at about 116,000 symbols.
+* ``test-link_pam4`` fails for the same reason as the cold start, because the master retrains after about 26,000 of its 60,000 symbols of data.
 * ``test-replay_retrain`` fails on its cycle watchdog. The design and the model agree at every cycle for 499,000 symbols, through the retrain, but the end under test does not reach data mode again against the model far end before the watchdog.
 * ``mutant-m26`` survives (``gdf_dfe_ffe.sv``, reset value of ``rd_valid_r``). Its only reader is an accumulator that the first pass overwrites, so it looks equivalent, but no proof finished.
 * ``mutant-m27`` survives (``gdf_dfe_fbf.sv``, reset value of the FBF saturation flag). The first residual clears the flag before any decision reads it, so it looks equivalent at the unit's ports, but no proof finished.

@@ -142,7 +142,7 @@ Two copies of the bit-exact receive front end model of ``dv/tlm`` run in lockste
 The first copy must equal the design's canceller input (``rx_sample``) at every receive sample, which proves that the second copy is in step, and a mismatch fails every test.
 The canceller's estimate is its input minus its residual (``rx_sample`` minus ``residual``, paired in order), and the echo left is the echo part minus that estimate.
 These nets of ``gdf_top`` are made readable by ``dv/link/link.vlt``.
-The front end rounds the echo part on its own, which adds a noise about 60 dB below a typical echo, so figures above about 60 dB are limited by the method.
+The echo part is rounded to an ADC word on its own, so the echo left also holds that rounding (1/12 LSB squared an ADC sample through the matched filter), which bounds the figures the method can show.
 
 The sampling phase comes from the harness's own strobe instants.
 The receiver model gives its optimum as t_s, the instant of the newest matched filter sample after the start of the DAC hold of the symbol's tap h[0], which the far transmitter sends on its DAC strobes of phase 0 counted from its datapath reset.
