@@ -8,13 +8,13 @@ Every other failure fails the run.
 Failing checks
 --------------
 
-* ``test-link_cold_start`` fails. Both ends reach data mode in about 103,900 symbols. Over the first 3,000 symbols of data after the 10,000 to settle, the master measures a slicer SNR of 26.3 dB and an echo return loss enhancement of 34.3 dB, and the slave 28.0 dB and 41.5 dB, against 33.9 dB within 0.5 dB and 50 dB. At about 130,000 symbols the master retrains on its margin (cause 5).
+* ``test-link_cold_start`` fails. Both ends reach data mode in about 103,900 symbols. Over the first 3,000 symbols of data after the 10,000 to settle, the master measures a slicer SNR of 26.3 dB and an echo return loss enhancement of 34.3 dB, and the slave 28.0 dB and 41.5 dB, against 33.9 dB within 0.5 dB and 50 dB. At about 130,000 symbols the master retrains on its margin (cause 5), and the slave delivers about 1,700 beats decoded from the silent line before its own loss of signal retrains it at about 132,000 symbols.
 * ``test-link_reset_hard_master`` fails for the same reason, before the reset under traffic is reached with a settled link.
 * ``test-link_reset_hard_slave`` fails for the same reason.
 * ``test-link_reset_soft_master`` fails for the same reason.
 * ``test-link_reset_soft_slave`` fails for the same reason.
 * ``test-link_rate_change`` fails for the same reason as the cold start, before the apply.
-* ``test-link_crossed_pair`` fails. With PAM-16 it delivered 9 wrong beats without the suspect mark and then a constant value. Not run again with PAM-4.
+* ``test-link_crossed_pair`` fails for the same reason as the cold start. Both ends reach data mode at about 105,900 symbols with ``STATUS.RX_INVERT`` set, and the master retrains on its margin at about 130,000 symbols.
 * ``test-link_crossed_pam8`` fails. Both ends reach data mode at about 106,500 symbols, then the master retrains on its margin (cause 5) at about 135,000 symbols, with a slicer SNR of 22.8 dB, an echo return loss enhancement of 30.3 dB and an RMS jitter of 1.8/128 UI at the master before it.
 * ``test-link_crossed_pam16`` fails. Both ends reach data mode at about 106,500 symbols, and the master's first opening delivers 12 correct beats and then about 14 wrong beats without the suspect mark.
 * ``test-link_impulse_burst`` fails for the same reason as the cold start.
@@ -37,7 +37,8 @@ Missed targets
 
 * Echo return loss enhancement over the first 3,000 symbols of data is 34.3 dB at the master and 41.5 dB at the slave against 50 dB, measured by the link harness from the canceller's input and residual (``make test-link_cold_start LINK_ARGS=+traffic=3000``). The canceller itself reaches 67 dB on the unit testbench (``make test-ec_converge``).
 * Steady-state slicer SNR on reference loop 1 is 24 to 29.5 dB against the double-precision model's 33.9 dB, so the 0.5 dB window is missed. The SNR on the other three reference loops was not measured.
-* The mean sampling phase is +40.9/128 UI (master) and +43.1/128 UI (slave) from the model's MMSE-optimal phase with crosstalk over the first 3,000 symbols of data, against 2, with an RMS jitter of 0.5 and 0.3/128 UI. The 500,000-symbol run (``make link-targets``) and the Mueller and Mueller drift do not reach their windows, because the link does not hold data mode that long.
+* The mean sampling phase is +40.9/128 UI (master) and +43.1/128 UI (slave) from the model's MMSE-optimal phase with crosstalk over the first 3,000 symbols of data, against 2, with an RMS jitter of 0.5 and 0.3/128 UI. The 500,000-symbol run (``make link-targets``) does not reach its window with equalizer-based tracking, because the link does not hold data mode that long.
+* The Mueller and Mueller run of ``make link-targets`` (``link_track_mm``, crystals at +50 and -50 ppm) holds data mode for all 500,000 symbols with every beat in order, at a slicer SNR of 31.7 dB at both ends and an echo return loss enhancement of 40.9 dB (master) and 43.2 dB (slave). Its phase drifts toward the optimum without settling, from +35.4 to +12.4/128 UI at the master and from +39.6 to +22.4/128 UI at the slave between the first and the last tenth of the window (RMS about the mean 7.1 and 5.5/128 UI, drift included).
 * The mutant table has 28 rows against 30, because the register file has no test of its own and its rows were not drawn.
 
 Design weaknesses

@@ -114,7 +114,7 @@ Measurements
 
 Every link test prints the figures below for both ends, each beside its requirement.
 ``link_cold_start`` fails when the slicer SNR or the echo return loss enhancement misses, and the tracking run fails when a phase figure misses.
-The window is the test's data traffic after 10,000 symbols of data mode.
+The window is the test's data traffic after 10,000 symbols of data mode, and an end measures only while its ``o_link_up`` is high.
 
 .. list-table::
    :header-rows: 1

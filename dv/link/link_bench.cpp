@@ -728,7 +728,7 @@ void Bench::observe(End& end, int index) {
     gdf_tlm::RxfeOut echo = end.echo_front_.sample(end.adc_echo_word_, code, end.front_cfg);
     if (total.valid) {
       end.model_samples_.push_back({total.sample, echo.sample});
-      if (measuring && far.have_frame_ && optimum_fraction >= 0.0) {
+      if (measuring && end.link_up_ && far.have_frame_ && optimum_fraction >= 0.0) {
         double position = (end.adc_instant_ - far.frame_start_) / far.ui();
         double error = (position - std::floor(position) - optimum_fraction) * kStepsPerUi;
         error -= kStepsPerUi * std::floor(error / kStepsPerUi + 0.5);
@@ -764,7 +764,7 @@ void Bench::observe(End& end, int index) {
     int64_t residual = static_cast<int64_t>(static_cast<int32_t>(net.gdf_top__DOT__residual << 12) >> 12);
     auto input = end.ec_inputs_.front();
     end.ec_inputs_.pop_front();
-    if (measuring) {
+    if (measuring && end.link_up_) {
       double echo = static_cast<double>(input.second);
       double left = echo - static_cast<double>(input.first - residual);
       end.measure.echo_square += echo * echo;

@@ -171,7 +171,7 @@ class LinkTest {
     next_poll = end.cycle + kPollSymbols * static_cast<uint64_t>(clocks(0));
     for (int i = 0; i < 2; ++i) {
       if (poll_busy[i] || bench.ends[i]->in_reset()) continue;
-      if (collect_snr)
+      if (collect_snr && bench.link_up(i))
         bench.read_async(i, regs::kSnr.addr, [this, i](uint32_t word, bool) {
           snr_sum[i] += 0.25 * regs::kSnr.get(word);
           ++snr_count[i];
@@ -322,7 +322,8 @@ class LinkTest {
     checks.expect(back == word, name(index) + ": CFG_COMMON reads back 0x" + hex(back));
     if (regs::kActiveConst.get(bench.read(index, regs::kActiveConst.addr)) != data_const)
       bench.write(index, regs::kCtrlAddr, regs::kApply);
-    if (options.mm_z) bench.write(index, GDF_CFG_SEQ_OFFSET, GDF_CFG_SEQ_TRACK_MM_Z_MASK);
+    if (options.mm_z)
+      bench.write(index, GDF_CFG_SEQ_OFFSET, bench.read(index, GDF_CFG_SEQ_OFFSET) | GDF_CFG_SEQ_TRACK_MM_Z_MASK);
   }
 
   // Scoreboard width from the active constellation.
@@ -395,7 +396,7 @@ class LinkTest {
   }
 
   // The figures of both ends beside their requirements. The slicer SNR is the mean of the SNR
-  // register read every 1,000 symbols of the window. With gate set, a missed SNR or echo figure
+  // register read every 1,000 symbols of the window in data mode. With gate set, a missed SNR or echo figure
   // fails the test; the phase figures are gated by the tracking run alone.
   void report(bool gate) {
     reported = true;
