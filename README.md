@@ -44,6 +44,7 @@ These failures and every missed target are listed in `doc/known_issues.rst`, and
 | echo return loss enhancement, canceller unit on a synthetic echo | at least 50 dB after activation | 67 dB, equal to the model | `make test-ec_converge` |
 | echo return loss enhancement in the link, loop 1, first 3,000 symbols of data | at least 50 dB | master 34.3 dB, slave 41.5 dB | `make test-link_cold_start LINK_ARGS=+traffic=3000` |
 | mean sampling phase against the model's optimum, loop 1 | within 2/128 UI | master +40.9/128 UI, slave +43.1/128 UI, jitter 0.5 and 0.3/128 UI over 3,000 symbols | `make link-targets` for the 500,000-symbol run |
+| Mueller and Mueller tracking drift, loop 1, 500,000 symbols, crystals 100 ppm apart | printed beside the phase target | master -23.0/128 UI, slave -17.2/128 UI from the first to the last tenth, data held throughout at 31.7 dB SNR | `make link-targets` |
 | RTL against the bit-exact model, one end against a model far end | symbol for symbol | equal at every cycle: slave through data mode (114,000 symbols), master through phase 3B (130,000 symbols) | `make test-replay_slave test-replay_master` |
 | whole block synthesis, slow corner | 96 MHz | 143,562 cells, met by the layout estimate with 0.04 ns to spare | `make synth` |
 | unit layouts, slow and fast corners | no negative slack, no DRC | every unit met (see `doc/physical.rst`) | `make pnr UNIT=...` |
