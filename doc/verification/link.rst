@@ -107,7 +107,7 @@ It follows the rule of the stream specification for the beats of a session: a tr
   A wrong beat within the first 24 beats of an opening shows instead as a failed alignment, with both streams printed.
 * Unused upper bits of ``o_rx_tdata`` must be zero.
 * In the backpressure test the scoreboard realigns after a mismatch and counts the beats it had to drop, which must equal ``RX_OVERFLOW_COUNT``.
-  All-ones beats received just before the gap are taken as the sent all-ones beats there.
+* All-ones beats received just before an overflow gap or a suspect run are taken as the sent all-ones beats there, so they do not count against the skip.
 
 Measurements
 ------------
@@ -205,7 +205,7 @@ Target runs
 -----------
 
 ``make link-targets`` runs the requirement's tracking targets on the fast harness, outside CI.
-It takes about an hour on an idle machine.
+One run takes about 30 million cycles of both ends, which took 8 minutes on the fast build on the loaded machine.
 
 .. list-table::
    :header-rows: 1

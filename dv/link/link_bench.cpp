@@ -75,6 +75,7 @@ void Scoreboard::received(uint8_t data, uint8_t user, uint64_t cycle) {
   }
   if (tolerate_suspect && (user & 0x1)) {
     if (!in_suspect_) {
+      if (aligned_) settle_ones();
       ++suspect_gaps_;
       suspect_run_ = 0;
     }
@@ -139,6 +140,18 @@ void Scoreboard::start_alignment(bool session, size_t limit) {
   limit_ = limit;
   aligned_ = false;
   buffer_.clear();
+  ones_run_ = 0;
+}
+
+// All-ones beats received before a gap or a suspect run were the sent all-ones beats there, and
+// any beyond them were idle.
+void Scoreboard::settle_ones() {
+  size_t need = 0;
+  while (need < expected_.size() && expected_[need] == mask) ++need;
+  size_t taken = std::min<size_t>(ones_run_, need);
+  consume(taken);
+  matched_ += taken;
+  idles_ += ones_run_ - taken;
   ones_run_ = 0;
 }
 
@@ -248,10 +261,7 @@ bool Scoreboard::check(uint8_t data, uint8_t user) {
     return true;
   }
   if (!good && tolerate_drops) {
-    // all-ones beats received before the gap were the sent all-ones beats, not idle
-    size_t taken = std::min<size_t>(ones_run_, need);
-    consume(taken);
-    matched_ += taken;
+    settle_ones();
     ++drop_gaps_;
     start_alignment(false, expected_.size());
     after_drop_ = true;

@@ -136,6 +136,7 @@ class Scoreboard {
   void open();
   void start_alignment(bool session, size_t limit);
   void consume(size_t beats);
+  void settle_ones();
   bool try_align();
   bool check(uint8_t data, uint8_t user);
   void fail(const std::string& message);
