@@ -162,7 +162,7 @@ These run on every cycle of every test.
 * From the second cycle of a hard reset, ``o_pready``, ``o_tx_tready``, ``o_rx_tvalid`` and ``o_phase_req`` are low, and nothing transfers at an edge that samples ``i_rst_n`` low.
 * A beat offered on the receive port stays valid and unchanged until it is taken, through soft resets and retrains.
 * ``o_phase_req`` is held with a stable ``o_phase_dir`` until the acknowledge, and two requests start at least the shortest symbol spacing apart, ceil(N(1 - 1e-4) - N/128 - 1) clocks.
-* ``o_afe_rate`` changes only after at least 16 zero DAC words.
+* ``o_afe_rate`` changes only after at least 8 zero DAC words in a row, which a transmitting end never gives.
 * Assertions in the design are on, and a failed one ends the test.
 * In data mode, a receive port that is not stalled delivers a beat at least every 1,000 symbols.
 * ``+max_cycles`` bounds the master's clock cycles of the whole test.

@@ -718,6 +718,8 @@ void Bench::observe(End& end, int index) {
   const Vgdf_top___024root& net = *end.top->rootp;
   if (!net.gdf_top__DOT__dp_rst_n) {
     end.restart_front();
+    board[index].sender_reset();
+    board[1 - index].receiver_closed();
     return;
   }
   const End& far = *ends[1 - index];
@@ -839,19 +841,13 @@ void Bench::read_async(int end, uint32_t addr, std::function<void(uint32_t, bool
   ends[end]->apb.push(op);
 }
 
-void Bench::hard_reset(int end, int cycles) {
-  ends[end]->hard_reset_cycles = cycles;
-  board[end].sender_reset();
-  board[1 - end].receiver_closed();
-}
+void Bench::hard_reset(int end, int cycles) { ends[end]->hard_reset_cycles = cycles; }
 
 // The datapath reset lasts a few cycles from the write, and it may withdraw a phase request.
 void Bench::soft_reset(int end) {
   End& target = *ends[end];
   target.soft_reset_until = ~0ull;
   write(end, GDF_CTRL_OFFSET, GDF_CTRL_SOFT_RESET_MASK);
-  board[end].sender_reset();
-  board[1 - end].receiver_closed();
   target.soft_reset_until = target.cycle + 8;
 }
 

@@ -26,7 +26,7 @@ constexpr double kDacVolts = 1.0 / 8192.0;
 constexpr double kAdcLsbPerVolt = 2048.0;
 constexpr double kDacDelay = 3.0 / kClockHz;  // strobe to analog output, covers the capture cycle
 constexpr int kPhaseDirLater = 1;     // o_phase_dir value that moves strobes later
-constexpr uint64_t kSilentStrobes = 16;  // zero DAC words, the shaping filter drained, before a rate change
+constexpr uint64_t kSilentStrobes = 8;  // zero DAC words in a row, which no transmitting end gives, before a rate change
 
 // APB MASTER
 struct ApbOp {
