@@ -10,7 +10,7 @@ Failing checks
 
 * ``test-link_cold_start`` fails. Both ends reach data mode in about 103,900 symbols. Over the first 3,000 symbols of data after the 10,000 to settle, the master measures a slicer SNR of 26.3 dB and an echo return loss enhancement of 34.3 dB, and the slave 28.0 dB and 41.5 dB, against 33.9 dB within 0.5 dB and 50 dB. At about 130,000 symbols the master retrains on its margin (cause 5), and the slave delivers about 1,700 beats decoded from the silent line before its own loss of signal retrains it at about 132,000 symbols.
 * ``test-link_reset_soft_slave`` fails. The soft reset of the slave at about 109,000 symbols is followed by a second session at about 209,000 (slave) and 211,000 symbols (master), but the master's first opening does not start at the first beat the slave accepted after its reset, as with ``test-link_pam8``.
-* ``test-link_rate_change`` fails. The slave changed ``o_afe_rate`` after 15 zero DAC words, which the harness counted as not silent while it asked for 16. The check now asks for 8, and the test has not been run again.
+* ``test-link_rate_change`` fails. The apply moves both front ends to 3 MBd while silent, but the link does not return to data mode within 300,000 symbols at 3 MBd. Every activation at 3 MBd reaches phase 3B with the master's echo-converged and margin flags low and ends in a retrain with the burst cause (6).
 * ``test-link_crossed_pair`` fails for the same reason as the cold start. Both ends reach data mode at about 105,900 symbols with ``STATUS.RX_INVERT`` set, and the master retrains on its margin at about 130,000 symbols.
 * ``test-link_crossed_pam8`` fails. Both ends reach data mode at about 106,500 symbols, then the master retrains on its margin (cause 5) at about 135,000 symbols, with a slicer SNR of 22.8 dB, an echo return loss enhancement of 30.3 dB and an RMS jitter of 1.8/128 UI at the master before it.
 * ``test-link_crossed_pam16`` fails. Both ends reach data mode at about 106,500 symbols, and the master's first opening delivers 12 correct beats and then about 14 wrong beats without the suspect mark.
