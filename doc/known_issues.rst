@@ -14,7 +14,6 @@ Failing checks
 * ``test-link_crossed_pair`` fails for the same reason as the cold start. Both ends reach data mode at about 105,900 symbols with ``STATUS.RX_INVERT`` set, and the master retrains on its margin at about 130,000 symbols.
 * ``test-link_crossed_pam8`` fails. Both ends reach data mode at about 106,500 symbols, then the master retrains on its margin (cause 5) at about 135,000 symbols, with a slicer SNR of 22.8 dB, an echo return loss enhancement of 30.3 dB and an RMS jitter of 1.8/128 UI at the master before it.
 * ``test-link_crossed_pam16`` fails. Both ends reach data mode at about 106,500 symbols, and the master's first opening delivers 12 correct beats and then about 14 wrong beats without the suspect mark.
-* ``test-link_impulse_burst`` fails. A burst at the slave's input in data mode, at about 107,000 symbols, marks 984 beats suspect, and the unmarked beats after them match no sent beat within a skip of 984, so either more beats were lost than marked or the beats after the mark are wrong.
 * ``test-link_ppm_plus`` fails for the same reason as the cold start. In the same setting the tracking run (``link_track`` of ``make link-targets``) reaches data mode at about 104,400 symbols and the master retrains on its margin at about 127,000 symbols, after a slicer SNR of 23.7 dB and an RMS jitter of 1.8/128 UI at the master.
 * ``test-link_ppm_minus`` fails for the same reason as the cold start. Not run again since the scoreboard follows the stream rule.
 * ``test-link_pam8`` fails. The first activation times out in phase 3B (cause 3) with the master's echo-converged and margin flags low, and the second reaches data mode at about 253,500 symbols. The master's receive port then opens 17 beats after the first beat the slave's transmit port accepted, so those 17 beats never arrive.

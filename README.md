@@ -31,7 +31,7 @@ The specification is in `doc/spec/` (one section a unit, every word length, roun
 
 Both ends train from cold start to data mode over the loop model and pass data, but the link does not yet hold data mode for the length of the target runs.
 The master's timing loop keeps stepping in tracking, and each step costs echo cancellation, so its slicer SNR falls until the margin monitor retrains the link.
-Most link tests therefore fail after data mode is reached, and the tests that end within the first 26,000 symbols of data (receive backpressure, both hard resets and the soft reset of the master) pass.
+Most link tests therefore fail after data mode is reached, and the tests that end within the first 26,000 symbols of data (receive backpressure, the impulse burst, both hard resets and the soft reset of the master) pass.
 These failures and every missed target are listed in `doc/known_issues.rst`, and the run prints them as known.
 
 ## Measured results
