@@ -8,14 +8,14 @@ Every other failure fails the run.
 Failing checks
 --------------
 
-* ``test-link_cold_start`` fails. Both ends reach data mode in about 103,900 symbols. Over the first 3,000 symbols of data after the 10,000 to settle, the master measures a slicer SNR of 26.3 dB and an echo return loss enhancement of 34.3 dB, and the slave 28.0 dB and 41.5 dB, against 33.9 dB within 0.5 dB and 50 dB. At about 130,000 symbols the master retrains on its margin (cause 5), and the slave delivers about 1,700 beats decoded from the silent line before its own loss of signal retrains it at about 132,000 symbols.
+* ``test-link_cold_start`` fails. Both ends reach data mode in about 103,900 symbols. Over the data mode inside the 100,000-symbol window (about 15,000 symbols at the master and 18,000 at the slave), the master measures a slicer SNR of 24.4 dB, an echo return loss enhancement of 33.9 dB and an RMS jitter of 1.5/128 UI, and the slave 27.4 dB, 39.5 dB and 0.5/128 UI, against 33.9 dB within 0.5 dB and 50 dB. At about 130,000 symbols the master retrains on its margin (cause 5), and the slave delivers about 1,700 beats decoded from the silent line before its own loss of signal retrains it at about 132,000 symbols.
 * ``test-link_reset_soft_slave`` fails. The soft reset of the slave at about 109,000 symbols is followed by a second session at about 209,000 (slave) and 211,000 symbols (master), but the master's first opening does not start at the first beat the slave accepted after its reset, as with ``test-link_pam8``.
 * ``test-link_rate_change`` fails. The apply moves both front ends to 3 MBd while silent, but the link does not return to data mode within 300,000 symbols at 3 MBd. Every activation at 3 MBd reaches phase 3B with the master's echo-converged and margin flags low and ends in a retrain with the burst cause (6).
 * ``test-link_crossed_pair`` fails for the same reason as the cold start. Both ends reach data mode at about 105,900 symbols with ``STATUS.RX_INVERT`` set, and the master retrains on its margin at about 130,000 symbols.
 * ``test-link_crossed_pam8`` fails. Both ends reach data mode at about 106,500 symbols, then the master retrains on its margin (cause 5) at about 135,000 symbols, with a slicer SNR of 22.8 dB, an echo return loss enhancement of 30.3 dB and an RMS jitter of 1.8/128 UI at the master before it.
 * ``test-link_crossed_pam16`` fails. Both ends reach data mode at about 106,500 symbols, and the master's first opening delivers 12 correct beats and then about 14 wrong beats without the suspect mark.
 * ``test-link_ppm_plus`` fails for the same reason as the cold start. In the same setting the tracking run (``link_track`` of ``make link-targets``) reaches data mode at about 104,400 symbols and the master retrains on its margin at about 127,000 symbols, after a slicer SNR of 23.7 dB and an RMS jitter of 1.8/128 UI at the master.
-* ``test-link_ppm_minus`` fails for the same reason as the cold start. Not run again since the scoreboard follows the stream rule.
+* ``test-link_ppm_minus`` fails. Both ends reach data mode at about 104,200 symbols, and the master's first opening starts 96 beats after the first beat the slave accepted, as with ``test-link_pam8``.
 * ``test-link_pam8`` fails. The first activation times out in phase 3B (cause 3) with the master's echo-converged and margin flags low, and the second reaches data mode at about 253,500 symbols. The master's receive port then opens 17 beats after the first beat the slave's transmit port accepted, so those 17 beats never arrive.
 * ``test-link_pam16`` fails in the same way, with 37 beats of the slave lost at the master's first opening.
 * ``test-link_pam32`` fails at once, because the loop model has no short loop (``loop5``) for PAM-32 at 4 MBd.
@@ -32,7 +32,7 @@ Missed targets
 --------------
 
 * Echo return loss enhancement over the first 3,000 symbols of data is 34.3 dB at the master and 41.5 dB at the slave against 50 dB, measured by the link harness from the canceller's input and residual (``make test-link_cold_start LINK_ARGS=+traffic=3000``). The canceller itself reaches 67 dB on the unit testbench (``make test-ec_converge``).
-* Steady-state slicer SNR on reference loop 1 is 24 to 29.5 dB against the double-precision model's 33.9 dB, so the 0.5 dB window is missed. The SNR on the other three reference loops was not measured.
+* The slicer SNR on reference loop 1 is 23.7 to 27.2 dB at the master and 25.6 to 28.9 dB at the slave over the first 2,000 to 19,000 symbols of data in the link tests, against the double-precision model's 33.9 dB, so the 0.5 dB window is missed. The SNR on the other three reference loops was not measured.
 * The mean sampling phase is +40.9/128 UI (master) and +43.1/128 UI (slave) from the model's MMSE-optimal phase with crosstalk over the first 3,000 symbols of data, against 2, with an RMS jitter of 0.5 and 0.3/128 UI. The 500,000-symbol run (``make link-targets``) does not reach its window with equalizer-based tracking, because the link does not hold data mode that long.
 * The Mueller and Mueller run of ``make link-targets`` (``link_track_mm``, crystals at +50 and -50 ppm) holds data mode for all 500,000 symbols with every beat in order, at a slicer SNR of 31.7 dB at both ends and an echo return loss enhancement of 40.9 dB (master) and 43.2 dB (slave). Its phase drifts toward the optimum without settling, from +35.4 to +12.4/128 UI at the master and from +39.6 to +22.4/128 UI at the slave between the first and the last tenth of the window (RMS about the mean 7.1 and 5.5/128 UI, drift included).
 * The mutant table has 28 rows against 30, because the register file has no test of its own and its rows were not drawn.
