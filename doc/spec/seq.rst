@@ -11,7 +11,7 @@ Everything the sequencer decides is decided at a receive tick.
 Every input is registered first, so the tick is evaluated in the cycle after ``i_rx_valid``, from the values the inputs had in the ``i_rx_valid`` cycle.
 ``o_mode`` is a register written at ticks only, so it changes two cycles after ``i_rx_valid`` and holds until two cycles after the next one.
 A unit that samples the mode with ``i_rx_valid`` therefore sees the new mode from the symbol after the deciding one.
-Inputs that are levels (``i_echo_conv``, ``i_margin_ok``, ``i_los``, ``i_tx_data_active``, ``i_tx_drained``) are read in the ``i_rx_valid`` cycle.
+Inputs that are levels (``i_echo_conv``, ``i_margin_ok``, ``i_los``, ``i_tx_data_active``, ``i_tx_drained``, ``i_beta_settled``, ``i_dither_done``) are read in the ``i_rx_valid`` cycle.
 The index of the newest decoded bits is the ``i_rx_bits_idx`` of the last ``i_rx_bits_valid`` up to and including that cycle (0 after reset).
 Pulses (``i_retrain_cmd``, ``i_apply``, ``i_const_apply``, ``i_realign_overrun``, ``i_burst_limit``) are held until a tick consumes them, whether or not they apply to the phase.
 A pulse up to and including the ``i_rx_valid`` cycle is taken by that tick, and one in the cycle after it by the next tick.
@@ -27,6 +27,7 @@ Each phase has a symbol count c, which the tick that enters the phase sets to 0.
 Every later tick in the phase is evaluated with the current c and then adds one (saturating at 2^20 - 1).
 A phase that ends on "c >= T" therefore lasts T + 1 symbols.
 The receive-alone stages below have their own count s, kept the same way within each stage.
+The master's dither stage in phase 3A reuses s, which restarts at its entry.
 
 Gears follow a schedule on a count n:
 
@@ -35,7 +36,7 @@ Gears follow a schedule on a count n:
    sched(n) = 3 if n >= gear_time_3, else 2 if n >= gear_time_2,
               else 1 if n >= gear_time_1, else 0
 
-At the tick that enters a phase or stage, every count-based mode field takes its value for a count of zero with no timer expired, which means gear 0, the master's phase-1 AGC acquiring and no handover.
+At the tick that enters a phase or stage, every count-based mode field takes its value for a count of zero with no timer expired, which means gear 0, the master's phase-1 AGC acquiring, no handover and no attenuation from g.
 At the later ticks a gear is sched(n) with n before that tick's increment.
 
 Receive-alone acquisition
@@ -59,7 +60,8 @@ An end whose far end sends alone (a slave in the quiet state and phase 1, a mast
      - ``norm_latch`` for exactly one symbol
      - WAIT when ``i_los`` is high, else ADAPT
    * - ADAPT
-     - ``agc_track``, FFE, FBF and g adapt, loop on with M&M on x, ``dfe_gear`` and ``tloop_gear`` = sched(s)
+     - ``agc_track``, FFE, FBF and g adapt, loop on, ``dfe_gear`` and ``tloop_gear`` = sched(s).
+       The detector is M&M on x until the handover below
      - see each phase
 
 An end enters WAIT when it enters the quiet state (slave) or phase 2 (master).
@@ -67,6 +69,24 @@ The slave's stages run on from the quiet state into phase 1 without a restart, s
 In the quiet state the slave goes no further than ACQUIRE, because gdf_agc returns the normalization shift to its default and gdf_dfe makes no update there.
 Its AGC acquires during the quiet state, and the tick that enters phase 1 restarts the count s of an ACQUIRE stage.
 The latch therefore comes ``agc_time`` symbols into phase 1 at the earliest, on the master's signal and not on what the AGC heard while both ends were quiet.
+
+Handover and settling
+~~~~~~~~~~~~~~~~~~~~~
+
+Each end hands over to the equalizer detector and travels to its tracking point within its ADAPT stage, while it alone receives.
+In full duplex and in data mode the phase then moves only to track.
+
+* From the ticks after the entry to ADAPT with s >= ``gear_time_2``, ``atten_from_g`` is set, because the equalizer has converged and g gives the attenuation.
+* From the ticks after the entry with s >= ``handover_time``, ``ted_sel`` is the tracking detector (``TED_EQ``, or ``TED_MM_Z`` with ``track_mm_z``).
+  gdf_ted loads beta with -c[-1] at its first decision in that mode and ramps it to the table entry.
+* A settle count q is 0 at the entry to ADAPT.
+  At every later tick in ADAPT it is evaluated and then becomes q + 1 (saturating) when s >= ``handover_time`` and ``i_beta_settled`` is high, and 0 otherwise.
+  With ``track_mm_z`` set, ``i_beta_settled`` counts as high, because there is no ramp.
+* The stage is settled at a tick in ADAPT (not its entry) with s >= ``handover_time``, ``i_beta_settled`` high and q >= ``settle_time``, that is, once the ramp has ended and the loop has tracked ``settle_time`` more symbols on the final beta.
+  "Settled" then holds until the stage leaves ADAPT, so a beta index that moves afterwards, or a far end that falls silent before the loss-of-signal flag, does not undo it.
+
+The handover should come once the equalizer is at its final gear (``handover_time`` >= ``gear_time_3``), because the tracking loop must stay slower than the FFE follows c[-1].
+A phase whose count s reaches its limit before the stage settles times out as before.
 
 Phases
 ------
@@ -102,14 +122,14 @@ A change of role in the quiet state returns the receive-alone stages to WAIT.
      - slave
      - silence
      - receive-alone stages
-     - stage ADAPT, margin seen in this ADAPT stage, and ``i_los`` high: phase 2.
+     - stage ADAPT, settled, margin seen in this ADAPT stage, and ``i_los`` high: phase 2.
        Timeout at c >= ``p1_limit``
    * - 2
      - master
      - silence
      - EC on, not adapting.
        Receive-alone stages from WAIT
-     - stage ADAPT, ``i_margin_ok`` high, and the echo-converged pattern seen in this phase: phase 3A.
+     - stage ADAPT (as the tick finds it), settled, ``i_margin_ok`` high, and the echo-converged pattern seen in this phase: phase 3A.
        Timeout at c >= ``p2_limit``
    * - 2
      - slave
@@ -121,8 +141,10 @@ A change of role in the quiet state returns the receive-alone stages to WAIT.
      - master
      - pattern: not-ready
      - EC adapts on its own residual, ``ec_gear`` = sched(c).
-       Equalizer and loop frozen
-     - c >= ``p3a_time``: phase 3B
+       Equalizer and loop frozen.
+       From c >= ``p3a_time`` the dither stage: ``tloop_dither`` and ``ec_step_en``
+     - dither stage and ``i_dither_done`` high: phase 3B.
+       Timeout at s >= ``p3a_time`` in the dither stage
    * - 3A
      - slave
      - pattern: not-ready
@@ -131,14 +153,13 @@ A change of role in the quiet state returns the receive-alone stages to WAIT.
    * - 3B
      - both
      - pattern: not-ready or ready, then the marker, then data
-     - full duplex as the slave's 3A.
-       The detector moves to the equalizer once c >= ``handover_time``
+     - full duplex as the slave's 3A, the master with its step taps (``ec_step_en``)
      - both directions switched and both flags up: phase 4.
        Timeout at c >= ``p3b_limit``
    * - 4
      - both
      - data (``TXSRC_DATA``)
-     - full duplex, equalizer detector
+     - full duplex
      - retrain only
 
 A master holds its timing loop in phase 2 until gear 2 of its ADAPT stage and through phase 3A.
@@ -150,8 +171,12 @@ It is cleared when the stage leaves ADAPT.
 A slave that loses the master (``i_los`` high) in ADAPT before it has seen margin goes back to WAIT.
 A master in phase 2 that loses the slave in any stage also goes back to WAIT.
 
-The master leaves 3A on its timer alone.
-In full duplex the monitor's echo flag compares the residual with an input that also carries the far end, so it cannot show when the residual echo falls below the far-end level.
+The master's 3A has two stages.
+For ``p3a_time`` + 1 symbols its canceller re-converges on its own residual at the receive phase it reached in phase 2.
+The tick with c >= ``p3a_time`` starts the dither stage, in which gdf_tloop sends ``cfg.tloop.dither_steps`` single steps of alternating sign, ``cfg.tloop.dither_interval`` receive symbols apart, and the canceller learns its step taps after each.
+The master leaves 3A at the first tick that sees ``i_dither_done`` high, which gdf_tloop raises after the last step and its interval.
+The steps must fit in the limit, that is, ``dither_steps`` x (``dither_interval`` + 2) < ``p3a_time``, or the stage times out.
+A timer alone would not do for the first stage, because in full duplex the monitor's echo flag compares the residual with an input that also carries the far end, so it cannot show when the residual echo falls below the far-end level.
 
 The slave switches from the not-ready to the echo-converged pattern at the tick at which it first sees ``i_echo_conv`` high in phase 2.
 That tick also arms its detection of the master's return and clears the pattern detectors, so its own echo, decoded before its canceller converged, can never look like the master.
@@ -179,6 +204,8 @@ The mode vector
      - sched(c) where the EC adapts on its own residual, 3 where it adapts on the DFE error, 0 elsewhere
    * - ``ffe_adapt``, ``fbf_adapt``, ``g_adapt``
      - stage ADAPT of the receive-alone stages, slave 3A, 3B and 4, master 3B and 4
+   * - ``ec_step_en``
+     - master in the dither stage of 3A, and in 3B and 4
    * - ``dfe_gear``, ``tloop_gear``
      - sched(s) in stage ADAPT, 3 in phases 2 (slave), 3A, 3B and 4, 0 elsewhere
    * - ``burst_arm``
@@ -186,9 +213,9 @@ The mode vector
    * - ``agc_acquire``, ``agc_track``, ``norm_latch``
      - as the stages and the table; ``agc_track`` in every phase from 2 (slave) and 3A (master) on
    * - ``atten_from_g``
-     - phases 3A, 3B and 4
+     - stage ADAPT from s >= ``gear_time_2``, slave phase 2, phases 3A, 3B and 4
    * - ``ted_sel``
-     - ``TED_MM_X``, except ``TED_EQ`` in phase 3B at the ticks after its entry with c >= ``handover_time``, and in phase 4.
+     - ``TED_EQ`` in stage ADAPT from s >= ``handover_time``, in slave phase 2 and in phases 3A, 3B and 4, ``TED_MM_X`` elsewhere.
        With ``cfg.seq.track_mm_z`` set, ``TED_MM_Z`` replaces ``TED_EQ`` (M&M-only drift runs)
    * - ``tloop_enable``
      - stage ADAPT (for a master from ``tloop_gear`` 2 on), slave phase 2, slave phase 3A, phases 3B and 4
@@ -196,6 +223,8 @@ The mode vector
      - slave phase 2
    * - ``tloop_int_freeze``
      - master phase 3A, where the loop is also disabled
+   * - ``tloop_dither``
+     - master in the dither stage of 3A
    * - ``rx_invert``
      - set by a complemented pattern, cleared at the next retrain
 
@@ -249,7 +278,13 @@ In phase 3B each end tells the far end whether it is ready, and each direction s
    ``o_data_mode`` rises with the mode and ``o_data_up_evt`` pulses once.
    Data mode is never entered without both flags, and an end whose flags drop after its marker waits in 3B until they return or ``p3b_limit`` ends the phase.
 
-A marker counts as the far end's ready, so an end whose flags dropped while the far end switched can still send its own marker once it is ready again.
+A marker counts as the far end's ready.
+So an end that became ready long before the far end, and whose ready count is complete, sends its marker as soon as the far end's ready pattern is present, and the far end, which then sees only the marker and data, still sends its own.
+It also lets an end whose flags dropped while the far end switched send its own marker once it is ready again.
+
+Two ends that are both ready in phase 3B, and stay so, both switch.
+Let D be the latency of the pattern detector in symbols (47 bits of a repeated word, since a 32-bit run of a 16-bit window needs 16 + 31 bits), M the 32 bits of the marker, and R = ``ready_count``.
+Counted from the later of the two entries to readiness, the later end's ready pattern is present at the earlier end after D + 1 symbols, and either end has then sent its marker within R + 2 more, so both ends have sent their markers within D + R + M + 4 symbols and taken the far marker within another M + 1.
 The switch reaches gdf_dfe in time when the bits of a symbol come to the sequencer less than ``DATA_SWITCH_GAP`` symbols, less 3 cycles, after gdf_dfe has sliced it.
 gdf_stream gives the bits 2 cycles after the decision, so the budget holds by a wide margin.
 
@@ -292,7 +327,7 @@ Causes are taken at a tick in this order, and the first that applies wins.
      - phase 4
    * - phase time limit
      - ``CAUSE_TIMEOUT``
-     - slave phase 1, phase 2 and phase 3B, as the table
+     - slave phase 1, phase 2, the master's dither stage and phase 3B, as the table
 
 A constellation apply in phase 4 (the end was in phase 4 before the tick that takes the apply) starts a drain instead.
 gdf_stream sends the queued beats at the old constellation and raises ``i_tx_drained``.
@@ -318,19 +353,19 @@ The defaults below are the reset values of the registers.
      - 4,096
      - quiet state, longer than the far end's loss-of-signal time
    * - ``p1_time``
-     - 40,000
-     - master phase 1, the slave's acquisition and the master's echo canceller
+     - 60,000
+     - master phase 1, the master's echo canceller and the slave's whole receive-alone acquisition
    * - ``p1_limit``
      - 100,000
      - slave phase 1, covers a master that starts a quiet time plus its phase 1 later
    * - ``p2_limit``
      - 80,000
-     - phase 2 at both ends, slave echo canceller and master acquisition
+     - phase 2 at both ends, slave echo canceller and master receive-alone acquisition
    * - ``p3a_time``
-     - 16,000
-     - master's echo canceller at its new receive phase
+     - 20,000
+     - master's echo canceller at its new receive phase, and the limit of the dither stage
    * - ``p3b_limit``
-     - 60,000
+     - 40,000
      - phase 3B up to data mode
    * - ``agc_time``
      - 2,000
@@ -339,8 +374,11 @@ The defaults below are the reset values of the registers.
      - 4,000, 12,000, 32,000
      - gear schedule, with 4,000 symbols of gear 0 for the equalizer to open the eye while the timing loop is held
    * - ``handover_time``
-     - 8,000
-     - M&M tracking in 3B before the equalizer detector
+     - 36,000
+     - stage ADAPT before the equalizer detector, 4,000 symbols into the final gear
+   * - ``settle_time``
+     - 4,000
+     - tracking on the final beta before the stage may end, about three time constants of the loop at gear 3
    * - ``ready_count``
      - 256
      - far-end ready before the marker
@@ -351,9 +389,21 @@ The defaults below are the reset values of the registers.
      - 0
      - tracking stays on M&M on z instead of the equalizer detector
 
-At the defaults the timed phases take 4,097 + 40,001 + 16,001 symbols.
-Phase 2 ends when the slave's canceller has converged and the master has seen it, and 3B after the ready exchange (a few hundred symbols plus ``ready_count``).
-Even with phase 2 and 3B at their limits, cold start takes at most 4,097 + 40,001 + 80,001 + 16,001 + 60,001 = 200,101 symbols of the master, which stays well under the 300,000-symbol target.
+Cold-start budget
+~~~~~~~~~~~~~~~~~
+
+A receive-alone stage settles about 2,002 + 36,001 + B + 4,001 symbols after the far end's signal appears, where B is the length of the beta ramp.
+At a ``beta_slew`` of 1, B is the distance in C LSB from -c[-1] at the M&M lock to the table entry, which is at most about 7,500 on the reference loops (38 steps of 190 LSB on loop2 without NEXT).
+The stage therefore settles within about 49,500 symbols.
+
+* The slave settles within the master's phase 1 of 60,001 symbols, with about 10,000 to spare.
+* The master's phase 2 adds the slave's loss-of-signal time (1,000 symbols) before its own stage starts, so it ends after about 50,500 symbols, within ``p2_limit``.
+* The master's 3A takes 20,001 symbols and then the dither, 8 steps of 2,112 symbols (about 16,900).
+* Phase 3B is the ready exchange, a few hundred symbols plus ``ready_count``.
+
+At the defaults a cold start therefore takes about 4,097 + 60,001 + 50,500 + 36,900 + 1,000 = 152,500 symbols of the master.
+Even with phase 2, the dither stage and 3B at their limits, it takes at most 4,097 + 60,001 + 80,001 + 40,002 + 40,001 = 224,102 symbols, which stays well under the 300,000-symbol target.
+The dither must fit in its limit (``dither_steps`` x (``dither_interval`` + 2) < ``p3a_time``), and ``handover_time`` + B + ``settle_time`` must stay below ``p1_time`` less ``agc_time`` and a margin for the master's late start.
 
 Ports
 -----
@@ -380,6 +430,12 @@ Ports
    * - ``i_tx_data_active``, ``i_tx_drained``
      - in
      - gdf_tx has switched to data, gdf_stream has drained
+   * - ``i_beta_settled``
+     - in
+     - gdf_ted's beta ramp has ended on the equalizer detector
+   * - ``i_dither_done``
+     - in
+     - gdf_tloop has sent its dither steps
    * - ``i_retrain_cmd``, ``i_apply``, ``i_const_apply``
      - in
      - register commands

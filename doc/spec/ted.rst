@@ -52,6 +52,7 @@ Mueller and Mueller
 -------------------
 
 Let y be x for ``TED_MM_X`` and z for ``TED_MM_Z``.
+The unused code 3 of ``ted_sel`` acts exactly as ``TED_MM_X`` (M&M on x with ``mm_negate`` and ``mm_shift``), and it counts as a mode other than ``TED_EQ`` for the handover.
 The unit keeps the previous symbol's x, z and a in registers, updated at every decision in every mode.
 Both previous samples are kept, so a change between ``TED_MM_X`` and ``TED_MM_Z`` pairs samples of the same kind.
 At reset the previous x, z and a are zero.
@@ -100,6 +101,15 @@ At a decision with ``ted_sel`` equal to ``TED_EQ`` the unit works in this order:
                b - slew     if d < -beta_slew
 
 So the ramp that follows the handover also serves every later index change, and an AGC index move never jumps the detector.
+
+Beta settled
+~~~~~~~~~~~~
+
+``o_beta_settled`` tells the sequencer that the ramp has ended.
+It is a register written at every decision, in the same cycle as the effective beta.
+It is set by a ``TED_EQ`` decision whose b_next equals its target T, and cleared by any other decision (a ``TED_EQ`` decision still ramping, or a decision in another mode).
+So it is high from 2 cycles after the decision that ends a ramp until 2 cycles after the next decision that finds beta away from the target, and low while the detector runs M&M.
+With a ``beta_slew`` of zero it rises with the first ``TED_EQ`` decision.
 The loop integrator in gdf_tloop is not touched at the handover.
 With a ``beta_slew`` of zero, b_next is T at once and there is no ramp.
 
@@ -110,7 +120,7 @@ Output and latency
 
 ``o_te_valid`` pulses for one cycle exactly 4 cycles after each ``i_dec_valid``, with ``o_te``.
 A decision is accepted every cycle, so any symbol spacing works.
-``o_beta_eff`` is the register value, which changes 2 cycles after the decision.
+``o_beta_eff`` is the register value, which changes 2 cycles after the decision, as does ``o_beta_settled``.
 
 Saturation
 ----------
@@ -166,5 +176,5 @@ A positive error asks gdf_tloop for later sampling.
 Reset
 -----
 
-Reset clears the pipeline, ``o_te_valid``, the previous-symbol registers and the effective beta, and marks the mode history as not ``TED_EQ``.
+Reset clears the pipeline, ``o_te_valid``, the previous-symbol registers, the effective beta and ``o_beta_settled``, and marks the mode history as not ``TED_EQ``.
 A decision in the first cycle after reset is taken normally.

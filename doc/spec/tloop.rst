@@ -52,10 +52,10 @@ A 100 ppm offset is 1e-4 UI a symbol, about 429,500 LSB of P and 1.1e8 LSB of F,
 Loop update
 -----------
 
-The loop runs one update for each ``i_te_valid`` while ``mode.tloop_enable`` is high.
+The loop runs one update for each ``i_te_valid`` while ``mode.tloop_enable`` is high and ``mode.tloop_dither`` is low.
 gdf_dfe gives one decision per receive symbol in every phase and gdf_ted one error per decision, so there is one update per receive symbol at a fixed latency.
 The mode fields, ``i_freeze`` and the gear's shifts are taken in the ``i_te_valid`` cycle.
-With ``tloop_enable`` low the error is dropped and F, P and the step state hold.
+Otherwise the error is dropped and F and P hold, apart from the dither steps below.
 A request already outstanding still completes.
 
 The gear g (``mode.tloop_gear``) selects kp = ``kp_shift_g`` and ki = ``ki_shift_g``.
@@ -101,6 +101,7 @@ A request is raised only when all of these hold in the compare cycle:
 * at least one ``i_rx_valid`` has come since the previous request was raised (or since reset), not counting one in the raise cycle itself,
 * for a master in full duplex, at least 128 ``cfg.tloop.min_step_interval`` updates have been made since the previous request was raised (or since reset), counting this one.
   The count saturates at 2^15 - 1, and an interval of 0 allows every update.
+* ``mode.tloop_dither`` is low.
 
 A step that is asked but not raised is not queued.
 The next update asks again from the new P.
@@ -109,6 +110,30 @@ P may therefore run ahead of A when the loop output exceeds one step a symbol, a
 ``o_phase_req`` rises in the cycle after the compare, 5 cycles after the ``i_te_valid`` of the update, and stays high until the cycle after ``i_phase_ack``.
 ``o_phase_dir`` is set with the rise and holds until the next rise.
 An ``i_phase_ack`` while ``o_phase_req`` is low is ignored.
+
+Dither
+------
+
+While ``mode.tloop_dither`` is high (a master at the end of phase 3A) the loop ignores its timing errors and steps the phase itself, so that the echo canceller can learn its step taps.
+It sends ``cfg.tloop.dither_steps`` single steps of alternating sign, the first one positive, and each step also moves P by one step (2^25 LSB) in its direction.
+P - A is therefore the same after the dither as before it, and the loop does not step back when it runs again.
+An even number of steps ends on the starting phase.
+
+The unit keeps a count n of dither steps raised (8 bits) and a count w of receive symbols (16 bits, saturating).
+While ``tloop_dither`` is low, n is 0 and w is 2^16 - 1.
+While it is high, every cycle works on the values at its start:
+
+* A dither step is raised when n < ``dither_steps``, w >= ``dither_interval``, no request is outstanding, and a receive tick has come since the previous request was raised (as for loop steps).
+  Its direction is positive when n is even.
+  The raise adds one to n and moves P[40:25] by one, and ``o_phase_req`` rises in the next cycle as for a loop step.
+* An ack taken with a request sets w to 0, and otherwise every ``i_rx_valid`` adds one to w.
+* ``o_dither_done`` is registered from ``tloop_dither`` high, n >= ``dither_steps``, no request outstanding and w >= ``dither_interval``.
+  It falls in the cycle after ``tloop_dither`` drops.
+
+So the first step is raised at once, each later one ``dither_interval`` receive symbols after the ack of the one before, and ``o_dither_done`` rises ``dither_interval`` symbols after the last ack.
+With ``dither_steps`` at zero it rises one cycle after ``tloop_dither``.
+Dead band and minimum interval do not apply to dither steps, but a dither step resets the count of updates since the last request.
+A request that is outstanding when the dither starts completes first, and its ack restarts w.
 
 Acknowledged steps
 ------------------
@@ -145,8 +170,12 @@ The master needs few steps, because the slave transmits on the clock it recovers
 The master's receive phase therefore has no frequency to follow, only the slave's tracking steps (a one-step sawtooth) and wander.
 The dead band must cover the slave's step and the master loop's own jitter, so the master steps only when its phase really moves.
 Where that still gives steps faster than the bound, the minimum interval enforces it, and it must then be at least 40 tau.
-With tau of 500 symbols, that is one step every 20,000 symbols at most (``min_step_interval`` = 157).
+With tau of 500 symbols, that is one step every 20,000 symbols at most (``min_step_interval`` = 157) for a step that the canceller does not compensate.
 The ``cfg.ec.step_boost_count`` should cover about 3 tau, the recovery of one step to below -50 dB.
+
+The canceller's step taps add the expected change of every coefficient at each master step, so only the error of that prediction is left, and the bound above scales up by the ratio of the echo change to that error.
+The step taps learn in a window of ``cfg.ec.step_learn_window`` receive symbols after each step, and a second step inside the window would be learned as part of the first.
+The minimum interval is therefore at least that window.
 
 Configuration
 -------------
@@ -169,6 +198,12 @@ Configuration
    * - ``min_step_interval``
      - 8-bit unsigned, 128 updates
      - master minimum spacing of requests in full duplex, up to 32,640 updates
+   * - ``dither_steps``
+     - 8-bit unsigned
+     - dither steps at the end of the master's phase 3A, even, 0 for none
+   * - ``dither_interval``
+     - 16-bit unsigned, receive symbols
+     - spacing of dither steps, from the ack of one to the raise of the next
 
 Starting values
 ---------------
@@ -204,8 +239,12 @@ Critical damping needs ki close to 2 kp - 2.
 Gear 0 holds the loop, because M&M on the decisions of an equalizer that has not opened the eye is biased, and at the gains of gear 1 the bias walks the phase through whole UIs.
 The sequencer's gear 1 starts after 4,000 symbols, by which a 100 ppm offset has moved the phase by 0.4 UI, within the pull-in range of gear 1.
 The tracking gear keeps the loop slower than the FFE's last gear, which the equalizer detector needs (c[-1] follows a phase change only at the FFE's step rate).
-For the master in full duplex we start with ``dead_band`` = 96 (1.5 steps), which covers the slave's one-step sawtooth, and ``min_step_interval`` = 0.
-A master phase that is held back by the interval keeps the error at the integrator's input, so the interval is only for loops whose dead band alone lets steps come faster than the bound above.
+For the master in full duplex we start with ``dead_band`` = 96 (1.5 steps), which covers the slave's one-step sawtooth, and ``min_step_interval`` = 16 (2,048 updates), which equals the default learning window of the step taps.
+The master travels to its tracking point in phase 2, so in full duplex its steps come only from wander, far below one step per learning window.
+A master phase that is held back by the interval keeps the error at the integrator's input, so a longer interval would wind the integrator up.
+
+For the dither we start with ``dither_steps`` = 8 and ``dither_interval`` = 2,112, which is the learning window and 64 symbols for the step to reach the canceller's error.
+The 8 steps take about 16,900 symbols, within the sequencer's ``p3a_time`` limit of the dither stage.
 
 Saturation
 ----------
@@ -228,7 +267,7 @@ Each pulse lasts one cycle, 2 cycles after ``i_te_valid``.
 Reset
 -----
 
-Reset clears F, P, A, R, the request, the realign direction and every counter.
+Reset clears F, P, A, R, the request, the realign direction, ``o_dither_done`` and every counter, and sets w to 2^16 - 1.
 An ack that arrives in a reset cycle is ignored.
 A request outstanding at reset is withdrawn: ``o_phase_req`` is low from the first reset cycle.
 The front end may still apply the step it was about to take, and an ack for it after reset finds no request and is ignored.
