@@ -10,6 +10,7 @@ constexpr int kRxfeLatency = 13;    // o_rx_valid after the selected ADC strobe
 constexpr int kRxfePowerLatency = 5;
 constexpr int kTxSymLatency = 4;    // o_sym_valid after the phase-2 strobe
 constexpr int kTedLatency = 4;
+constexpr int kTedBetaLatency = 2;
 constexpr int kAgcShiftLatency = 7;
 constexpr int kAgcIndexLatency = 6;
 
@@ -39,6 +40,8 @@ void InstanceModel::reset() {
   errors_.clear();
   shifts_.clear();
   beta_indexes_.clear();
+  beta_settled_due_.clear();
+  beta_settled_ = false;
   adc_power_now_ = 0;
   norm_shift_ = 4;
   beta_index_ = 0;
@@ -95,6 +98,11 @@ InstanceOut InstanceModel::clock(const InstanceIn& in) {
     beta_index_ = beta_indexes_.front().value;
     beta_indexes_.pop_front();
   }
+  if (due(beta_settled_due_, c)) {
+    beta_settled_ = beta_settled_due_.front().value;
+    beta_settled_due_.pop_front();
+  }
+  out.beta_settled = beta_settled_;
   out.pga_code = agc_.pga_code();
   out.norm_shift = norm_shift_;
   out.beta_index = beta_index_;
@@ -132,6 +140,7 @@ InstanceOut InstanceModel::clock(const InstanceIn& in) {
   out.step_done = loop_.step_done;
   out.realign = loop_.realign;
   out.realign_dir = loop_.realign_dir;
+  out.dither_done = loop_.dither_done;
   out.phase_count = loop_.phase_count;
 
   // ECHO CANCELLER, in its order within a cycle
@@ -190,6 +199,7 @@ InstanceOut InstanceModel::clock(const InstanceIn& in) {
   if (dec_now) {
     TedOut te = ted_.decision(decision.level, decision.x_cursor, decision.z, decision.cm1, beta_index_, mode, cfg);
     errors_.push_back({c + kTedLatency, te});
+    beta_settled_due_.push_back({c + kTedBetaLatency, te.beta_settled});
   }
   TloopIn loop_in;
   loop_in.rx_valid = rx_now;
@@ -252,6 +262,8 @@ InstanceOut InstanceModel::clock(const InstanceIn& in) {
     if (seq_in.realign_overrun) overruns_.pop_front();
     seq_in.tx_data_active = tx_active_;
     seq_in.tx_drained = fifo.tx_drained;
+    seq_in.beta_settled = out.beta_settled;
+    seq_in.dither_done = out.dither_done;
     seq_in.retrain_cmd = in.retrain_cmd;
     seq_in.apply = in.apply;
     seq_in.const_apply = in.const_apply;

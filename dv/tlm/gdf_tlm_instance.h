@@ -67,6 +67,8 @@ struct InstanceOut {
   bool step_done = false;
   bool realign = false;
   bool realign_dir = false;
+  bool dither_done = false;
+  bool beta_settled = false;
   int phase_count = 0;
   int norm_shift = 4;
   int beta_index = 0;
@@ -130,6 +132,8 @@ class InstanceModel {
   std::deque<Due<TedOut>> errors_;
   std::deque<Due<int>> shifts_;
   std::deque<Due<int>> beta_indexes_;
+  std::deque<Due<bool>> beta_settled_due_;
+  bool beta_settled_ = false;  // gdf_ted's o_beta_settled in this cycle
   int adc_power_now_ = 0;
   int norm_shift_ = 4;
   int beta_index_ = 0;

@@ -43,6 +43,9 @@ void SeqModel::reset() {
   c_ = s_ = 0;
   stage_ = kWait;
   margin_seen_ = false;
+  settle_count_ = 0;
+  settled_ = false;
+  dither_ = false;
   echo_seen_ = rx_invert_ = invert_pending_ = own_marker_ = tx_data_ = far_ready_ = false;
   ready_count_ = 0;
   switch_armed_ = rx_switched_ = false;
@@ -100,6 +103,7 @@ void SeqModel::bit(int b, int idx) {
 void SeqModel::enter(int phase) {
   phase_ = phase;
   c_ = 0;
+  dither_ = false;
   clear_patterns();
   if (phase == kPhase4) margin_low_ = 0;
 }
@@ -111,6 +115,8 @@ void SeqModel::retrain(int cause) {
   stage_ = kWait;
   s_ = 0;
   margin_seen_ = false;
+  settle_count_ = 0;
+  settled_ = false;
   echo_seen_ = rx_invert_ = invert_pending_ = own_marker_ = tx_data_ = far_ready_ = false;
   ready_count_ = 0;
   switch_armed_ = rx_switched_ = false;
@@ -146,7 +152,7 @@ void SeqModel::tick(const Sample& t, const Cfg& cfg) {
   } else if (phase == kPhase4 && !in.margin_ok && t.margin_count_done) {
     cause = kCauseMargin;
   } else if ((phase == kPhase1 && !master_ && t.p1_limit) || (phase == kPhase2 && t.p2_limit) ||
-             (phase == kPhase3b && t.p3b_limit)) {
+             (phase == kPhase3a && dither_ && t.dither_limit) || (phase == kPhase3b && t.p3b_limit)) {
     cause = kCauseTimeout;
   }
   if (t.const_apply && phase == kPhase4 && !draining_ && cause == kCauseNone) start_drain = true;
@@ -166,8 +172,11 @@ void SeqModel::tick(const Sample& t, const Cfg& cfg) {
 
   // RECEIVE-ALONE STAGES
   const int old_stage = stage_;
+  const bool beta_settled = in.beta_settled || cfg.seq.track_mm_z;
+  const bool settle_now = old_stage == kAdapt && t.handover_s && beta_settled && t.settle_done;
+  const bool settled = settled_ || settle_now;
   if (receive_alone()) {
-    bool lose = in.los && (stage_ != kAdapt || master_ || !margin_seen_);
+    bool lose = in.los && (stage_ != kAdapt || master_ || !margin_seen_ || !settled);
     switch (stage_) {
       case kWait:
         if (!in.los) stage_ = kAcquire;
@@ -186,7 +195,10 @@ void SeqModel::tick(const Sample& t, const Cfg& cfg) {
         if (lose) stage_ = kWait;
         break;
     }
-    if (stage_ == kAdapt && old_stage == kAdapt && in.margin_ok) margin_seen_ = true;
+    const bool stays = stage_ == kAdapt && old_stage == kAdapt;
+    if (stays && in.margin_ok) margin_seen_ = true;
+    settle_count_ = stays && t.handover_s && beta_settled ? std::min(settle_count_ + 1, kCountMax) : 0;
+    settled_ = stays && settled;
     if (stage_ != kAdapt) margin_seen_ = false;
   }
   entered_stage = stage_ != old_stage;
@@ -207,14 +219,14 @@ void SeqModel::tick(const Sample& t, const Cfg& cfg) {
         stage_ = kWait;
         entered_stage = true;
         margin_seen_ = false;
-      } else if (!master_ && old_stage == kAdapt && stage_ == kAdapt && margin_seen_ && in.los) {
+      } else if (!master_ && old_stage == kAdapt && stage_ == kAdapt && margin_seen_ && settled && in.los) {
         enter(kPhase2);
         entered_phase = true;
       }
       break;
     case kPhase2:
       if (master_) {
-        if (old_stage == kAdapt && stage_ == kAdapt && in.margin_ok && seen_[kPatEchoConv]) {
+        if (old_stage == kAdapt && settled && in.margin_ok && seen_[kPatEchoConv]) {
           enter(kPhase3a);
           entered_phase = true;
         }
@@ -229,7 +241,12 @@ void SeqModel::tick(const Sample& t, const Cfg& cfg) {
       }
       break;
     case kPhase3a:
-      if (t.p3a_done) {
+      if (master_ && !dither_) {
+        if (t.p3a_done) {
+          dither_ = true;
+          entered_stage = true;  // s counts the dither stage
+        }
+      } else if (master_ ? in.dither_done : t.p3a_done) {
         enter(kPhase3b);
         entered_phase = true;
       }
@@ -332,9 +349,12 @@ void SeqModel::set_mode(const Sample& t, const Cfg& cfg, bool entered_phase, boo
     m.agc_track = !acquiring;
   }
   if ((p == kPhase2 && !master_) || full_duplex) m.agc_track = 1;
-  m.atten_from_g = full_duplex;
-  bool equalizer_detector = (p == kPhase3b && !entered_phase && t.handover) || p == kPhase4;
-  m.ted_sel = equalizer_detector ? (seq.track_mm_z ? 1 : 2) : 0;
+  const bool slave_p2 = p == kPhase2 && !master_;
+  m.atten_from_g = (adapt_stage && sched(gear_s, seq) >= 2) || slave_p2 || full_duplex;
+  const bool handed_over = adapt_stage && !entered_stage && t.handover_s;
+  m.ted_sel = handed_over || slave_p2 || full_duplex ? (seq.track_mm_z ? 1 : 2) : 0;
+  m.ec_step_en = master_ && ((p == kPhase3a && dither_) || p == kPhase3b || p == kPhase4);
+  m.tloop_dither = master_ && p == kPhase3a && dither_;
   // A master's loop waits for gear 2 of its stage and stays off in phase 3A.
   const bool master_stage_loop = !master_ || (m.tloop_gear >= 2);
   m.tloop_enable = (adapt_stage && master_stage_loop) || (p == kPhase2 && !master_) ||
@@ -394,7 +414,9 @@ SeqOut SeqModel::clock(const SeqIn& in, const Cfg& cfg) {
     t.p3b_limit = c_ >= seq.p3b_limit;
     t.agc_done_s = s_ >= seq.agc_time;
     t.agc_done_c = c_ >= seq.agc_time;
-    t.handover = c_ >= seq.handover_time;
+    t.handover_s = s_ >= seq.handover_time;
+    t.settle_done = settle_count_ >= seq.settle_time;
+    t.dither_limit = s_ >= seq.p3a_time;
     t.ready_count_done = ready_count_ >= seq.ready_count;
     t.margin_count_done = margin_low_ >= seq.margin_time;
     tick_pending_ = true;

@@ -17,6 +17,7 @@ struct SeqIn {
   bool echo_conv = false, margin_ok = false, los = false;
   bool burst_limit = false, realign_overrun = false;
   bool tx_data_active = false, tx_drained = false;
+  bool beta_settled = false, dither_done = false;
   bool retrain_cmd = false, apply = false, const_apply = false;
 };
 
@@ -51,7 +52,8 @@ class SeqModel {
     int bits_idx = 0;  // index of the newest decoded bits
     int gear_c = 0, gear_s = 0;
     bool quiet_done = false, p1_done = false, p1_limit = false, p2_limit = false, p3a_done = false,
-         p3b_limit = false, agc_done_s = false, agc_done_c = false, handover = false;
+         p3b_limit = false, agc_done_s = false, agc_done_c = false, handover_s = false;
+    bool settle_done = false, dither_limit = false;
     bool ready_count_done = false;
     bool margin_count_done = false;
   };
@@ -79,6 +81,9 @@ class SeqModel {
   int c_ = 0, s_ = 0;
   int stage_ = kWait;
   bool margin_seen_ = false;
+  int settle_count_ = 0;  // q, ticks in ADAPT on the settled final beta
+  bool settled_ = false;  // the ADAPT stage has settled
+  bool dither_ = false;   // master 3A, dither stage
   // Session state
   bool echo_seen_ = false;  // slave phase 2: echo converged, return detection armed
   bool rx_invert_ = false;

@@ -11,6 +11,7 @@ void TedModel::reset() {
   prev_a_ = 0;
   beta_ = 0;
   was_eq_ = false;
+  settled_ = false;
 }
 
 TedOut TedModel::decision(int level, int64_t x, int64_t z, int64_t cm1, int beta_index,
@@ -33,6 +34,7 @@ TedOut TedModel::decision(int level, int64_t x, int64_t z, int64_t cm1, int beta
     } else {
       beta_ = d > 0 ? b + slew : b - slew;
     }
+    settled_ = beta_ == target;
     was_eq_ = true;
   } else {
     int64_t y = mode.ted_sel == kTedMmZ ? z : x;
@@ -41,12 +43,14 @@ TedOut TedModel::decision(int level, int64_t x, int64_t z, int64_t cm1, int beta
     int64_t r = cfg.ted.mm_negate ? -p : p;
     out.te = sat_signed(asr(r, cfg.ted.mm_shift), 16, hit);
     was_eq_ = false;
+    settled_ = false;
   }
   prev_x_ = x;
   prev_z_ = z;
   prev_a_ = level;
   out.sat = hit;
   out.beta_eff = beta_;
+  out.beta_settled = settled_;
   return out;
 }
 
@@ -71,6 +75,8 @@ void TloopModel::reset() {
   realign_dir_ = false;
   rx_since_ = false;
   updates_since_ = 0;
+  dither_count_ = 0;
+  dither_wait_ = 0xffff;
   compares_.clear();
   sat_pulses_.clear();
 }
@@ -82,8 +88,25 @@ TloopOut TloopModel::clock(const TloopIn& in, const Mode& mode, const Cfg& cfg) 
   const bool full_duplex = mode.master && (mode.phase == kPhase3a || mode.phase == kPhase3b ||
                                            mode.phase == kPhase4);
 
+  // DITHER, on the state at the start of the cycle
+  const bool dither = mode.tloop_dither != 0;
+  const bool dither_raise = dither && dither_count_ < cfg.tloop.dither_steps &&
+                            dither_wait_ >= cfg.tloop.dither_interval && !req_now && rx_since_;
+  out.dither_done = dither && dither_count_ >= cfg.tloop.dither_steps && !req_now &&
+                    dither_wait_ >= cfg.tloop.dither_interval;
+  if (dither_raise) {
+    const bool up = (dither_count_ & 1) == 0;
+    req_ = true;
+    dir_ = up;
+    rx_since_ = false;
+    updates_since_ = 0;
+    phase_ = (phase_ + (up ? uint64_t{1} << 25 : (uint64_t{1} << 41) - (uint64_t{1} << 25))) &
+             ((uint64_t{1} << 41) - 1);
+    ++dither_count_;
+  }
+
   // COMPARE, with A as it stood before this cycle's ack
-  bool raised = false;
+  bool raised = dither_raise;
   if (!compares_.empty() && compares_.front() == c) {
     compares_.pop_front();
     int64_t dead_band = full_duplex ? cfg.tloop.dead_band : 0;
@@ -91,7 +114,7 @@ TloopOut TloopModel::clock(const TloopIn& in, const Mode& mode, const Cfg& cfg) 
     int64_t e = sign_extend_22((static_cast<int64_t>(steps) << 6) | static_cast<int64_t>((phase_ >> 19) & 63));
     int ask = e >= 64 + dead_band ? 1 : (e < -dead_band ? -1 : 0);
     bool interval_ok = !full_duplex || updates_since_ >= 128 * cfg.tloop.min_step_interval;
-    if (ask != 0 && !req_now && rx_since_ && interval_ok) {
+    if (ask != 0 && !req_now && rx_since_ && interval_ok && !dither) {
       raised = true;
       req_ = true;
       dir_ = ask > 0;
@@ -102,6 +125,14 @@ TloopOut TloopModel::clock(const TloopIn& in, const Mode& mode, const Cfg& cfg) 
   if (in.rx_valid && !raised) rx_since_ = true;
 
   // ACK
+  if (!dither) {
+    dither_count_ = 0;
+    dither_wait_ = 0xffff;
+  } else if (in.phase_ack && req_now) {
+    dither_wait_ = 0;
+  } else if (in.rx_valid) {
+    dither_wait_ = std::min(dither_wait_ + 1, 0xffff);
+  }
   if (in.phase_ack && req_now) {
     count_ = (count_ + (dir_ ? 1 : -1)) & 0xffff;
     req_ = false;
@@ -119,7 +150,7 @@ TloopOut TloopModel::clock(const TloopIn& in, const Mode& mode, const Cfg& cfg) 
   if (mode.phase == kPhaseQuiet) realign_ref_ = count_;
 
   // UPDATE
-  if (in.te_valid && mode.tloop_enable) {
+  if (in.te_valid && mode.tloop_enable && !dither) {
     const int gear = mode.tloop_gear;
     int64_t scaled = in.te * 65536;
     int64_t p = asr(scaled, cfg.tloop.kp_shift[gear]);
