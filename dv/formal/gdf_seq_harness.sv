@@ -23,6 +23,8 @@ module gdf_seq_harness
     input logic i_realign_overrun,
     input logic i_tx_data_active,
     input logic i_tx_drained,
+    input logic i_beta_settled,
+    input logic i_dither_done,
 
     input logic i_retrain_cmd,
     input logic i_apply,
@@ -55,6 +57,8 @@ module gdf_seq_harness
       .i_realign_overrun (i_realign_overrun),
       .i_tx_data_active  (i_tx_data_active),
       .i_tx_drained      (i_tx_drained),
+      .i_beta_settled    (i_beta_settled),
+      .i_dither_done     (i_dither_done),
       .i_retrain_cmd     (i_retrain_cmd),
       .i_apply           (i_apply),
       .i_const_apply     (i_const_apply),

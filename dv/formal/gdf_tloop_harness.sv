@@ -25,6 +25,7 @@ module gdf_tloop_harness
   logic signed [15:0] phase_count;
   logic               unused_sat_int;
   logic               unused_sat_out;
+  logic               dither_done;
 
   gdf_tloop u_tloop (
       .i_clk        (i_clk),
@@ -39,6 +40,7 @@ module gdf_tloop_harness
       .o_phase_dir  (phase_dir),
       .i_phase_ack  (i_phase_ack),
       .o_step_done  (step_done),
+      .o_dither_done(dither_done),
       .o_realign    (realign),
       .o_realign_dir(unused_realign_dir),
       .o_freq       (unused_freq),

@@ -21,6 +21,8 @@ module gdf_seq
     input logic i_realign_overrun,
     input logic i_tx_data_active,
     input logic i_tx_drained,
+    input logic i_beta_settled,
+    input logic i_dither_done,
 
     input logic i_retrain_cmd,
     input logic i_apply,
@@ -59,26 +61,32 @@ module gdf_seq
   logic margin_ok_r;
   logic tx_active_r;
   logic tx_drained_r;
+  logic beta_settled_r;
+  logic dither_done_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      tick         <= 1'b0;
-      bits_idx_r   <= '0;
-      los_r        <= 1'b0;
-      echo_conv_r  <= 1'b0;
-      margin_ok_r  <= 1'b0;
-      tx_active_r  <= 1'b0;
-      tx_drained_r <= 1'b0;
+      tick           <= 1'b0;
+      bits_idx_r     <= '0;
+      los_r          <= 1'b0;
+      echo_conv_r    <= 1'b0;
+      margin_ok_r    <= 1'b0;
+      tx_active_r    <= 1'b0;
+      tx_drained_r   <= 1'b0;
+      beta_settled_r <= 1'b0;
+      dither_done_r  <= 1'b0;
     end else begin
       tick <= i_rx_valid;
       if (i_rx_bits_valid) begin
         bits_idx_r <= i_rx_bits_idx;
       end
-      los_r        <= i_los;
-      echo_conv_r  <= i_echo_conv;
-      margin_ok_r  <= i_margin_ok;
-      tx_active_r  <= i_tx_data_active;
-      tx_drained_r <= i_tx_drained;
+      los_r          <= i_los;
+      echo_conv_r    <= i_echo_conv;
+      margin_ok_r    <= i_margin_ok;
+      tx_active_r    <= i_tx_data_active;
+      tx_drained_r   <= i_tx_drained;
+      beta_settled_r <= i_beta_settled;
+      dither_done_r  <= i_dither_done;
     end
   end
 
@@ -89,6 +97,9 @@ module gdf_seq
   logic [CNT_W-1:0] cnt_r;  // symbols in the phase
   logic [CNT_W-1:0] ra_cnt_r;  // symbols in the receive-alone stage
   logic margin_seen_r;
+  logic [CNT_W-1:0] settle_cnt_r;  // ADAPT ticks on the settled final beta
+  logic settle_seen_r;
+  logic dither_r;  // master 3A, dither stage
   logic ec_done_r;  // slave phase 2, own canceller converged, return detection armed
   logic far_ready_r;
   logic [READY_CNT_W-1:0] ready_cnt_r;
@@ -153,7 +164,9 @@ module gdf_seq
   logic p2_limit_r;
   logic p3a_done_r;
   logic p3b_limit_r;
-  logic handover_r;
+  logic handover_r;  // stage count
+  logic settle_done_r;
+  logic dither_limit_r;
   logic agc_done_r;  // phase count, master phase 1
   logic [2:0] gear_phase_r;  // phase count past gear_time_1..3
   logic ra_agc_done_r;
@@ -164,20 +177,22 @@ module gdf_seq
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      quiet_done_r  <= 1'b0;
-      p1_done_r     <= 1'b0;
-      p1_limit_r    <= 1'b0;
-      p2_limit_r    <= 1'b0;
-      p3a_done_r    <= 1'b0;
-      p3b_limit_r   <= 1'b0;
-      handover_r    <= 1'b0;
-      agc_done_r    <= 1'b0;
-      gear_phase_r  <= '0;
-      ra_agc_done_r <= 1'b0;
-      gear_ra_r     <= '0;
-      ready_done_r  <= 1'b0;
-      margin_done_r <= 1'b0;
-      drain_done_r  <= 1'b0;
+      quiet_done_r   <= 1'b0;
+      p1_done_r      <= 1'b0;
+      p1_limit_r     <= 1'b0;
+      p2_limit_r     <= 1'b0;
+      p3a_done_r     <= 1'b0;
+      p3b_limit_r    <= 1'b0;
+      handover_r     <= 1'b0;
+      settle_done_r  <= 1'b0;
+      dither_limit_r <= 1'b0;
+      agc_done_r     <= 1'b0;
+      gear_phase_r   <= '0;
+      ra_agc_done_r  <= 1'b0;
+      gear_ra_r      <= '0;
+      ready_done_r   <= 1'b0;
+      margin_done_r  <= 1'b0;
+      drain_done_r   <= 1'b0;
     end else begin
       quiet_done_r <= (cnt_r >= i_cfg.seq.quiet_time);
       p1_done_r <= (cnt_r >= i_cfg.seq.p1_time);
@@ -185,7 +200,9 @@ module gdf_seq
       p2_limit_r <= (cnt_r >= i_cfg.seq.p2_limit);
       p3a_done_r <= (cnt_r >= i_cfg.seq.p3a_time);
       p3b_limit_r <= (cnt_r >= i_cfg.seq.p3b_limit);
-      handover_r <= (cnt_r >= i_cfg.seq.handover_time);
+      handover_r <= (ra_cnt_r >= i_cfg.seq.handover_time);
+      settle_done_r <= (settle_cnt_r >= i_cfg.seq.settle_time);
+      dither_limit_r <= (ra_cnt_r >= i_cfg.seq.p3a_time);
       agc_done_r <= (cnt_r >= i_cfg.seq.agc_time);
       gear_phase_r <= {
         cnt_r >= i_cfg.seq.gear_time_3,
@@ -272,7 +289,8 @@ module gdf_seq
 
   assign own_ready = echo_conv_r && margin_ok_r;
   assign timeout = ((phase_r == PHASE_1) && !role_r && p1_limit_r) ||
-      ((phase_r == PHASE_2) && p2_limit_r) || ((phase_r == PHASE_3B) && p3b_limit_r);
+      ((phase_r == PHASE_2) && p2_limit_r) || ((phase_r == PHASE_3A) && dither_r && dither_limit_r) ||
+      ((phase_r == PHASE_3B) && p3b_limit_r);
   assign los_applies = (phase_r == PHASE_3A) || (phase_r == PHASE_3B) || (phase_r == PHASE_4);
 
   always_comb begin
@@ -302,9 +320,18 @@ module gdf_seq
   logic ra_active;
   ra_e  ra_step;
   logic slave_p1_exit;
+  logic settled_in;
+  logic settle_now;
+  logic settled;
+
+  // Without the ramp (tracking on M&M on z) the detector never reports beta settled.
+  assign settled_in = beta_settled_r || i_cfg.seq.track_mm_z;
+  assign settle_now = (ra_r == RA_ADAPT) && handover_r && settled_in && settle_done_r;
+  assign settled = settle_seen_r || settle_now;
 
   assign ra_active = role_r ? (phase_r == PHASE_2) : ((phase_r == PHASE_QUIET) || (phase_r == PHASE_1));
-  assign slave_p1_exit = !role_r && (phase_r == PHASE_1) && (ra_r == RA_ADAPT) && margin_seen_r && los_r;
+  assign slave_p1_exit = !role_r && (phase_r == PHASE_1) && (ra_r == RA_ADAPT) && margin_seen_r && settled &&
+      los_r;
 
   always_comb begin
     ra_step = ra_r;
@@ -345,6 +372,7 @@ module gdf_seq
   logic far_ready_nxt;
   logic rx_invert_nxt;
   logic data_enter;
+  logic dither_nxt;
   logic [IDX_W-1:0] switch_dist;
 
   // Decisions trail the front end by 23 symbols and the equalizer latency, so the switch is
@@ -372,12 +400,13 @@ module gdf_seq
           end
         end
         PHASE_2: begin
-          if (role_r ? ((ra_r == RA_ADAPT) && margin_ok_r && ecc_seen_r) : (ec_done_r && ret_seen_r)) begin
+          if (role_r ? ((ra_r == RA_ADAPT) && settled && margin_ok_r && ecc_seen_r) :
+              (ec_done_r && ret_seen_r)) begin
             phase_nxt = PHASE_3A;
           end
         end
         PHASE_3A: begin
-          if (p3a_done_r) begin
+          if (role_r ? (dither_r && dither_done_r) : p3a_done_r) begin
             phase_nxt = PHASE_3B;
           end
         end
@@ -393,6 +422,7 @@ module gdf_seq
 
   assign phase_entry = retrain || (phase_nxt != phase_r);
   assign role_nxt = (phase_nxt == PHASE_QUIET) ? i_cfg.common.master : role_r;
+  assign dither_nxt = !phase_entry && role_r && (phase_r == PHASE_3A) && (dither_r || p3a_done_r);
 
   // The slave's stages run on from the quiet state into phase 1, and a master starts them at phase 2.
   // A quiet slave holds in ACQUIRE, because the quiet state resets the normalization and stops the
@@ -408,8 +438,9 @@ module gdf_seq
 
   // The slave restarts its acquisition count in phase 1, so the normalization is latched on the
   // master's signal and not on what the AGC heard while both ends were quiet.
+  // The dither stage of a master's 3A reuses the stage count.
   assign ra_entry = (ra_nxt != ra_r) || (role_r && phase_entry) ||
-      (!role_r && (phase_r == PHASE_QUIET) && (phase_nxt == PHASE_1));
+      (!role_r && (phase_r == PHASE_QUIET) && (phase_nxt == PHASE_1)) || (dither_nxt && !dither_r);
   assign det_clear = tick && (phase_entry || arm);
 
   assign tx_data_nxt = !retrain && (tx_data_r || (marker_sent_r && tx_active_r));
@@ -444,6 +475,10 @@ module gdf_seq
       mode_nxt.agc_acquire = (ra_nxt == RA_ACQUIRE);
       mode_nxt.norm_latch  = (ra_nxt == RA_LATCH);
       if (ra_nxt == RA_ADAPT) begin
+        mode_nxt.atten_from_g = (gear_ra >= GEAR_W'(2));
+        if (!ra_entry && handover_r) begin
+          mode_nxt.ted_sel = track_sel;
+        end
         mode_nxt.agc_track    = 1'b1;
         mode_nxt.ffe_adapt    = 1'b1;
         mode_nxt.fbf_adapt    = 1'b1;
@@ -472,6 +507,8 @@ module gdf_seq
         if (!role_nxt) begin
           mode_nxt.tx_src         = TXSRC_PATTERN;
           mode_nxt.tx_pattern     = (ec_done_r || arm) ? PAT_ECHO_CONV : PAT_NOT_READY;
+          mode_nxt.atten_from_g   = 1'b1;
+          mode_nxt.ted_sel        = track_sel;
           mode_nxt.ec_adapt       = 1'b1;
           mode_nxt.ec_gear        = gear_phase;
           mode_nxt.agc_track      = 1'b1;
@@ -482,17 +519,20 @@ module gdf_seq
         end
       end
       PHASE_3A: begin
-        mode_nxt.tx_src          = TXSRC_PATTERN;
-        mode_nxt.ec_enable       = 1'b1;
-        mode_nxt.ec_adapt        = 1'b1;
-        mode_nxt.agc_track       = 1'b1;
+        mode_nxt.tx_src       = TXSRC_PATTERN;
+        mode_nxt.ec_enable    = 1'b1;
+        mode_nxt.ec_adapt     = 1'b1;
+        mode_nxt.agc_track    = 1'b1;
         mode_nxt.atten_from_g = 1'b1;
-        mode_nxt.dfe_gear        = GEAR_TRACK;
-        mode_nxt.tloop_enable    = !role_nxt;
-        mode_nxt.tloop_gear      = GEAR_TRACK;
+        mode_nxt.ted_sel      = track_sel;
+        mode_nxt.dfe_gear     = GEAR_TRACK;
+        mode_nxt.tloop_enable = !role_nxt;
+        mode_nxt.tloop_gear   = GEAR_TRACK;
         if (role_nxt) begin
           mode_nxt.ec_gear          = gear_phase;
           mode_nxt.tloop_int_freeze = 1'b1;
+          mode_nxt.tloop_dither     = dither_nxt;
+          mode_nxt.ec_step_en       = dither_nxt;
         end else begin
           mode_nxt.ec_err_dfe = 1'b1;
           mode_nxt.ec_gear    = GEAR_TRACK;
@@ -503,26 +543,24 @@ module gdf_seq
         end
       end
       PHASE_3B, PHASE_4: begin
-        mode_nxt.ec_enable       = 1'b1;
-        mode_nxt.ec_adapt        = 1'b1;
-        mode_nxt.ec_err_dfe      = 1'b1;
-        mode_nxt.ec_gear         = GEAR_TRACK;
-        mode_nxt.ffe_adapt       = 1'b1;
-        mode_nxt.fbf_adapt       = 1'b1;
-        mode_nxt.g_adapt         = 1'b1;
-        mode_nxt.dfe_gear        = GEAR_TRACK;
-        mode_nxt.burst_arm       = 1'b1;
-        mode_nxt.agc_track       = 1'b1;
+        mode_nxt.ec_enable    = 1'b1;
+        mode_nxt.ec_adapt     = 1'b1;
+        mode_nxt.ec_err_dfe   = 1'b1;
+        mode_nxt.ec_gear      = GEAR_TRACK;
+        mode_nxt.ffe_adapt    = 1'b1;
+        mode_nxt.fbf_adapt    = 1'b1;
+        mode_nxt.g_adapt      = 1'b1;
+        mode_nxt.dfe_gear     = GEAR_TRACK;
+        mode_nxt.burst_arm    = 1'b1;
+        mode_nxt.agc_track    = 1'b1;
         mode_nxt.atten_from_g = 1'b1;
-        mode_nxt.tloop_enable    = 1'b1;
-        mode_nxt.tloop_gear      = GEAR_TRACK;
+        mode_nxt.ted_sel      = track_sel;
+        mode_nxt.ec_step_en   = role_nxt;
+        mode_nxt.tloop_enable = 1'b1;
+        mode_nxt.tloop_gear   = GEAR_TRACK;
         if (phase_nxt == PHASE_4) begin
-          mode_nxt.tx_src  = TXSRC_DATA;
-          mode_nxt.ted_sel = track_sel;
+          mode_nxt.tx_src = TXSRC_DATA;
         end else begin
-          if (!phase_entry && handover_r) begin
-            mode_nxt.ted_sel = track_sel;
-          end
           if (tx_data_nxt) begin
             mode_nxt.tx_src = TXSRC_DATA;
           end else begin
@@ -548,6 +586,9 @@ module gdf_seq
       cnt_r         <= '0;
       ra_cnt_r      <= '0;
       margin_seen_r <= 1'b0;
+      settle_cnt_r  <= '0;
+      settle_seen_r <= 1'b0;
+      dither_r      <= 1'b0;
       ec_done_r     <= 1'b0;
       far_ready_r   <= 1'b0;
       ready_cnt_r   <= '0;
@@ -573,6 +614,13 @@ module gdf_seq
         cnt_r         <= phase_entry ? '0 : ((cnt_r == '1) ? cnt_r : cnt_r + 1'b1);
         ra_cnt_r      <= ra_entry ? '0 : ((ra_cnt_r == '1) ? ra_cnt_r : ra_cnt_r + 1'b1);
         margin_seen_r <= (ra_nxt == RA_ADAPT) && !ra_entry && (margin_seen_r || margin_ok_r);
+        if ((ra_nxt == RA_ADAPT) && !ra_entry && handover_r && settled_in) begin
+          settle_cnt_r <= (settle_cnt_r == '1) ? settle_cnt_r : settle_cnt_r + 1'b1;
+        end else begin
+          settle_cnt_r <= '0;
+        end
+        settle_seen_r <= (ra_nxt == RA_ADAPT) && !ra_entry && settled;
+        dither_r      <= dither_nxt;
         ec_done_r     <= !phase_entry && (ec_done_r || arm);
         far_ready_r   <= far_ready_nxt;
         if (!far_ready_nxt) begin

@@ -18,6 +18,7 @@ module gdf_ted
     output logic  o_te_valid,
     output te_t   o_te,
     output coef_t o_beta_eff,
+    output logic  o_beta_settled,
     output logic  o_sat_ted
 );
 
@@ -134,6 +135,7 @@ module gdf_ted
   logic [SHIFT_SEL_W-1:0] s2_shift_r;
   logic s2_sat_r;
   coef_t beta_r;
+  logic beta_settled_r;  // the ramp has reached the table entry
 
   logic handover_sat;
   coef_t beta_start;
@@ -178,6 +180,7 @@ module gdf_ted
       s2_shift_r      <= '0;
       s2_sat_r        <= 1'b0;
       beta_r          <= '0;
+      beta_settled_r  <= 1'b0;
     end else begin
       s2_valid_r <= s1_valid_r;
       if (s1_valid_r) begin
@@ -192,6 +195,7 @@ module gdf_ted
         if (s1_eq_r) begin
           beta_r <= beta_nxt;
         end
+        beta_settled_r <= s1_eq_r && (beta_nxt == s1_target_r);
       end
     end
   end
@@ -263,10 +267,11 @@ module gdf_ted
     end
   end
 
-  assign o_te_valid = te_valid_r;
-  assign o_te       = te_r;
-  assign o_beta_eff = beta_r;
-  assign o_sat_ted  = sat_r;
+  assign o_te_valid     = te_valid_r;
+  assign o_te           = te_r;
+  assign o_beta_eff     = beta_r;
+  assign o_beta_settled = beta_settled_r;
+  assign o_sat_ted      = sat_r;
 
   // ASSERTIONS
 `ifndef SYNTHESIS
@@ -317,6 +322,9 @@ module gdf_ted
   assert property (@(posedge i_clk) disable iff (!i_rst_n) ramp_checked_r |->
       ((beta_move <= slew_past_r) && (beta_move >= -slew_past_r)))
   else $error("gdf_ted: beta moved faster than the slew");
+
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_beta_settled |-> s2_eq_r)
+  else $error("gdf_ted: beta settled after a decision off the equalizer detector");
 `endif
 `endif
 

@@ -18,6 +18,7 @@ module gdf_tloop
     input  logic i_phase_ack,
 
     output logic               o_step_done,
+    output logic               o_dither_done,
     output logic               o_realign,
     output logic               o_realign_dir,
     output logic        [23:0] o_freq,
@@ -36,6 +37,8 @@ module gdf_tloop
   localparam int ERR_W = STEP_W + DB_FRAC;
   localparam int INTERVAL_UNIT_W = 7;  // min_step_interval counts 128 updates
   localparam int GAP_W = 8 + INTERVAL_UNIT_W;
+  localparam int DITHER_N_W = 8;
+  localparam int DITHER_W = 16;
   localparam int UI_STEPS = PHASE_STEPS_PER_UI;
   localparam logic signed [LOOP_W-1:0] LOOP_MAX = {1'b0, {(LOOP_W - 1) {1'b1}}};
   localparam logic signed [LOOP_W-1:0] LOOP_MIN = {1'b1, {(LOOP_W - 1) {1'b0}}};
@@ -83,7 +86,7 @@ module gdf_tloop
       s1_flywheel_r <= 1'b0;
       s1_hold_r     <= 1'b0;
     end else begin
-      s1_valid_r <= i_te_valid && i_mode.tloop_enable;
+      s1_valid_r <= i_te_valid && i_mode.tloop_enable && !i_mode.tloop_dither;
       if (i_te_valid) begin
         s1_prop_r     <= te_aligned >>> kp_shift;
         s1_int_r      <= te_aligned >>> ki_shift;
@@ -148,8 +151,11 @@ module gdf_tloop
   logic              s4_valid_r;
 
   logic [   SUB_W:0] sub_sum;
+  logic [STEP_W-1:0] loop_move;
+  logic [STEP_W-1:0] dither_move;
 
-  assign sub_sum = {1'b0, phase_sub_r} + {1'b0, s2_out_r[SUB_W-1:0]};
+  assign sub_sum   = {1'b0, phase_sub_r} + {1'b0, s2_out_r[SUB_W-1:0]};
+  assign loop_move = s3_valid_r ? s3_out_high_r + STEP_W'(s3_carry_r) : '0;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -167,9 +173,7 @@ module gdf_tloop
         s3_carry_r    <= sub_sum[SUB_W];
         s3_out_high_r <= STEP_W'(s2_out_r >>> SUB_W);
       end
-      if (s3_valid_r) begin
-        phase_step_r <= phase_step_r + s3_out_high_r + STEP_W'(s3_carry_r);
-      end
+      phase_step_r <= phase_step_r + loop_move + dither_move;
     end
   end
 
@@ -195,7 +199,12 @@ module gdf_tloop
   logic want_up;
   logic want_down;
   logic interval_ok;
+  logic loop_raise;
   logic raise;
+  logic dither;
+  logic dither_raise;
+  logic dither_up;
+  logic ack;
 
   assign gap_now = (gap_r == '1) ? gap_r : gap_r + 1'b1;
   assign full_duplex = (i_mode.phase == PHASE_3A) || (i_mode.phase == PHASE_3B) ||
@@ -208,7 +217,44 @@ module gdf_tloop
   assign want_up = (phase_err >= up_limit);
   assign want_down = (phase_err < down_limit);
   assign interval_ok = !restrict_steps || (gap_now >= min_gap);
-  assign raise = s4_valid_r && (want_up || want_down) && !req_r && tick_seen_r && interval_ok;
+  assign loop_raise = s4_valid_r && (want_up || want_down) && !req_r && tick_seen_r && interval_ok &&
+      !dither;
+  assign raise = loop_raise || dither_raise;
+
+  // DITHER
+  logic [DITHER_N_W-1:0] dither_count_r;  // dither steps raised
+  logic [DITHER_W-1:0] dither_wait_r;  // receive symbols since the last ack, saturating
+  logic dither_done_r;
+
+  assign dither = i_mode.tloop_dither;
+  assign dither_up = !dither_count_r[0];
+  assign dither_raise = dither && (dither_count_r < i_cfg.tloop.dither_steps) &&
+      (dither_wait_r >= i_cfg.tloop.dither_interval) && !req_r && tick_seen_r;
+  assign dither_move = !dither_raise ? '0 : (dither_up ? STEP_W'(1) : '1);
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      dither_count_r <= '0;
+      dither_wait_r  <= '1;
+      dither_done_r  <= 1'b0;
+    end else begin
+      dither_done_r <= dither && (dither_count_r >= i_cfg.tloop.dither_steps) && !req_r &&
+          (dither_wait_r >= i_cfg.tloop.dither_interval);
+      if (!dither) begin
+        dither_count_r <= '0;
+        dither_wait_r  <= '1;
+      end else begin
+        if (dither_raise) begin
+          dither_count_r <= dither_count_r + 1'b1;
+        end
+        if (ack) begin
+          dither_wait_r <= '0;
+        end else if (i_rx_valid && (dither_wait_r != '1)) begin
+          dither_wait_r <= dither_wait_r + 1'b1;
+        end
+      end
+    end
+  end
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -219,7 +265,7 @@ module gdf_tloop
     end else begin
       if (raise) begin
         req_r <= 1'b1;
-        dir_r <= want_up;
+        dir_r <= dither_raise ? dither_up : want_up;
       end else if (i_phase_ack) begin
         req_r <= 1'b0;
       end
@@ -244,7 +290,6 @@ module gdf_tloop
   logic realign_r;
   logic realign_dir_r;
 
-  logic ack;
   logic [STEP_W-1:0] ack_count_nxt;
   logic signed [STEP_W-1:0] ui_moved;
   logic wrap_up;
@@ -286,6 +331,7 @@ module gdf_tloop
   assign o_phase_req   = req_r;
   assign o_phase_dir   = dir_r;
   assign o_step_done   = step_done_r;
+  assign o_dither_done = dither_done_r;
   assign o_realign     = realign_r;
   assign o_realign_dir = realign_dir_r;
   assign o_freq        = freq_r[LOOP_W-1-:24];

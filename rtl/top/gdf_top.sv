@@ -115,6 +115,8 @@ module gdf_top
   te_t                            te;
   coef_t                          beta_eff;
   logic                           step_done;
+  logic                           beta_settled;
+  logic                           dither_done;
   logic                           realign;
   logic                           realign_dir;
   logic        [            23:0] freq;
@@ -185,6 +187,8 @@ module gdf_top
       .i_realign_overrun (realign_overrun),
       .i_tx_data_active  (tx_data_active),
       .i_tx_drained      (tx_drained),
+      .i_beta_settled    (beta_settled),
+      .i_dither_done     (dither_done),
       .i_retrain_cmd     (retrain_cmd),
       .i_apply           (apply),
       .i_const_apply     (const_apply),
@@ -355,20 +359,21 @@ module gdf_top
   );
 
   gdf_ted u_ted (
-      .i_clk       (i_clk),
-      .i_rst_n     (dp_rst_n),
-      .i_cfg       (cfg),
-      .i_mode      (mode),
-      .i_dec_valid (dec_valid),
-      .i_dec_level (dec_level),
-      .i_z         (dec_z),
-      .i_x_cursor  (dec_x_cursor),
-      .i_cm1       (cm1),
-      .i_beta_index(beta_index),
-      .o_te_valid  (te_valid),
-      .o_te        (te),
-      .o_beta_eff  (beta_eff),
-      .o_sat_ted   (events.sat[SAT_TED])
+      .i_clk         (i_clk),
+      .i_rst_n       (dp_rst_n),
+      .i_cfg         (cfg),
+      .i_mode        (mode),
+      .i_dec_valid   (dec_valid),
+      .i_dec_level   (dec_level),
+      .i_z           (dec_z),
+      .i_x_cursor    (dec_x_cursor),
+      .i_cm1         (cm1),
+      .i_beta_index  (beta_index),
+      .o_te_valid    (te_valid),
+      .o_te          (te),
+      .o_beta_eff    (beta_eff),
+      .o_beta_settled(beta_settled),
+      .o_sat_ted     (events.sat[SAT_TED])
   );
 
   gdf_tloop u_tloop (
@@ -384,6 +389,7 @@ module gdf_top
       .o_phase_dir  (o_phase_dir),
       .i_phase_ack  (i_phase_ack),
       .o_step_done  (step_done),
+      .o_dither_done(dither_done),
       .o_realign    (realign),
       .o_realign_dir(realign_dir),
       .o_freq       (freq),
