@@ -404,7 +404,7 @@ Register list
    * - 0x154
      - CFG_P3A_TIME
      - RW
-     - phase 3a length
+     - phase 3a canceller stage length and dither stage limit
    * - 0x158
      - CFG_P3B_LIMIT
      - RW
@@ -428,7 +428,7 @@ Register list
    * - 0x16C
      - CFG_HANDOVER_TIME
      - RW
-     - phase 3b symbols before the equalizer detector
+     - receive-alone adapt symbols before the equalizer detector
    * - 0x170
      - CFG_READY_COUNT
      - RW
@@ -1004,7 +1004,7 @@ The configuration path names the field of ``cfg_t`` that the register drives.
    * - CFG_TLOOP
      - 15:8
      - MIN_STEP_INTERVAL
-     - 0
+     - 0x10
      - master minimum spacing of step requests in full duplex, 128 updates (``cfg.tloop.min_step_interval``)
    * - CFG_QUIET_TIME
      - 19:0
@@ -1014,7 +1014,7 @@ The configuration path names the field of ``cfg_t`` that the register drives.
    * - CFG_P1_TIME
      - 19:0
      - VALUE
-     - 0x9C40
+     - 0xEA60
      - symbols (``cfg.seq.p1_time``)
    * - CFG_P1_LIMIT
      - 19:0
@@ -1029,12 +1029,12 @@ The configuration path names the field of ``cfg_t`` that the register drives.
    * - CFG_P3A_TIME
      - 19:0
      - VALUE
-     - 0x3E80
+     - 0x4E20
      - symbols (``cfg.seq.p3a_time``)
    * - CFG_P3B_LIMIT
      - 19:0
      - VALUE
-     - 0xEA60
+     - 0x9C40
      - symbols (``cfg.seq.p3b_limit``)
    * - CFG_AGC_TIME
      - 19:0
@@ -1059,7 +1059,7 @@ The configuration path names the field of ``cfg_t`` that the register drives.
    * - CFG_HANDOVER_TIME
      - 19:0
      - VALUE
-     - 0x1F40
+     - 0x8CA0
      - symbols (``cfg.seq.handover_time``)
    * - CFG_READY_COUNT
      - 15:0
@@ -1149,8 +1149,8 @@ The configuration path names the field of ``cfg_t`` that the register drives.
    * - CFG_DITHER
      - 31:16
      - INTERVAL
-     - 0x800
-     - receive symbols between dither steps (``cfg.tloop.dither_interval``)
+     - 0x840
+     - receive symbols from the ack of a dither step to the next (``cfg.tloop.dither_interval``)
    * - CFG_SETTLE_TIME
      - 19:0
      - VALUE

@@ -411,7 +411,7 @@ package gdf_regs_map_pkg;
   localparam int CFG_TLOOP_DEAD_BAND_RESET = 'h60;
   localparam int CFG_TLOOP_MIN_STEP_INTERVAL_LSB = 8;
   localparam int CFG_TLOOP_MIN_STEP_INTERVAL_W = 8;
-  localparam int CFG_TLOOP_MIN_STEP_INTERVAL_RESET = 'h0;
+  localparam int CFG_TLOOP_MIN_STEP_INTERVAL_RESET = 'h10;
 
   // CFG_QUIET_TIME
   localparam int CFG_QUIET_TIME_ADDR = 'h144;
@@ -425,7 +425,7 @@ package gdf_regs_map_pkg;
   localparam int CFG_P1_TIME_WORD = 18;
   localparam int CFG_P1_TIME_VALUE_LSB = 0;
   localparam int CFG_P1_TIME_VALUE_W = 20;
-  localparam int CFG_P1_TIME_VALUE_RESET = 'h9C40;
+  localparam int CFG_P1_TIME_VALUE_RESET = 'hEA60;
 
   // CFG_P1_LIMIT
   localparam int CFG_P1_LIMIT_ADDR = 'h14C;
@@ -446,14 +446,14 @@ package gdf_regs_map_pkg;
   localparam int CFG_P3A_TIME_WORD = 21;
   localparam int CFG_P3A_TIME_VALUE_LSB = 0;
   localparam int CFG_P3A_TIME_VALUE_W = 20;
-  localparam int CFG_P3A_TIME_VALUE_RESET = 'h3E80;
+  localparam int CFG_P3A_TIME_VALUE_RESET = 'h4E20;
 
   // CFG_P3B_LIMIT
   localparam int CFG_P3B_LIMIT_ADDR = 'h158;
   localparam int CFG_P3B_LIMIT_WORD = 22;
   localparam int CFG_P3B_LIMIT_VALUE_LSB = 0;
   localparam int CFG_P3B_LIMIT_VALUE_W = 20;
-  localparam int CFG_P3B_LIMIT_VALUE_RESET = 'hEA60;
+  localparam int CFG_P3B_LIMIT_VALUE_RESET = 'h9C40;
 
   // CFG_AGC_TIME
   localparam int CFG_AGC_TIME_ADDR = 'h15C;
@@ -488,7 +488,7 @@ package gdf_regs_map_pkg;
   localparam int CFG_HANDOVER_TIME_WORD = 27;
   localparam int CFG_HANDOVER_TIME_VALUE_LSB = 0;
   localparam int CFG_HANDOVER_TIME_VALUE_W = 20;
-  localparam int CFG_HANDOVER_TIME_VALUE_RESET = 'h1F40;
+  localparam int CFG_HANDOVER_TIME_VALUE_RESET = 'h8CA0;
 
   // CFG_READY_COUNT
   localparam int CFG_READY_COUNT_ADDR = 'h170;
@@ -582,7 +582,7 @@ package gdf_regs_map_pkg;
   localparam int CFG_DITHER_STEPS_RESET = 'h8;
   localparam int CFG_DITHER_INTERVAL_LSB = 16;
   localparam int CFG_DITHER_INTERVAL_W = 16;
-  localparam int CFG_DITHER_INTERVAL_RESET = 'h800;
+  localparam int CFG_DITHER_INTERVAL_RESET = 'h840;
 
   // CFG_SETTLE_TIME
   localparam int CFG_SETTLE_TIME_ADDR = 'h198;
@@ -755,18 +755,18 @@ package gdf_regs_map_pkg;
       32'h00013051,
       32'h0906041F,
       32'h100A061F,
-      32'h00000060,
+      32'h00001060,
       32'h00001000,
-      32'h00009C40,
+      32'h0000EA60,
       32'h000186A0,
       32'h00013880,
-      32'h00003E80,
-      32'h0000EA60,
+      32'h00004E20,
+      32'h00009C40,
       32'h000007D0,
       32'h00000FA0,
       32'h00002EE0,
       32'h00007D00,
-      32'h00001F40,
+      32'h00008CA0,
       32'h00000100,
       32'h00000FA0,
       32'h08200808,
@@ -776,7 +776,7 @@ package gdf_regs_map_pkg;
       32'h00000000,
       32'h00001004,
       32'h00000800,
-      32'h08000008,
+      32'h08400008,
       32'h00000FA0,
       32'h00000000,
       32'h00000000,
