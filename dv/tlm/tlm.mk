@@ -85,5 +85,5 @@ tlm_seq_ready_TOP   := gdf_seq
 tlm_seq_ready_FILES  = $(tlm_seq_FILES)
 tlm_seq_ready_RTL    = $(tlm_seq_RTL)
 tlm_seq_ready_FLAGS  = $(TLM_FLAGS)
-tlm_seq_ready_ARGS   = +package=$(RTL_DIR)/pkg/gdf_pkg.sv +late_marker=1
+tlm_seq_ready_ARGS   = +package=$(RTL_DIR)/pkg/gdf_pkg.sv +late_marker=1 +far_apart=1
 $(eval $(call cpp_test,tlm_seq_ready))

@@ -62,12 +62,14 @@ int main(int argc, char** argv) {
   uint64_t seed = 1, max_cycles = 0;
   bool mid_resets = true;  // +mid_resets=0 leaves out the resets in traffic
   bool late_marker = false;  // +late_marker=1 holds the far marker, so the ready count decides
+  bool far_apart = false;    // +far_apart=1 makes the two ends ready far apart, in both orders
   for (int i = 1; i < argc; ++i) {
     if (plusarg(argv[i], "package", value)) package_file = value;
     if (plusarg(argv[i], "seed", value)) seed = std::stoull(value);
     if (plusarg(argv[i], "max_cycles", value)) max_cycles = std::stoull(value);
     if (plusarg(argv[i], "mid_resets", value)) mid_resets = value != "0";
     if (plusarg(argv[i], "late_marker", value)) late_marker = value != "0";
+    if (plusarg(argv[i], "far_apart", value)) far_apart = value != "0";
   }
   VerilatedContext context;
   context.commandArgs(argc, argv);
@@ -84,12 +86,15 @@ int main(int argc, char** argv) {
     cfg.seq.p1_limit = 500;
     cfg.seq.p2_limit = 500;
     cfg.seq.p3a_time = 40;
-    cfg.seq.p3b_limit = 400;
+    cfg.seq.p3b_limit = far_apart ? 1000 : 400;
     cfg.seq.agc_time = 10;
     cfg.seq.gear_time_1 = 5;
     cfg.seq.gear_time_2 = 15;
     cfg.seq.gear_time_3 = 40;
     cfg.seq.handover_time = 20;
+    cfg.seq.settle_time = 8;
+    cfg.tloop.dither_steps = 4;
+    cfg.tloop.dither_interval = 5;
     cfg.seq.ready_count = 10;
     cfg.seq.margin_time = 30;
     SeqOut expected;
@@ -97,6 +102,14 @@ int main(int argc, char** argv) {
     bool started = false;
     int spacing = 32, slot = 0, rx_idx = 0, marker_ticks = 0, phase_ticks = 0, last_phase = 0;
     bool echo_conv = false, margin_ok = false, los = true, tx_active = false;
+    bool beta_settled = false, dither_done = false;
+    int eq_ticks = 0, dither_ticks = 0, settle_after = 10, dither_after = 20;
+    // Ready exchange in 3B: order 0 as scripted below, 1 this end ready long before the far end,
+    // 2 the far end ready long before this end
+    int order = 0, apart = 0, own_marker_at = -1;
+    uint64_t sessions_3b = 0;
+    uint64_t order_ok[3] = {0, 0, 0}, order_bad[3] = {0, 0, 0};
+    uint64_t handover_ticks = 0, dither_seen = 0, dither_exits = 0;
     uint64_t data_ups = 0, retrains = 0, switches = 0, bits_idx = 0;
     uint64_t phase_seen[6] = {0, 0, 0, 0, 0, 0};
     uint64_t markers_on_count = 0;  // own marker started before the far marker
@@ -140,14 +153,40 @@ int main(int argc, char** argv) {
           cfg.common.master = pick(0, 1);
           far.complement = pick(0, 4) == 0;
           spacing = pick(24, 48);
+          const int handover[] = {0, 20, 30};
+          const int settle[] = {0, 8, 20};
+          cfg.seq.handover_time = handover[pick(0, 2)];
+          cfg.seq.settle_time = settle[pick(0, 2)];
+          cfg.seq.track_mm_z = pick(0, 5) == 0;
+          cfg.tloop.dither_steps = pick(0, 4) * 2;
         }
+
+        // Detector and loop stand-ins: beta settles some ticks after the handover and drops now
+        // and then, and the dither ends some ticks after it starts, or never.
+        eq_ticks = m.ted_sel != 0 ? eq_ticks + 1 : 0;
+        beta_settled = eq_ticks > settle_after && pick(0, 60) != 0;
+        dither_ticks = m.tloop_dither ? dither_ticks + 1 : 0;
+        dither_done = dither_ticks > dither_after;
+        if (eq_ticks == 1) settle_after = pick(0, 12);
+        if (dither_ticks == 1) dither_after = pick(0, 20) == 0 ? 1000 : pick(0, 30);
+        if ((phase == kPhase1 || phase == kPhase2) && m.ted_sel != 0) ++handover_ticks;
+        dither_seen += m.tloop_dither;
+        if (phase == kPhase3b && phase_ticks == 1 && m.master) ++dither_exits;
+
+        if (phase == kPhase3b && phase_ticks == 1) {
+          order = far_apart ? static_cast<int>(sessions_3b++ % 3) : 0;
+          apart = cfg.seq.ready_count + pick(100, 200);
+          own_marker_at = -1;
+        }
+        bool own_marker = (m.tx_src == kTxPattern && m.tx_pattern == kPatMarker) || m.tx_src == kTxData;
+        if (phase == kPhase3b && own_marker && own_marker_at < 0) own_marker_at = phase_ticks;
         if (m.master) {
           if (phase <= kPhase1) {
             far.send(0);
             los = true;
           } else if (phase == kPhase2) {
             far.send(phase_ticks > 30 ? 2 : 0, kPatEchoConv);
-            los = phase_ticks < 5;
+            los = phase_ticks < 5 || pick(0, 300) == 0;
           } else if (phase == kPhase3a) {
             far.send(2, kPatNotReady);
           } else if (phase == kPhase3b) {
@@ -167,12 +206,26 @@ int main(int argc, char** argv) {
             far.send(phase_ticks > marker_after_slave ? 3 : 2, kPatReady);
           }
         }
+        if (phase == kPhase3b && order == 1) {
+          far.send(phase_ticks > apart ? 3 : 2, kPatNotReady);
+        } else if (phase == kPhase3b && order == 2) {
+          far.send(own_marker_at >= 0 && phase_ticks > own_marker_at + 30 ? 3 : 2, kPatReady);
+        }
         int marker_after = m.master ? marker_after_master : marker_after_slave;
         if (phase == kPhase3b && phase_ticks <= marker_after && m.tx_src == kTxPattern && m.tx_pattern == kPatMarker)
           ++markers_on_count;
         if (phase >= kPhase3a) los = pick(0, 400) == 0;
         echo_conv = phase_ticks > 15 ? pick(0, 30) != 0 : pick(0, 3) == 0;
         margin_ok = phase_ticks > 10 ? pick(0, 40) != 0 : pick(0, 2) == 0;
+        if (phase == kPhase3b && order != 0) {
+          echo_conv = margin_ok = order == 1 ? phase_ticks > 2 : phase_ticks > apart;
+          los = false;
+        }
+        if (phase == kPhase4 && phase_ticks == 1 && order != 0) {
+          // An end ready first answers the far marker, and one ready last sends its own at once.
+          bool ok = order == 1 ? own_marker_at > apart : (own_marker_at > apart && own_marker_at <= apart + 3);
+          (ok ? order_ok : order_bad)[order]++;
+        }
         marker_ticks = (m.tx_src == kTxPattern && m.tx_pattern == kPatMarker) || m.tx_src == kTxData ? marker_ticks + 1 : 0;
         tx_active = marker_ticks > 40;
         in.rx_valid = true;
@@ -189,12 +242,16 @@ int main(int argc, char** argv) {
       in.los = los;
       in.tx_data_active = tx_active;
       in.tx_drained = pick(0, 20) == 0;
+      in.beta_settled = beta_settled;
+      in.dither_done = dither_done;
       if (!reset) {
-        in.retrain_cmd = pick(0, 60000) == 0;
-        in.apply = pick(0, 80000) == 0;
-        in.const_apply = pick(0, 30000) == 0;
-        in.realign_overrun = pick(0, 60000) == 0;
-        in.burst_limit = pick(0, 30000) == 0;
+        // Fewer retrain causes where whole ready exchanges must complete
+        const int rare = far_apart ? 10 : 1;
+        in.retrain_cmd = pick(0, 60000 * rare) == 0;
+        in.apply = pick(0, 80000 * rare) == 0;
+        in.const_apply = pick(0, 30000 * rare) == 0;
+        in.realign_overrun = pick(0, 60000 * rare) == 0;
+        in.burst_limit = pick(0, 30000 * rare) == 0;
       }
       slot = (slot + 1) % spacing;
 
@@ -222,6 +279,8 @@ int main(int argc, char** argv) {
       dut->i_realign_overrun = in.realign_overrun;
       dut->i_tx_data_active = in.tx_data_active;
       dut->i_tx_drained = in.tx_drained;
+      dut->i_beta_settled = in.beta_settled;
+      dut->i_dither_done = in.dither_done;
       dut->i_retrain_cmd = in.retrain_cmd;
       dut->i_apply = in.apply;
       dut->i_const_apply = in.const_apply;
@@ -240,7 +299,18 @@ int main(int argc, char** argv) {
                 (unsigned long long)data_ups, (unsigned long long)retrains, (unsigned long long)switches,
                 (unsigned long long)phase_seen[0], (unsigned long long)phase_seen[1], (unsigned long long)phase_seen[2],
                 (unsigned long long)phase_seen[3], (unsigned long long)phase_seen[4], (unsigned long long)phase_seen[5]);
+    std::printf("result: %llu ticks on the tracking detector in phases 1 and 2, %llu dither ticks, %llu master entries to 3B\n",
+                (unsigned long long)handover_ticks, (unsigned long long)dither_seen, (unsigned long long)dither_exits);
     checks.expect(data_ups > 0, "data mode reached");
+    checks.expect(handover_ticks > 0, "handover in receive-alone acquisition");
+    checks.expect(dither_seen > 0 && dither_exits > 0, "master dither stage run and left");
+    if (far_apart) {
+      std::printf("result: ready far apart, this end first: %llu as expected, %llu not; far end first: %llu as expected, %llu not\n",
+                  (unsigned long long)order_ok[1], (unsigned long long)order_bad[1], (unsigned long long)order_ok[2],
+                  (unsigned long long)order_bad[2]);
+      checks.expect(order_ok[1] > 0 && order_ok[2] > 0, "data mode with the ends ready far apart in both orders");
+      checks.expect(order_bad[1] == 0 && order_bad[2] == 0, "marker timing with the ends ready far apart");
+    }
     if (late_marker) {
       std::printf("result: %llu ticks of own marker before the far marker\n", (unsigned long long)markers_on_count);
       checks.expect(markers_on_count > 0, "own marker sent on the ready count alone");

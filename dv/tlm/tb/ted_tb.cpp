@@ -37,8 +37,10 @@ int main(int argc, char** argv) {
     Cfg cfg;
     Mode mode;
     std::deque<std::pair<uint64_t, TedOut>> due;
-    std::deque<std::pair<uint64_t, int64_t>> beta_due;
+    std::deque<std::pair<uint64_t, TedOut>> beta_due;
     int64_t beta_expected = 0;
+    bool settled_expected = false;
+    uint64_t settled_cycles = 0, settled_rises = 0, code3_decisions = 0;
     bool started = false;
     uint64_t compared = 0;
     int next = 0;
@@ -66,10 +68,14 @@ int main(int argc, char** argv) {
           checks.equal(dut->o_sat_ted, 0, "saturation only with te, " + at);
         }
         if (!beta_due.empty() && beta_due.front().first == cycle) {
-          beta_expected = beta_due.front().second;
+          beta_expected = beta_due.front().second.beta_eff;
+          settled_rises += beta_due.front().second.beta_settled && !settled_expected;
+          settled_expected = beta_due.front().second.beta_settled;
           beta_due.pop_front();
         }
         checks.equal(sign_extend(dut->o_beta_eff, 16), beta_expected, "effective beta, " + at);
+        checks.equal(dut->o_beta_settled, settled_expected, "beta settled, " + at);
+        settled_cycles += settled_expected;
       }
 
       // STIMULUS
@@ -82,7 +88,7 @@ int main(int argc, char** argv) {
         cfg.ted.beta_slew = pick(0, 3) == 0 ? 0 : pick(1, 255);
         for (int& entry : cfg.ted.beta_table) entry = pick(-32768, 32767);
       }
-      if (pick(0, bounds ? 6 : 200) == 0) mode.ted_sel = pick(0, 2);
+      if (pick(0, bounds ? 6 : 200) == 0) mode.ted_sel = pick(0, 3);
       bool valid = !reset && next-- <= 0;
       int level = pick(-31, 31);
       int64_t x = pick(-32768, 32767), z = pick(-32768, 32767), cm1 = pick(0, 50) == 0 ? -32768 : pick(-32768, 32767);
@@ -107,10 +113,11 @@ int main(int argc, char** argv) {
       }
       if (valid) {
         was_eq = mode.ted_sel == 2;
+        code3_decisions += mode.ted_sel == 3;
         next = pick(0, bounds ? 3 : 30);
         TedOut out = model.decision(level, x, z, cm1, index, mode, cfg);
         due.push_back({cycle + 4, out});
-        beta_due.push_back({cycle + 2, out.beta_eff});
+        beta_due.push_back({cycle + 2, out});
       }
       if (reset) {
         model.reset();
@@ -118,6 +125,7 @@ int main(int argc, char** argv) {
         due.clear();
         beta_due.clear();
         beta_expected = 0;
+        settled_expected = false;
       }
 
       drive(dut->i_cfg, pack(package, cfg));
@@ -146,7 +154,10 @@ int main(int argc, char** argv) {
       std::printf("result: %d handovers at c[-1] = -32767, %d ramps of exactly one slew\n", handovers_at_bound,
                   ramps_at_bound);
     }
-    std::printf("result: %llu errors compared\n", (unsigned long long)compared);
+    std::printf("result: %llu errors compared, beta settled %llu times for %llu cycles, %llu decisions with ted_sel 3\n",
+                (unsigned long long)compared, (unsigned long long)settled_rises, (unsigned long long)settled_cycles,
+                (unsigned long long)code3_decisions);
+    checks.expect(settled_rises > 0 && code3_decisions > 0, "beta settled and ted_sel 3 reached");
   } catch (const std::exception& error) {
     std::printf("FAIL: %s\n", error.what());
     return 1;

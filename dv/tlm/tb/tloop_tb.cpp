@@ -40,6 +40,12 @@ int main(int argc, char** argv) {
     int symbol = 0, spacing = 24;
     int64_t drift = 0, freq_at_te = 0;
     uint64_t steps = 0, realigns = 0;
+    // Dither episodes, checked against the stated rules as well as the model
+    bool episode = false;
+    int episode_left = 0, dither_raised = 0, rx_since_ack = 0;
+    int p_minus_a_at_start = 0;
+    bool req_seen = false, done_seen = false, ack_in_episode = false;
+    uint64_t episodes_done = 0, dither_steps_seen = 0, next_episode = 20000;
 
     for (uint64_t cycle = 0; cycle < 500000; ++cycle) {
       if (max_cycles && cycle >= max_cycles) {
@@ -53,6 +59,7 @@ int main(int argc, char** argv) {
         checks.equal(dut->o_phase_req, expected.phase_req, "request, " + at);
         checks.equal(dut->o_phase_dir, expected.phase_dir, "direction, " + at);
         checks.equal(dut->o_step_done, expected.step_done, "step done, " + at);
+        checks.equal(dut->o_dither_done, expected.dither_done, "dither done, " + at);
         checks.equal(dut->o_realign, expected.realign, "realign, " + at);
         checks.equal(dut->o_realign_dir, expected.realign_dir, "realign direction, " + at);
         checks.equal(sign_extend(dut->o_phase_count, 16), expected.phase_count, "phase count, " + at);
@@ -60,6 +67,28 @@ int main(int argc, char** argv) {
         checks.equal(dut->o_sat_out, expected.sat_out, "output saturation, " + at);
         steps += expected.step_done;
         realigns += expected.realign;
+
+        // Dither rules: alternating single steps from positive, spaced from each ack, then done.
+        if (episode && mode.tloop_dither) {
+          bool rise = dut->o_phase_req && !req_seen;
+          if (rise) {
+            checks.equal(dut->o_phase_dir, dither_raised % 2 == 0, "dither step sign, " + at);
+            if (ack_in_episode) {
+              checks.expect(rx_since_ack >= cfg.tloop.dither_interval, "dither step spacing, " + at);
+            }
+            ++dither_raised;
+            ++dither_steps_seen;
+          }
+          if (dut->o_dither_done && !done_seen) {
+            checks.equal(dither_raised, cfg.tloop.dither_steps, "dither steps before done, " + at);
+            checks.equal(dut->o_phase_req, 0, "no request at dither done, " + at);
+            int p_minus_a = static_cast<int>(((model.phase() >> 25) - static_cast<uint64_t>(model.count())) & 0xffff);
+            checks.equal(p_minus_a, p_minus_a_at_start, "phase register moved with the dither, " + at);
+            done_seen = true;
+            ++episodes_done;
+          }
+        }
+        req_seen = dut->o_phase_req;
       }
 
       // STIMULUS
@@ -73,13 +102,37 @@ int main(int argc, char** argv) {
         spacing = pick(20, 64);
         drift = pick(-3000, 3000);
       }
-      if (pick(0, 3000) == 0) {
+
+      // A whole dither episode now and then, with no request outstanding at its start
+      bool episode_started = false;
+      if (!episode && cycle >= next_episode && !expected.phase_req && !mode.tloop_dither) {
+        episode_started = true;
+        next_episode = cycle + 40000;
+        episode = true;
+        episode_left = 0;
+        mode.tloop_dither = 1;
+        cfg.tloop.dither_steps = 2 * pick(0, 4);
+        cfg.tloop.dither_interval = pick(0, 30);
+        dither_raised = 0;
+        rx_since_ack = 0;
+        ack_in_episode = false;
+        done_seen = false;
+        req_seen = false;
+        p_minus_a_at_start = static_cast<int>(((model.phase() >> 25) - static_cast<uint64_t>(model.count())) & 0xffff);
+      } else if (episode && done_seen && ++episode_left > 200) {
+        episode = false;
+        mode.tloop_dither = 0;
+      }
+      if (!episode && !episode_started && pick(0, 3000) == 0) {
         mode.phase = pick(0, 5);
         mode.master = pick(0, 1);
         mode.tloop_enable = pick(0, 9) != 0;
         mode.tloop_flywheel = pick(0, 9) == 0;
         mode.tloop_int_freeze = pick(0, 9) == 0;
+        mode.tloop_dither = pick(0, 9) == 0;
         mode.tloop_gear = pick(0, 3);
+        cfg.tloop.dither_steps = pick(0, 7);
+        cfg.tloop.dither_interval = pick(0, 3) == 0 ? 0 : pick(1, 40);
       }
       bool reset = cycle < 3 || pick(0, 200000) == 0;
       TloopIn in;
@@ -95,6 +148,14 @@ int main(int argc, char** argv) {
       in.phase_ack = ack_in == 0 || pick(0, 500) == 0;
       if (ack_in >= 0) --ack_in;
       if (in.phase_ack && ack_in < 0 && !expected.phase_req) ack_in = -1;
+      if (episode) {
+        if (in.phase_ack && expected.phase_req) {
+          rx_since_ack = 0;
+          ack_in_episode = true;
+        } else if (in.rx_valid) {
+          ++rx_since_ack;
+        }
+      }
 
       if (started && in.te_valid) {
         checks.equal(sign_extend(dut->o_freq, 24), freq_at_te, "frequency estimate, " + at);
@@ -104,6 +165,10 @@ int main(int argc, char** argv) {
         expected = TloopOut();
         ack_in = -1;
         freq_at_te = 0;
+        if (episode) {
+          episode = false;
+          mode.tloop_dither = 0;
+        }
       } else {
         expected = model.clock(in, mode, cfg);
         if (in.te_valid) freq_at_te = expected.freq;
@@ -129,8 +194,11 @@ int main(int argc, char** argv) {
 #if VM_COVERAGE
     context.coveragep()->write();
 #endif
-    std::printf("result: %llu steps, %llu realigns\n", (unsigned long long)steps, (unsigned long long)realigns);
+    std::printf("result: %llu steps, %llu realigns, %llu dither episodes done with %llu dither steps\n",
+                (unsigned long long)steps, (unsigned long long)realigns, (unsigned long long)episodes_done,
+                (unsigned long long)dither_steps_seen);
     checks.expect(steps > 100 && realigns > 0, "steps and realigns happened");
+    checks.expect(episodes_done >= 5 && dither_steps_seen > 0, "dither episodes completed");
   } catch (const std::exception& error) {
     std::printf("FAIL: %s\n", error.what());
     return 1;
