@@ -67,6 +67,7 @@ TESTS += tlm_mon
 TESTS += tlm_stream
 TESTS += tlm_seq
 TESTS += tlm_seq_ready
+TESTS += seq_pair
 include dv/tlm/tlm.mk
 
 TESTS += replay_master

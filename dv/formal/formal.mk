@@ -2,9 +2,12 @@
 # One SymbiYosys file a proof in dv/formal/, each run from that folder with its
 # harness. The verdict is read from the solver's status file.
 
-FORMAL_PROOFS  := stream_fifo stream_rx stream_tx seq seq_cover tloop tloop_cover
+FORMAL_PROOFS  := stream_fifo stream_rx stream_tx seq seq_cover seq_pair tloop tloop_cover
 FORMAL_DIR      = $(BUILD)/formal
 FORMAL_TIMEOUT ?= 900
+
+# The two-end check is bounded and deep, so it gets more time than the inductive proofs.
+FORMAL_TIMEOUT_seq_pair ?= 2400
 
 .PHONY: formal
 
@@ -16,5 +19,5 @@ formal:
 
 formal-%:
 	@mkdir -p $(CHECKS)
-	@sh dv/formal/run_proof.sh $* $(abspath $(FORMAL_DIR)) $(FORMAL_TIMEOUT); \
+	@sh dv/formal/run_proof.sh $* $(abspath $(FORMAL_DIR)) $(or $(FORMAL_TIMEOUT_$*),$(FORMAL_TIMEOUT)); \
 	  code=$$?; cp $(FORMAL_DIR)/results/$* $(CHECKS)/formal-$*; exit $$code

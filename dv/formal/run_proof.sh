@@ -17,7 +17,9 @@ if [ "$code" -eq 124 ] || [ "$code" -eq 137 ]; then
   verdict=TIMEOUT
 fi
 method=$(grep -oE 'successful proof by [a-zA-Z-]+' "$dir/$name.log" | tail -n 1)
-if [ -z "$method" ]; then
+if grep -q '^mode bmc' "$here/$name.sby"; then
+  method="no failure to depth $(sed -n 's/^depth //p' "$here/$name.sby")"
+elif [ -z "$method" ]; then
   method="$(grep -c 'summary: *reached cover statement' "$dir/$name.log") cover statements reached"
 fi
 if [ "$code" -eq 0 ] && [ "$verdict" = PASS ]; then

@@ -87,3 +87,9 @@ tlm_seq_ready_RTL    = $(tlm_seq_RTL)
 tlm_seq_ready_FLAGS  = $(TLM_FLAGS)
 tlm_seq_ready_ARGS   = +package=$(RTL_DIR)/pkg/gdf_pkg.sv +late_marker=1 +far_apart=1
 $(eval $(call cpp_test,tlm_seq_ready))
+
+seq_pair_TOP    := gdf_seq_pair_tb
+seq_pair_FILES  := dv/common/gdf_tb_watchdog.sv dv/formal/gdf_seq_pair.sv dv/formal/gdf_seq_pair_tb.sv
+seq_pair_RTL     = $(RTL_DIR)/pkg/gdf_pkg.sv $(sort $(wildcard $(RTL_DIR)/seq/*.sv))
+seq_pair_CYCLES := 4000000
+$(eval $(call sv_test,seq_pair))
