@@ -279,12 +279,15 @@ In phase 3B each end tells the far end whether it is ready, and each direction s
    Data mode is never entered without both flags, and an end whose flags drop after its marker waits in 3B until they return or ``p3b_limit`` ends the phase.
 
 A marker counts as the far end's ready.
-So an end that became ready long before the far end, and whose ready count is complete, sends its marker as soon as the far end's ready pattern is present, and the far end, which then sees only the marker and data, still sends its own.
+So an end that becomes ready long after the far end, and whose ready count is then already complete, sends its marker at once, and the far end, which sees that marker but never the ready word, still sends its own.
 It also lets an end whose flags dropped while the far end switched send its own marker once it is ready again.
 
 Two ends that are both ready in phase 3B, and stay so, both switch.
-Let D be the latency of the pattern detector in symbols (47 bits of a repeated word, since a 32-bit run of a 16-bit window needs 16 + 31 bits), M the 32 bits of the marker, and R = ``ready_count``.
-Counted from the later of the two entries to readiness, the later end's ready pattern is present at the earlier end after D + 1 symbols, and either end has then sent its marker within R + 2 more, so both ends have sent their markers within D + R + M + 4 symbols and taken the far marker within another M + 1.
+Let D be the latency of the pattern detector in symbols (48, since a 32-bit run of a 16-bit window needs 16 + 32 bits of the word), M that of the marker (33) and R = ``ready_count``.
+Counted from the tick at which the later end is ready, both ends have sent their marker within D + max(R, M) + 3 symbols, and both have taken the far end's marker within M + 1 more.
+The later end's ready word reaches the earlier end after D symbols, and its ready count or the far marker then decides.
+At the defaults that is 307 and 341 symbols.
+
 The switch reaches gdf_dfe in time when the bits of a symbol come to the sequencer less than ``DATA_SWITCH_GAP`` symbols, less 3 cycles, after gdf_dfe has sliced it.
 gdf_stream gives the bits 2 cycles after the decision, so the budget holds by a wide margin.
 
