@@ -100,6 +100,11 @@ A later review of the plan added the cases marked L.
      - deviation
      - No slip. The realign of R4 is kept.
      - ``ec_realign``
+   * - R18
+     - The master becomes ready long after the slave, whose ready count is complete, so the master sends its marker at once. The slave then sees only the marker and data, never the master's ready pattern, so it never sends its own marker and phase 3B times out on every attempt.
+     - high
+     - A far-end marker counts as far-end ready, so an end that sees the marker sends its own as soon as it is ready.
+     - ``tlm_seq_ready`` (ends ready far apart in both orders), formal ``seq_pair`` and its simulation twin ``seq_pair``
    * - L1
      - A phase step leaves about -37 dB of the echo. At 40 dB loop loss the decisions then fail, the burst freeze stops the canceller that must remove the error, and the link retrains. A slave's echo path also moves for a few symbols after each step, because DAC samples sent before the step keep their old timing.
      - high
@@ -130,3 +135,8 @@ A later review of the plan added the cases marked L.
      - medium
      - The offered beat sits in an output register that only the hard reset clears.
      - formal ``stream_rx``, ``tlm_stream``, the port checks of every link test
+   * - L7
+     - Both ends hand over to the equalizer detector in phase 3B and travel from the M&M lock to their tracking point in full duplex. Every master step on the way costs echo cancellation, and the slave's travel also moves the phase of the master's received signal.
+     - high
+     - Each end hands over, finishes the beta ramp and settles in its own receive-alone stage (slave phase 1, master phase 2), and keeps the equalizer detector from then on. The master dithers its phase at the end of 3A to learn its step taps.
+     - ``tlm_seq``, ``tlm_ted``, ``tlm_tloop``. Cold start on the link is open (known issues)

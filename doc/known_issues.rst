@@ -8,7 +8,7 @@ Every other failure fails the run.
 Failing checks
 --------------
 
-* ``test-link_cold_start`` fails. Both ends reach data mode in about 104,000 symbols and pass data without unmarked errors for about 26,000 symbols, then the master's slicer SNR falls from 28 to 24 dB and its margin monitor retrains the link. The master's timing loop keeps stepping in tracking, because the beta table entry and the c[-1] the equalizer reaches at that phase differ, and each step costs echo cancellation (see the echo item below).
+* ``test-link_cold_start`` fails. With the handover in receive-alone acquisition the slave settled in phase 1 and left it at about 67,000 symbols, the master left phase 2 at about 110,000 and its phase 3A, dither included, at about 147,000, and the slave entered data mode at 158,207 symbols. The master's slicer SNR then fell from 23 to 19.5 dB in 3B, its echo-converged and margin flags stayed low, and 3B timed out at 187,000 symbols. Its canceller does not yet use ``mode.ec_step_en``, so the eight dither steps at the end of 3A and the four loop steps in 3B each cost about -37 dB of the echo (see the echo item below).
 * ``test-link_reset_hard_master`` fails for the same reason, before the reset under traffic is reached with a settled link.
 * ``test-link_reset_hard_slave`` fails for the same reason.
 * ``test-link_reset_soft_master`` fails for the same reason.
@@ -42,13 +42,21 @@ Design weaknesses
 * The receive stream delays beats by 64 decisions, so a burst window above 64 is marked for its last 64 decisions only.
 * Synthesis reports that an unknown value can reach ``o_sym_level`` of ``gdf_tx`` and from there the echo canceller's lanes. Inside ``gdf_tx`` the equivalence check covers it, and the path between units is not checked.
 * The monitor's SNR reads 217 for a few cycles after a reset before it settles, and the specification does not define it there.
-* Several cycle-level details are not yet in the specifications: the cycle at which ``cfg.agc`` fields are read, the leak counter of the canceller at a zero interval, ``ted_sel`` code 3, and the cycle of ``o_sat_dac``.
+* Several cycle-level details are not yet in the specifications: the cycle at which ``cfg.agc`` fields are read, the leak counter of the canceller at a zero interval, and the cycle of ``o_sat_dac``.
 * The model's package reader cannot read typed constants such as ``SCR_TAPS``, so the scrambler test takes the taps from the specification.
+* The check that two ready ends both switch (formal ``seq_pair``) is bounded, to 48 cycles, and runs with a stand-in detector at one symbol of latency and a ready count of at most 2. The bounds for the real detector follow from the argument in the sequencer specification, and the test ``seq_pair`` measured them in one run.
+* The same check assumes that no detector reports the ready word or the marker before phase 3B unless the far end sends it. If noise completed a 32-bit run of the ready word while an end was still in 3A, that end could send its marker before the far end reaches 3B, the far end would miss it, and 3B would time out.
+* A slave must settle in phase 1 before the master goes silent, or its stage returns to WAIT and phase 1 times out. The sequencer does not bound the beta ramp, so a ramp more than about 10,000 symbols longer than the budget in the sequencer specification retrains.
+* The sequencer has no path for loops on which the sign-LMS equalizer cannot follow the phase to the tracking point (on loop3 and loop4 the optimum lies 0.8 and 1.2 UI before the M&M lock). The walk of a tabled number of steps that the plan names is neither specified nor built.
+* An odd ``CFG_DITHER.STEPS`` leaves the master one step from where the dither started. Nothing enforces an even count.
+* Between the master going silent and the slave's loss-of-signal flag (``los_time`` symbols) the slave's equalizer adapts on noise and its tracking loop follows c[-1] + beta.
 
 Not built or not run
 --------------------
 
 * The test plan has no cover points, so coverage reports lines and branches only.
+* After the receive-alone handover only ``test-link_cold_start`` was run on the link. The other link tests, the replays and ``make coverage`` and ``make mutants`` were not run again.
+* No formal cover run reaches the end of the ready exchange in ``seq_pair``. That the check can fail is shown by the planted fault of design review R18 instead.
 * No formal cover reaches phase 4 or the first received beat.
 * No layout of the whole block, no equivalence check of the whole block, no LVS and no full sign-off DRC (see the physical design notes).
 * The synthesized netlist runs only the reset test, not a top-level functional test.

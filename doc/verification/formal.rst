@@ -21,9 +21,9 @@ A proof passes only when the solver reports PASS.
 A counterexample, an induction that does not close within the depth, an error or the time limit (``FORMAL_TIMEOUT``, 900 s) fails it.
 Results go to ``build/formal``, with the solver's log and any trace of each proof.
 
-Every proof uses the engine ``smtbmc yices`` in prove mode, that is, a base case and k-induction to the depth in the file.
-Each proof below closes by induction, so it holds for every reachable state and not only up to the depth.
-The whole target takes about two minutes, most of it the two stream proofs.
+Every proof but ``seq_pair`` uses the engine ``smtbmc yices`` in prove mode, that is, a base case and k-induction to the depth in the file.
+Each of them closes by induction, so it holds for every reachable state and not only up to the depth.
+``seq_pair`` is a bounded check (``abc bmc3``), described with its property below, and it takes most of the target's time.
 
 .. list-table::
    :header-rows: 1
@@ -51,8 +51,13 @@ The whole target takes about two minutes, most of it the two stream proofs.
    * - ``seq``
      - ``gdf_seq`` with ``gdf_seq_pattern``, 20-bit timers
      - 12
-     - 23
+     - 30
      - proved by k-induction
+   * - ``seq_pair``
+     - two ``gdf_seq``, a master and a slave, with a stand-in pattern detector
+     - 48
+     - 2 and both units' own
+     - no failure within the depth (bounded)
    * - ``tloop``
      - ``gdf_tloop`` as shipped
      - 12
@@ -136,7 +141,36 @@ Phase 4 has no timer and is left by a retrain only.
    * - 3B
      - ``p3b_limit``
 
+A master's 3A has two stages: ``p3a_time`` + 1 symbols on the canceller and then the dither stage, whose own count times out at ``p3a_time``.
+Its bound is therefore 2 ``p3a_time`` + 1, and the harness also states that in the dither stage the phase count is ``p3a_time`` + 1 more than the stage count.
 A retrain in the quiet state starts its count again, so software that keeps retraining holds the end quiet.
+
+Two ready ends both switch
+~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The switch to data is a property of two ends, so ``seq_pair`` joins a master and a slave sequencer (``dv/formal/gdf_seq_pair.sv``) through a channel in each direction.
+
+* Both ends take the same receive tick.
+  Their symbol rates differ by at most 100 ppm, so over the bound their symbol counts differ by less than one.
+* Each end's pattern detector is replaced by a stand-in whose reports the harness decides through the bit index.
+  In the end's phase 3B it reports exactly what the far end sends: a word once the far end has sent it for D symbols since the end last cleared its detector, and the marker M symbols after the far end started it, unless the end cleared its detector in between.
+  Before 3B it may miss anything and report the other words at will, but it never reports the ready word or the marker that the far end does not send.
+* A transmitter raises ``i_tx_data_active`` M + 1 symbols after its marker starts.
+* The configuration is fixed after reset, with no 3B time limit and ``ready_count`` (R) at most 2.
+  No retrain command, apply, overrun or burst arrives, there is no loss of signal from 3A on, and an end's flags stay up once it is ready in 3B.
+  The other inputs are free, which lets the ends reach 3B in any order and far apart.
+
+Counted from the tick at which the later of the two ends is ready in 3B, both ends have sent their marker within D + max(R, M) + 3 symbols and taken the far end's marker (``o_slice_switch``) within M + 1 more, as the sequencer's specification states.
+The check runs at D = M = 1, so the bounds are 6 and 8 symbols, to a depth of 48 cycles.
+It covers every trace of that length, in which both ends are ready from cycle 18 at the earliest.
+It is bounded, so a longer trace, or a larger D, M or R, is covered by the argument that the ready exchange only counts symbols and waits on the detector's reports, not by the proof.
+A copy of ``gdf_seq`` with the marker taken out of far-end ready (the fault of design review R18) fails the check at cycle 36: the end that sees only the marker never sends its own.
+
+The simulation twin is the test ``seq_pair``.
+It runs the same module with the real pattern detector and a bit channel of one descrambled bit a symbol (the word most significant bit first, the marker, the idle gap, then noise), with D = 48, M = 33 and R = 10, and its concurrent assertions check both bounds.
+Each end hears loss of signal while the far end is silent, and in 3B it becomes ready after a random delay of 2 or 60 to 200 symbols, so the ends become ready far apart in both orders.
+In 24 sessions the ends became ready far apart 13 times, 10 with the master first and 3 with the slave first.
+The worst cases were 66 symbols to both markers and 99 to both receiver switches, against bounds of 84 and 118.
 
 Phase-step handshake
 ~~~~~~~~~~~~~~~~~~~~
@@ -209,6 +243,8 @@ The others are proved only here so far.
      - ``gdf_seq``, retrain that does not go quiet (the phase order, the cause and the quiet count have none)
    * - phase timers bound each stay
      - none
+   * - two ready ends both switch
+     - ``gdf_seq_pair``, both bounds, run by the test ``seq_pair`` with the real pattern detector
    * - request held, direction stable, request low after its ack
      - ``gdf_tloop``, the first three handshake assertions
    * - one step per receive symbol
