@@ -164,7 +164,7 @@ module gdf_seq
   logic p2_limit_r;
   logic p3a_done_r;
   logic p3b_limit_r;
-  logic handover_r;  // stage count
+  logic handover_r;  // stage count past handover_time
   logic settle_done_r;
   logic dither_limit_r;
   logic agc_done_r;  // phase count, master phase 1
@@ -783,6 +783,17 @@ module gdf_seq
       i_cfg.seq.quiet_time
   )))
   else $error("gdf_seq: quiet state left before its time");
+
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_mode.tloop_dither |->
+      (o_mode.master && (o_mode.phase == PHASE_3A)))
+  else $error("gdf_seq: dither outside a master's phase 3A");
+
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_mode.ec_step_en |-> o_mode.master)
+  else $error("gdf_seq: step taps enabled at a slave");
+
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) ((o_mode.phase == PHASE_3A) ||
+      (o_mode.phase == PHASE_3B) || (o_mode.phase == PHASE_4)) |-> (o_mode.ted_sel != TED_MM_X))
+  else $error("gdf_seq: full duplex on the acquisition detector");
 `endif
 
   // One-expression forms for the formal proof
