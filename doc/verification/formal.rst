@@ -119,6 +119,8 @@ Sequencer
      - the phase only moves forward by one (quiet, 1, 2, 3A, 3B, 4) or back to the quiet state, a retrain event always shows the quiet state with a cause other than none, and the quiet state is left only once its count has reached ``quiet_time``
    * - phase timers bound each stay
      - the count of ticks since the phase was entered, kept by the harness from the ports, equals the sequencer's ``cnt_r`` and never passes the phase's limit while the timer settings are unchanged since reset
+   * - dither and step taps at a master
+     - ``tloop_dither`` is set only in a master's phase 3A, and ``ec_step_en`` only at a master
 
 The bound is therefore T + 1 receive symbols in a phase with limit T, with T the setting in the table below, and it holds for every 20-bit setting.
 Phase 4 has no timer and is left by a retrain only.
@@ -243,6 +245,8 @@ The others are proved only here so far.
      - ``gdf_seq``, retrain that does not go quiet (the phase order, the cause and the quiet count have none)
    * - phase timers bound each stay
      - none
+   * - dither and step taps at a master
+     - ``gdf_seq``, dither outside a master's phase 3A, and step taps enabled at a slave
    * - two ready ends both switch
      - ``gdf_seq_pair``, both bounds, run by the test ``seq_pair`` with the real pattern detector
    * - request held, direction stable, request low after its ack
