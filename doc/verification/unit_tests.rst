@@ -149,11 +149,11 @@ Every output is compared in every cycle, except where the list says otherwise.
    * - test
      - stimulus and checks
    * - ``tlm_ted``
-     - decisions every 1 to 31 clocks with random levels, x, z, c[-1] and index, detector switches, random settings and tables; te, its saturation and the effective beta
+     - decisions every 1 to 31 clocks with random levels, x, z, c[-1] and index, detector switches, random settings and tables, ``ted_sel`` code 3; te, its saturation, the effective beta and beta settled; it must see beta settle and a decision with code 3
    * - ``tlm_ted_bounds``
      - the same checks with decisions every 1 to 4 clocks, frequent detector switches, c[-1] of -32768, -32767, -32766, 0 or 32767, and a beta target of exactly the slew from beta or one LSB either side of it; it must reach at least one handover at c[-1] = -32767 and one ramp of exactly the slew
    * - ``tlm_tloop``
-     - errors every 20 to 64 clocks, an acknowledging front end with random delays and stray acks, random gears, shifts, dead band, interval and mode; request, direction, step done, realign, count, saturation, and the frequency estimate at each error
+     - errors every 20 to 64 clocks, an acknowledging front end with random delays and stray acks, random gears, shifts, dead band, interval and mode, short random dither windows and every 40,000 cycles a whole dither of up to 8 steps; request, direction, step done, dither done, realign, count, saturation, and the frequency estimate at each error. In each whole dither the steps must alternate from positive, each must come at least ``dither_interval`` receive symbols after the previous ack, done must come with exactly ``dither_steps`` steps and no request, and P - A must be what it was at the start
    * - ``tlm_rxfe``
      - a tone with offset and noise at strobe spacings of 5 to 48 clocks, PGA codes changed after the symbol strobe, sample phase changes, shifts changed in a pause of the strobes; symbol strobe, sample, index and ADC power, saturation pulse counts
    * - ``tlm_rxfe_bounds``
@@ -165,9 +165,11 @@ Every output is compared in every cycle, except where the list says otherwise.
    * - ``tlm_stream``
      - transmit beats, pops at the symbol pace, constellation applies in and out of data mode, decisions of random levels on the grid of the slicing constellation with data flag, codes, inversion and suspect marks, receive backpressure, hard and soft resets; ready, FIFO head, drained and the events before the edge, the bits, their index and the receive beat with its marks after it
    * - ``tlm_seq``
-     - a scripted far end that follows this end's phase with noise, idle, its patterns (sometimes complemented), the marker and data, flags that drop now and then, random retrain pulses and role changes, small timers; the mode vector, slicer switch and index, data mode, cause and events in every cycle
+     - a scripted far end that follows this end's phase with noise, idle, its patterns (sometimes complemented), the marker and data, flags that drop now and then, random retrain pulses and role changes, small timers, handover and settle times, beta settling a few ticks after the handover and dropping now and then, a dither that ends after a few ticks or never; the mode vector, slicer switch and index, data mode, cause and events in every cycle. It must see the tracking detector in phases 1 and 2 and a master leave its dither stage
    * - ``tlm_seq_ready``
-     - the same with the far end's marker held until tick 200 of phase 3B, so each end sends its own marker on the ready count alone; it must do so at least once
+     - the same with fewer retrain pulses, and in 3B in turn: the far end's marker held until tick 200, so the end sends its own on the ready count alone; this end ready at once and the far end sending not-ready for 110 to 210 ticks and then its marker without the ready word; the far end ready at once and this end ready after 110 to 210 ticks, the far end answering its marker. Both far-apart orders must reach data mode, the first with this end's marker after the far marker and the second with it at once
+   * - ``seq_pair``
+     - two sequencers joined by a bit channel into the real pattern detectors (``dv/formal/gdf_seq_pair.sv``), ready in 3B after 2 or 60 to 200 symbols each, 24 sessions; the concurrent assertions of the two-end switch bounds and the sequencer's own, and the far-apart readiness must occur in both orders
    * - ``tlm_mon``
      - receive samples, residuals and decisions of random power, large marks, g exponents and shifts, random settings and mode; averages (the canceller error power included), SNR, flags and burst outputs, snapshot requests with random unit read data, the capture sequence and the RAM read port (the SNR is not compared in the first seven cycles after reset, nor a RAM word before the first capture writes it)
 
