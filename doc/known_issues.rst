@@ -8,7 +8,7 @@ Every other failure fails the run.
 Failing checks
 --------------
 
-* ``test-link_cold_start`` fails. With the handover in receive-alone acquisition the slave settled in phase 1 and left it at about 67,000 symbols, the master left phase 2 at about 110,000 and its phase 3A, dither included, at about 147,000, and the slave entered data mode at 158,207 symbols. The master's slicer SNR then fell from 23 to 19.5 dB in 3B, its echo-converged and margin flags stayed low, and 3B timed out at 187,000 symbols. Its canceller does not yet use ``mode.ec_step_en``, so the eight dither steps at the end of 3A and the four loop steps in 3B each cost about -37 dB of the echo (see the echo item below).
+* ``test-link_cold_start`` fails. With the handover in receive-alone acquisition the slave settled in phase 1 and left it at about 67,000 symbols, the master left phase 2 at about 110,000 and its phase 3A, dither included, at about 147,000, and the slave entered data mode at 158,207 symbols. The master's slicer SNR then fell from 23 to 19.5 dB in 3B, its echo-converged and margin flags stayed low, and 3B timed out at 187,000 symbols. Its canceller does not yet use ``mode.ec_step_en``, so the eight dither steps at the end of 3A and every loop step in 3B (four between 161,000 and 186,000 symbols) cost about -37 dB of the echo each (see the echo item below).
 * ``test-link_reset_hard_master`` fails for the same reason, before the reset under traffic is reached with a settled link.
 * ``test-link_reset_hard_slave`` fails for the same reason.
 * ``test-link_reset_soft_master`` fails for the same reason.
