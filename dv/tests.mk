@@ -82,6 +82,7 @@ TESTS += tlm_stream
 TESTS += tlm_stream_session
 TESTS += tlm_seq
 TESTS += tlm_seq_ready
+TESTS += seq_pair
 include dv/tlm/tlm.mk
 
 TESTS += replay_master
