@@ -4,6 +4,7 @@ Design review
 The plan was reviewed before design work by reading it against the requirements and working concrete cases through it.
 Each row gives the failing case that the review found, its severity, the fix now in the design, and the test or run that covers it.
 A later review of the plan added the cases marked L.
+The change that moved the handover into receive-alone acquisition and added the canceller's step taps was reviewed in the same way (R18 to R22), and so was the change that holds the loop integrator during the receive-alone travel and in a master (R23 to R31).
 "Open" in the last column means that no test covers the case yet, and the known-issues list names it.
 
 .. list-table::
@@ -109,7 +110,7 @@ A later review of the plan added the cases marked L.
      - A phase step leaves about -37 dB of the echo. At 40 dB loop loss the decisions then fail, the burst freeze stops the canceller that must remove the error, and the link retrains. A slave's echo path also moves for a few symbols after each step, because DAC samples sent before the step keep their old timing.
      - high
      - Not built. The master has a dead band and a minimum step interval and the canceller a raised gear after each step. Correction taps that learn the echo change per step would cost about 3,800 flops.
-     - open
+     - ``ec_step_taps`` (step taps built, see R19 and R20)
    * - L2
      - Idle ones on an all-ones scrambler state keep the state all ones, so the line sends one level, the far end loses timing and retrains.
      - medium
@@ -140,3 +141,73 @@ A later review of the plan added the cases marked L.
      - high
      - Each end hands over, finishes the beta ramp and settles in its own receive-alone stage (slave phase 1, master phase 2), and keeps the equalizer detector from then on. The master dithers its phase at the end of 3A to learn its step taps.
      - ``tlm_seq``, ``tlm_ted``, ``tlm_tloop``. Cold start on the link is open (known issues)
+   * - R18
+     - The master becomes ready long after the slave, so it sends its marker at once. The slave then sees only the marker and data, never the ready pattern for its count, so it never sends its own marker and phase 3B times out on every attempt.
+     - high
+     - A far-end marker counts as far-end ready. Two ready ends both switch within a stated number of symbols.
+     - ``tlm_seq_ready`` (ends ready far apart, both orders), the two-sequencer proof ``seq_pair`` and its SVA twin
+   * - R19
+     - Step taps that leak like the coefficients decay between master steps, which can be a second apart in data mode, so the next step goes uncompensated and the link retrains.
+     - high
+     - The step taps have their own leak control, off by default, and saturate.
+     - ``ec_step_taps`` (a step after 40,000 step-free symbols keeps the residual within 3 dB)
+   * - R20
+     - Step taps learned at the phase-1 receive phase are the echo slope at the wrong phase once phase 2 has moved the master by up to half a UI, and on a cosine lobe they compensate worse than none.
+     - high
+     - The master dithers at the end of 3A, after its canceller has re-converged at its tracking point, and learning goes on after every later master step.
+     - ``ec_step_taps`` (echo sampled at moving phases), ``tlm_seq`` (dither stage), ``link_cold_start`` (echo return loss enhancement at the master)
+   * - R21
+     - Each direction opening on its own contradicts rows that keep the ports shut outside data mode, so beats accepted between the two entries are never delivered and the first-beat bit lands late.
+     - medium
+     - One definition of an open direction used by every unit, the first-beat bit on the first beat of each receive opening, underruns counted only while the transmit direction is open.
+     - ``tlm_stream``, ``tlm_stream_session``, the link scoreboard's session rule
+   * - R22
+     - The attenuation estimate changes source at full duplex, so the beta index moves in 3A or 3B, both ends travel in full duplex, and the slave's travel moves the master's received signal.
+     - medium
+     - One estimate from log2 of g and the held normalization shift in every phase after the equalizer has converged.
+     - ``tlm_agc`` (estimate and index unchanged across the entry to full duplex), the beta index in the ``link_cold_start`` trace
+   * - R23
+     - The slave's crystal is 100 ppm off on a low-rate loop and M&M has not finished pulling in at the handover count. The held integrator keeps a 2 ppm error, which the proportional path carries as a standing phase error, and the slave's flywheel in phase 2 drifts by about 8 steps over a 32,000-symbol phase 2. Its pull-back in 3A moves the master's received phase while the master's loop is frozen.
+     - high
+     - Not built. A handover that also waits for the frequency estimate to hold still (its change over 4,096 symbols below about 0.2 ppm) would fix it, with the flywheel budget stated in the specification.
+     - open (known issues)
+   * - R24
+     - The master's proportional-only loop ends its travel offset by the slave's flywheel error divided by the loop gain, about 4 steps at 16 ppm.
+     - medium
+     - Mostly fixed by R23. The master's integrator is held at zero, so its own pull-in transient cannot add to it.
+     - open, with R23
+   * - R25
+     - A settle condition on the band of c[-1] + beta with the integrator held can never be met when a standing error of 1 to 2 ppm remains, and activation repeats for ever.
+     - medium
+     - The settle condition is the end of the ramp and a fixed ``settle_time``, not a band.
+     - ``tlm_seq`` (settle count)
+   * - R26
+     - The dither starts when the canceller has re-converged, and if the 3A timer ends the dither after an odd number of steps the master is left one step off its tracking point with step taps learned from part of the dither.
+     - medium
+     - The master leaves 3A only after ``i_dither_done``, and a dither stage that reaches ``p3a_time`` retrains. The defaults (4 steps of 4,160 symbols) fit the limit with 3,300 symbols to spare.
+     - ``tlm_seq``, ``tlm_tloop`` (dither), sequencer proof of the dither stage
+   * - R27
+     - An AGC index move in tracking ramps beta with the slave's integrator running, which overshoots by about a quarter step and decays over about 8,000 symbols.
+     - low
+     - Not built. The ramp runs at one C LSB a symbol, and the overshoot is within the master's dead band.
+     - open (known issues), ``link_agc_step_master``, ``link_agc_step_slave``
+   * - R28
+     - A retrain or reset during the slave's held travel leaves the integrator held if the hold is a latch.
+     - low
+     - The hold is derived from the stage and the settle state of the current mode, which the quiet state clears.
+     - ``tlm_seq`` (mode vector against the model at every tick)
+   * - R29
+     - A decision-error burst during a beta ramp freezes c[-1] while beta keeps ramping, so the proportional path moves the phase without feedback, about 1.3 steps over 2,000 symbols.
+     - low
+     - Not built.
+     - open (known issues)
+   * - R30
+     - The beta index comes from log2 of g, which changes with the sampling phase during the travel, so the index can move and restart the ramp.
+     - low
+     - Not built. The index keeps its hysteresis of 2 dB.
+     - open (known issues)
+   * - R31
+     - Two master steps of opposite sign within one learning window add the second step's residual to the first step's taps with the wrong sign.
+     - low
+     - A step inside the window restarts the window with its own direction, and the master's minimum step interval equals the window (4,096 updates).
+     - ``ec_random`` (steps of both directions against the model)

@@ -1040,7 +1040,7 @@ The configuration path names the field of ``cfg_t`` that the register drives.
    * - CFG_TLOOP
      - 15:8
      - MIN_STEP_INTERVAL
-     - 0x10
+     - 0x20
      - master minimum spacing of step requests in full duplex, 128 updates (``cfg.tloop.min_step_interval``)
    * - CFG_QUIET_TIME
      - 19:0
@@ -1095,7 +1095,7 @@ The configuration path names the field of ``cfg_t`` that the register drives.
    * - CFG_HANDOVER_TIME
      - 19:0
      - VALUE
-     - 0x8CA0
+     - 0x4E20
      - symbols (``cfg.seq.handover_time``)
    * - CFG_READY_COUNT
      - 15:0
@@ -1180,17 +1180,17 @@ The configuration path names the field of ``cfg_t`` that the register drives.
    * - CFG_DITHER
      - 7:0
      - STEPS
-     - 8
+     - 4
      - alternating single steps, even, 0 off (``cfg.tloop.dither_steps``)
    * - CFG_DITHER
      - 31:16
      - INTERVAL
-     - 0x840
+     - 0x1040
      - receive symbols from the ack of a dither step to the next (``cfg.tloop.dither_interval``)
    * - CFG_SETTLE_TIME
      - 19:0
      - VALUE
-     - 0xFA0
+     - 0x2EE0
      - symbols (``cfg.seq.settle_time``)
    * - CFG_BETA
      - 15:0

@@ -252,7 +252,7 @@ REGS = [
         shifts4("SHIFT", "tloop.ki_shift", [31, 6, 10, 16], "integral shift")),
     Reg("CFG_TLOOP", 0x140, "RW", "master loop step control", [
         f("DEAD_BAND", 0, 8, 96, "master phase error below this sends no step in full duplex, 1/64 step", "tloop.dead_band"),
-        f("MIN_STEP_INTERVAL", 8, 8, 16, "master minimum spacing of step requests in full duplex, 128 updates",
+        f("MIN_STEP_INTERVAL", 8, 8, 32, "master minimum spacing of step requests in full duplex, 128 updates",
           "tloop.min_step_interval"),
     ]),
     timer("CFG_QUIET_TIME", 0x144, "seq.quiet_time", 4096, "quiet time before activation"),
@@ -265,7 +265,7 @@ REGS = [
     timer("CFG_GEAR_TIME1", 0x160, "seq.gear_time_1", 4000, "symbols into a phase at which gear 1 starts"),
     timer("CFG_GEAR_TIME2", 0x164, "seq.gear_time_2", 12000, "symbols into a phase at which gear 2 starts"),
     timer("CFG_GEAR_TIME3", 0x168, "seq.gear_time_3", 32000, "symbols into a phase at which gear 3 starts"),
-    timer("CFG_HANDOVER_TIME", 0x16C, "seq.handover_time", 36000,
+    timer("CFG_HANDOVER_TIME", 0x16C, "seq.handover_time", 20000,
           "receive-alone adapt symbols before the equalizer detector"),
     Reg("CFG_READY_COUNT", 0x170, "RW", "far-end ready symbols before the marker", [
         f("VALUE", 0, 16, 256, "symbols", "seq.ready_count"),
@@ -299,10 +299,10 @@ REGS = [
           "ec.step_learn_window"),
     ]),
     Reg("CFG_DITHER", 0x194, "RW", "master phase dither at the end of phase 3a", [
-        f("STEPS", 0, 8, 8, "alternating single steps, even, 0 off", "tloop.dither_steps"),
-        f("INTERVAL", 16, 16, 2112, "receive symbols from the ack of a dither step to the next", "tloop.dither_interval"),
+        f("STEPS", 0, 8, 4, "alternating single steps, even, 0 off", "tloop.dither_steps"),
+        f("INTERVAL", 16, 16, 4160, "receive symbols from the ack of a dither step to the next", "tloop.dither_interval"),
     ]),
-    timer("CFG_SETTLE_TIME", 0x198, "seq.settle_time", 4000,
+    timer("CFG_SETTLE_TIME", 0x198, "seq.settle_time", 12000,
           "receive-alone tracking after the beta ramp before the stage may end"),
     Reg("CFG_BETA", 0x200, "RW", "beta table, one entry a register", [
         f("VALUE", 0, 16, 0, "beta, Q2.14, reset of entries 0 to 15: "

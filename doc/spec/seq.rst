@@ -85,7 +85,12 @@ In full duplex and in data mode the phase then moves only to track.
 * The stage is settled at a tick in ADAPT (not its entry) with s >= ``handover_time``, ``i_beta_settled`` high and q >= ``settle_time``, that is, once the ramp has ended and the loop has tracked ``settle_time`` more symbols on the final beta.
   "Settled" then holds until the stage leaves ADAPT, so a beta index that moves afterwards, or a far end that falls silent before the loss-of-signal flag, does not undo it.
 
-The handover should come once the equalizer is at its final gear (``handover_time`` >= ``gear_time_3``), because the tracking loop must stay slower than the FFE follows c[-1].
+* From the handover until the stage is settled, ``tloop_int_freeze`` is set, so only the proportional path moves the phase and the loop's frequency estimate keeps the value that M&M acquisition learned.
+
+The handover comes at gear 2 of the equalizer and the loop (``gear_time_2`` <= ``handover_time`` < ``gear_time_3``), after M&M has locked.
+At gear 3 the sign-LMS FFE moves c[-1] about 16 times more slowly, and link runs with the handover at gear 3 showed c[-1] lagging the travel, the loop overshooting by 30 to 70 steps and the slicer SNR falling to 6 to 11 dB.
+The travel is a phase ramp, which an integrating loop learns as a frequency.
+With the integrator running, link runs ended the travel with the slave's estimate 9 ppm off, which took tens of thousands of symbols at gear 3 to unwind and made the slave's flywheel in phase 2 drift.
 A phase whose count s reaches its limit before the stage settles times out as before.
 
 Phases
@@ -222,7 +227,7 @@ The mode vector
    * - ``tloop_flywheel``
      - slave phase 2
    * - ``tloop_int_freeze``
-     - master phase 3A, where the loop is also disabled
+     - a master in every phase, and stage ADAPT from the handover until the stage is settled
    * - ``tloop_dither``
      - master in the dither stage of 3A
    * - ``rx_invert``
@@ -377,11 +382,11 @@ The defaults below are the reset values of the registers.
      - 4,000, 12,000, 32,000
      - gear schedule, with 4,000 symbols of gear 0 for the equalizer to open the eye while the timing loop is held
    * - ``handover_time``
-     - 36,000
-     - stage ADAPT before the equalizer detector, 4,000 symbols into the final gear
+     - 20,000
+     - stage ADAPT before the equalizer detector, 8,000 symbols into gear 2, where M&M has locked
    * - ``settle_time``
-     - 4,000
-     - tracking on the final beta before the stage may end, about three time constants of the loop at gear 3
+     - 12,000
+     - tracking on the final beta before the stage may end, which covers the proportional travel of about 40 steps at gear 2 seen on reference loop 1
    * - ``ready_count``
      - 256
      - far-end ready before the marker
@@ -395,16 +400,16 @@ The defaults below are the reset values of the registers.
 Cold-start budget
 ~~~~~~~~~~~~~~~~~
 
-A receive-alone stage settles about 2,002 + 36,001 + B + 4,001 symbols after the far end's signal appears, where B is the length of the beta ramp.
+A receive-alone stage settles about 2,002 + 20,001 + B + 12,001 symbols after the far end's signal appears, where B is the length of the beta ramp.
 At a ``beta_slew`` of 1, B is the distance in C LSB from -c[-1] at the M&M lock to the table entry, which is at most about 7,500 on the reference loops (38 steps of 190 LSB on loop2 without NEXT).
-The stage therefore settles within about 49,500 symbols.
+The stage therefore settles within about 41,500 symbols.
 
 * The slave settles within the master's phase 1 of 60,001 symbols, with about 10,000 to spare.
 * The master's phase 2 adds the slave's loss-of-signal time (1,000 symbols) before its own stage starts, so it ends after about 50,500 symbols, within ``p2_limit``.
-* The master's 3A takes 20,001 symbols and then the dither, 8 steps of 2,112 symbols (about 16,900).
+* The master's 3A takes 20,001 symbols and then the dither, 4 steps of 4,160 symbols (about 16,700), which fits the dither stage's limit of ``p3a_time``.
 * Phase 3B is the ready exchange, a few hundred symbols plus ``ready_count``.
 
-At the defaults a cold start therefore takes about 4,097 + 60,001 + 50,500 + 36,900 + 1,000 = 152,500 symbols of the master.
+At the defaults a cold start therefore takes about 4,097 + 60,001 + 42,500 + 36,700 + 1,000 = 144,300 symbols of the master, and ``make test-link_cold_start`` measured 155,000 symbols.
 Even with phase 2, the dither stage and 3B at their limits, it takes at most 4,097 + 60,001 + 80,001 + 40,002 + 40,001 = 224,102 symbols, which stays well under the 300,000-symbol target.
 The dither must fit in its limit (``dither_steps`` x (``dither_interval`` + 2) < ``p3a_time``), and ``handover_time`` + B + ``settle_time`` must stay below ``p1_time`` less ``agc_time`` and a margin for the master's late start.
 

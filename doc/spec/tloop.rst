@@ -239,12 +239,13 @@ Critical damping needs ki close to 2 kp - 2.
 Gear 0 holds the loop, because M&M on the decisions of an equalizer that has not opened the eye is biased, and at the gains of gear 1 the bias walks the phase through whole UIs.
 The sequencer's gear 1 starts after 4,000 symbols, by which a 100 ppm offset has moved the phase by 0.4 UI, within the pull-in range of gear 1.
 The tracking gear keeps the loop slower than the FFE's last gear, which the equalizer detector needs (c[-1] follows a phase change only at the FFE's step rate).
-For the master in full duplex we start with ``dead_band`` = 96 (1.5 steps), which covers the slave's one-step sawtooth, and ``min_step_interval`` = 16 (2,048 updates), which equals the default learning window of the step taps.
+For the master in full duplex we start with ``dead_band`` = 96 (1.5 steps), which covers the slave's one-step sawtooth, and ``min_step_interval`` = 32 (4,096 updates), which equals the default learning window of the step taps.
 The master travels to its tracking point in phase 2, so in full duplex its steps come only from wander, far below one step per learning window.
-A master phase that is held back by the interval keeps the error at the integrator's input, so a longer interval would wind the integrator up.
+The sequencer holds a master's integrator in every phase (``mode.tloop_int_freeze``), so the master's loop is proportional only.
+Its received signal has no frequency to follow, and an integrator would only learn the transient of M&M pull-in and the slave's flywheel error in phase 2 (15 to 17 ppm in link runs) and then unlearn it in full duplex by stepping.
 
-For the dither we start with ``dither_steps`` = 8 and ``dither_interval`` = 2,112, which is the learning window and 64 symbols for the step to reach the canceller's error.
-The 8 steps take about 16,900 symbols, within the sequencer's ``p3a_time`` limit of the dither stage.
+For the dither we start with ``dither_steps`` = 4 and ``dither_interval`` = 4,160, which is the learning window and 64 symbols for the step to reach the canceller's error.
+The 4 steps take about 16,700 symbols, within the sequencer's ``p3a_time`` limit of the dither stage.
 
 Saturation
 ----------

@@ -360,7 +360,9 @@ void SeqModel::set_mode(const Sample& t, const Cfg& cfg, bool entered_phase, boo
   m.tloop_enable = (adapt_stage && master_stage_loop) || (p == kPhase2 && !master_) ||
                    (p == kPhase3a && !master_) || p == kPhase3b || p == kPhase4;
   m.tloop_flywheel = p == kPhase2 && !master_;
-  m.tloop_int_freeze = p == kPhase3a && master_;
+  // Only the proportional path moves the phase during the travel, and a master's
+  // integrator never runs.
+  m.tloop_int_freeze = master_ || (handed_over && !settled_);
   mode_ = m;
   out_.mode = m;
   out_.data_mode = p == kPhase4;

@@ -411,7 +411,7 @@ package gdf_regs_map_pkg;
   localparam int CFG_TLOOP_DEAD_BAND_RESET = 'h60;
   localparam int CFG_TLOOP_MIN_STEP_INTERVAL_LSB = 8;
   localparam int CFG_TLOOP_MIN_STEP_INTERVAL_W = 8;
-  localparam int CFG_TLOOP_MIN_STEP_INTERVAL_RESET = 'h10;
+  localparam int CFG_TLOOP_MIN_STEP_INTERVAL_RESET = 'h20;
 
   // CFG_QUIET_TIME
   localparam int CFG_QUIET_TIME_ADDR = 'h144;
@@ -488,7 +488,7 @@ package gdf_regs_map_pkg;
   localparam int CFG_HANDOVER_TIME_WORD = 27;
   localparam int CFG_HANDOVER_TIME_VALUE_LSB = 0;
   localparam int CFG_HANDOVER_TIME_VALUE_W = 20;
-  localparam int CFG_HANDOVER_TIME_VALUE_RESET = 'h8CA0;
+  localparam int CFG_HANDOVER_TIME_VALUE_RESET = 'h4E20;
 
   // CFG_READY_COUNT
   localparam int CFG_READY_COUNT_ADDR = 'h170;
@@ -579,17 +579,17 @@ package gdf_regs_map_pkg;
   localparam int CFG_DITHER_WORD = 37;
   localparam int CFG_DITHER_STEPS_LSB = 0;
   localparam int CFG_DITHER_STEPS_W = 8;
-  localparam int CFG_DITHER_STEPS_RESET = 'h8;
+  localparam int CFG_DITHER_STEPS_RESET = 'h4;
   localparam int CFG_DITHER_INTERVAL_LSB = 16;
   localparam int CFG_DITHER_INTERVAL_W = 16;
-  localparam int CFG_DITHER_INTERVAL_RESET = 'h840;
+  localparam int CFG_DITHER_INTERVAL_RESET = 'h1040;
 
   // CFG_SETTLE_TIME
   localparam int CFG_SETTLE_TIME_ADDR = 'h198;
   localparam int CFG_SETTLE_TIME_WORD = 38;
   localparam int CFG_SETTLE_TIME_VALUE_LSB = 0;
   localparam int CFG_SETTLE_TIME_VALUE_W = 20;
-  localparam int CFG_SETTLE_TIME_VALUE_RESET = 'hFA0;
+  localparam int CFG_SETTLE_TIME_VALUE_RESET = 'h2EE0;
 
   // CFG_BETA
   localparam int CFG_BETA_ADDR = 'h200;
@@ -755,7 +755,7 @@ package gdf_regs_map_pkg;
       32'h00013051,
       32'h0906041F,
       32'h100A061F,
-      32'h00001060,
+      32'h00002060,
       32'h00001000,
       32'h0000EA60,
       32'h000186A0,
@@ -766,7 +766,7 @@ package gdf_regs_map_pkg;
       32'h00000FA0,
       32'h00002EE0,
       32'h00007D00,
-      32'h00008CA0,
+      32'h00004E20,
       32'h00000100,
       32'h00000FA0,
       32'h08200808,
@@ -776,8 +776,8 @@ package gdf_regs_map_pkg;
       32'h00000000,
       32'h00001002,
       32'h00001000,
-      32'h08400008,
-      32'h00000FA0,
+      32'h10400004,
+      32'h00002EE0,
       32'h00000000,
       32'h00000000,
       32'h00000000,

@@ -476,8 +476,11 @@ module gdf_seq
       mode_nxt.norm_latch  = (ra_nxt == RA_LATCH);
       if (ra_nxt == RA_ADAPT) begin
         mode_nxt.atten_from_g = (gear_ra >= GEAR_W'(2));
+        // The travel to the tracking point is a phase ramp, which the integrator would
+        // learn as a frequency, so only the proportional path moves the phase until settled.
         if (!ra_entry && handover_r) begin
-          mode_nxt.ted_sel = track_sel;
+          mode_nxt.ted_sel          = track_sel;
+          mode_nxt.tloop_int_freeze = !settled;
         end
         mode_nxt.agc_track    = 1'b1;
         mode_nxt.ffe_adapt    = 1'b1;
@@ -575,6 +578,11 @@ module gdf_seq
       end
       default: ;
     endcase
+
+    // The slave sends on the clock it recovers, so a master has no frequency to learn.
+    if (role_nxt) begin
+      mode_nxt.tloop_int_freeze = 1'b1;
+    end
   end
 
   // TICK UPDATE
