@@ -18,8 +18,13 @@ HARNESS_FLAGS := --cc --exe --build --assert --coverage-line --coverage-user
 HARNESS_FLAGS += --x-assign unique --x-initial unique -O2 --build-jobs $(BUILD_JOBS)
 HARNESS_FLAGS += -Wno-fatal -Wno-lint -Wno-style -Wwarn-IMPLICIT -Werror-IMPLICIT --quiet-build
 
+# Cover modules are bound to the units of every build that holds the package. A bind
+# whose unit is not in the build is ignored.
+COVER_FILES := $(filter-out %_bind.sv,$(sort $(wildcard dv/coverage/gdf_cover_*.sv))) dv/coverage/gdf_cover_bind.sv
+cover_files = $(if $(filter -f %/gdf_pkg.sv,$(1)),$(COVER_FILES))
+
 BUILD_ARGS = -Mdir $(T_DIR)/obj --top-module $(T_TOP) -o sim \
-  $(T_FLAGS) $(T_RTL) $(SRAM_MODELS) $(T_FILES) > $(T_DIR)/build.log 2>&1
+  $(T_FLAGS) $(T_RTL) $(SRAM_MODELS) $(call cover_files,$(T_RTL)) $(T_FILES) > $(T_DIR)/build.log 2>&1
 
 # Random initial state, seed, coverage file and watchdog budget
 BINARY_RUN = $(T_DIR)/obj/sim +verilator+rand+reset+2 +verilator+seed+$(T_SEED) \

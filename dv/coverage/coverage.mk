@@ -1,6 +1,7 @@
 # COVERAGE
-# Every test is built with line and branch coverage. make coverage runs the
-# tests, merges the counts of those that passed and reports them by unit.
+# Every test is built with line and branch coverage and the cover modules of
+# dv/coverage. make coverage runs the tests, merges the counts of those that
+# passed and reports lines and branches by unit and the covergroup bins.
 # make coverage-report merges the results of an earlier make test.
 
 COVERAGE_DIR     = $(BUILD)/coverage
@@ -16,5 +17,5 @@ coverage:
 coverage-report:
 	@mkdir -p $(COVERAGE_DIR) $(CHECKS)
 	@python3 dv/coverage/report.py --tests "$(TESTS)" --build $(TEST_BUILD) --list $(RTL_LIST) \
-	  --exclude $(COVERAGE_EXCLUDE) --out $(COVERAGE_DIR) --target $(COVERAGE_TARGET) \
+	  --exclude $(COVERAGE_EXCLUDE) --cover-files "$(COVER_FILES)" --out $(COVERAGE_DIR) --target $(COVERAGE_TARGET) \
 	  --check $(CHECKS)/coverage

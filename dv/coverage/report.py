@@ -1,5 +1,5 @@
 #!/usr/bin/env python3
-"""Merge the simulator's coverage of passing tests and report lines and branches by unit."""
+"""Merge the simulator's coverage of passing tests and report lines, branches and covergroup bins."""
 
 import argparse
 import collections
@@ -28,18 +28,28 @@ def unit_of(path):
 
 
 def read_exclusions(path):
-    """Rows of file, lines, kind and reason. Every row needs a reason."""
+    """Rows of file, lines or bin, kind and reason. Every row needs a reason.
+
+    Line and branch rows give a line or line range. Bin rows (kind bin, or waiting for a
+    bin whose design logic is not built yet) give the covergroup bin as group.point.bin.
+    """
     rows = []
+    bins = {}
     with open(path, encoding="utf-8") as handle:
         for number, line in enumerate(handle, 1):
             if not line.strip() or line.startswith("#"):
                 continue
             fields = line.rstrip("\n").split("\t")
             if len(fields) != 4 or not fields[3].strip():
-                sys.exit(f"{path}:{number}: want file, lines, kind and reason, tab separated")
+                sys.exit(f"{path}:{number}: want file, lines or bin, kind and reason, tab separated")
             file, lines, kind, reason = (field.strip() for field in fields)
+            if kind in ("bin", "waiting"):
+                if lines.count(".") < 2:
+                    sys.exit(f"{path}:{number}: a bin is named group.point.bin")
+                bins[lines] = {"file": os.path.normpath(file), "kind": kind, "reason": reason}
+                continue
             if kind not in ("line", "branch", "both"):
-                sys.exit(f"{path}:{number}: kind must be line, branch or both")
+                sys.exit(f"{path}:{number}: kind must be line, branch, both, bin or waiting")
             match = re.fullmatch(r"(\d+)(?:-(\d+))?", lines)
             if not match:
                 sys.exit(f"{path}:{number}: lines must be N or N-M")
@@ -47,7 +57,7 @@ def read_exclusions(path):
             last = int(match.group(2) or first)
             rows.append({"file": os.path.normpath(file), "first": first, "last": last,
                          "kind": kind, "reason": reason, "used": 0})
-    return rows
+    return rows, bins
 
 
 def excluded(rows, file, line, kind):
@@ -104,6 +114,95 @@ def read_user_points(path):
     return points
 
 
+def read_cover_bins(path):
+    """Covergroup bins, as group.point.bin with the file and the count summed over instances."""
+    bins = collections.OrderedDict()
+    with open(path, encoding="latin-1") as handle:
+        for raw in handle:
+            if not raw.startswith("C '"):
+                continue
+            key, count = raw[3:].rstrip("\n").rsplit("' ", 1)
+            fields = dict(item.split("\x02", 1) for item in key.split("\x01") if "\x02" in item)
+            if fields.get("t") != "covergroup":
+                continue
+            name = fields.get("h", "")
+            if name.count(".") < 2:
+                sys.exit(f"{path}: covergroup bin without a group.point.bin name: {name!r}")
+            entry = bins.setdefault(name, {"file": os.path.normpath(fields.get("f", "")), "count": 0})
+            entry["count"] += int(count)
+    return bins
+
+
+def declared_groups(files):
+    """Covergroup names declared in the cover modules, so that a group no test reached is named."""
+    groups = {}
+    for path in files:
+        with open(path, encoding="utf-8") as handle:
+            for line in handle:
+                match = re.match(r"\s*covergroup\s+(\w+)", line)
+                if match:
+                    groups[match.group(1)] = os.path.normpath(path)
+    return groups
+
+
+def report_bins(bins, rows, out):
+    """Table of cover points with hit, missed, waiting and excluded bins. True when every
+    bin that is neither excluded nor waiting was hit and no bin waits."""
+    names = list(bins) + sorted(name for name in rows if name not in bins)
+    points = collections.OrderedDict()
+    for name in names:
+        group, point, label = name.split(".", 2)
+        entry = points.setdefault(f"{group}.{point}", {"hit": 0, "total": 0, "missed": [], "waiting": [],
+                                                       "excluded": 0})
+        count = bins[name]["count"] if name in bins else None
+        row = rows.get(name)
+        if row and row["kind"] == "bin":
+            entry["excluded"] += 1
+            if count:
+                print(f"coverage: excluded bin {name} was hit {count} times")
+            continue
+        if row and row["kind"] == "waiting":
+            entry["waiting"].append(label)
+            if count:
+                print(f"coverage: waiting bin {name} was hit {count} times, its row can go")
+            continue
+        entry["total"] += 1
+        if count:
+            entry["hit"] += 1
+        else:
+            entry["missed"].append(label)
+
+    table = [("cover point", "bins hit", "waiting", "excluded", "result")]
+    ok = True
+    for point, entry in points.items():
+        point_ok = not entry["missed"] and not entry["waiting"]
+        ok = ok and point_ok
+        result = "pass" if point_ok else ("waiting" if not entry["missed"] else "fail")
+        table.append((point, f"{entry['hit']}/{entry['total']}", str(len(entry["waiting"])),
+                      str(entry["excluded"]), result))
+    widths = [max(len(str(row[i])) for row in table) for i in range(len(table[0]))]
+    with open(os.path.join(out, "cover_points.txt"), "w", encoding="utf-8") as handle:
+        for row in table:
+            text = "  ".join(str(cell).ljust(width) for cell, width in zip(row, widths))
+            print(text)
+            handle.write(text + "\n")
+        handle.write("\n")
+        for point, entry in points.items():
+            for label in entry["missed"]:
+                handle.write(f"{point}.{label} missed\n")
+            for label in entry["waiting"]:
+                handle.write(f"{point}.{label} waiting: {rows[point + '.' + label]['reason']}\n")
+        for name in names:
+            if name in bins:
+                handle.write(f"{name} {bins[name]['count']}\n")
+    hit = sum(entry["hit"] for entry in points.values())
+    total = sum(entry["total"] for entry in points.values())
+    waiting = sum(len(entry["waiting"]) for entry in points.values())
+    print(f"coverage: {hit} of {total} cover bins hit, {waiting} waiting, "
+          f"missed and waiting bins in {os.path.join(out, 'cover_points.txt')}")
+    return ok
+
+
 def percent(hit, total):
     return 100.0 * hit / total if total else 0.0
 
@@ -114,6 +213,7 @@ def main():
     parser.add_argument("--build", required=True, help="test build folder")
     parser.add_argument("--list", required=True, help="file list of the shipped build")
     parser.add_argument("--exclude", required=True)
+    parser.add_argument("--cover-files", required=True, help="cover module sources, space separated")
     parser.add_argument("--out", required=True)
     parser.add_argument("--target", type=float, required=True)
     parser.add_argument("--check", required=True, help="file that gets pass or fail")
@@ -159,7 +259,14 @@ def main():
 
     lines, branches = read_info(info)
     users = read_user_points(merged)
-    exclusions = read_exclusions(args.exclude)
+    exclusions, bin_rows = read_exclusions(args.exclude)
+    cover_bins = read_cover_bins(merged)
+    groups = declared_groups(args.cover_files.split())
+    seen_groups = {name.split(".", 1)[0] for name in cover_bins}
+    absent = sorted(group for group in groups if group not in seen_groups)
+    if not groups:
+        print("coverage: no covergroup declared in the cover files")
+        return verdict(False)
 
     # PER UNIT
     # Every file of the shipped list counts, and so does any other design file that a test
@@ -225,6 +332,12 @@ def main():
 
     with open(os.path.join(args.out, "uncovered.txt"), "w", encoding="utf-8") as handle:
         handle.write("".join(point + "\n" for point in uncovered))
+
+    print()
+    bins_ok = report_bins(cover_bins, bin_rows, args.out)
+    for group in absent:
+        print(f"coverage: covergroup {group} of {groups[group]} has no data in any passing test")
+    ok = ok and bins_ok and not absent
 
     for file in missing:
         print(f"coverage: no data for {file}")
