@@ -413,7 +413,9 @@ void Replay::compare_cycle(const gdf_tlm::InstanceOut& out) {
   expect("front end rate", static_cast<int>(top.o_afe_rate), twin_in_.cfg.common.rate);
 }
 
-// Nets between the units, which the harness build keeps visible at the top level.
+// Nets between the units, which the harness build keeps visible at the top level. A netlist
+// has none of them, so its build (REPLAY_PORTS_ONLY) compares the ports and the snapshot only.
+#ifndef REPLAY_PORTS_ONLY
 void Replay::compare_symbols(const gdf_tlm::InstanceOut& out) {
   const Vgdf_top___024root& net = *top_->rootp;
   expect("decision valid", static_cast<int>(net.gdf_top__DOT__dec_valid), static_cast<int>(out.dec_valid));
@@ -476,6 +478,7 @@ void Replay::compare_symbols(const gdf_tlm::InstanceOut& out) {
   expect("timing error valid", static_cast<int>(net.gdf_top__DOT__te_valid), static_cast<int>(out.te_valid));
   if (out.te_valid) expect("timing error", sign_extend(net.gdf_top__DOT__te, 16), static_cast<int>(out.te));
 }
+#endif
 
 void Replay::record_coefficients() {
   for (uint32_t n = 0; n < kSnapWords; ++n) {
@@ -553,11 +556,15 @@ void Replay::edge_design() {
 
   // TWIN, with the inputs the design has in this cycle
   gdf_tlm::InstanceOut out = twin_.clock(twin_in_);
+#ifndef REPLAY_PORTS_ONLY
   expect("datapath reset", static_cast<int>(!top.i_rst_n || !top_->rootp->gdf_top__DOT__dp_rst_n),
          static_cast<int>(twin_in_.reset));
+#endif
   if (!twin_in_.reset) {
     compare_cycle(out);
+#ifndef REPLAY_PORTS_ONLY
     compare_symbols(out);
+#endif
     if (out.rx_valid) ++symbols_;
     if (out.dec_valid) {
       ++decisions_;
