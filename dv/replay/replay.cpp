@@ -462,9 +462,9 @@ void Replay::compare_symbols(const gdf_tlm::InstanceOut& out) {
   expect("realign", static_cast<int>(net.gdf_top__DOT__realign), static_cast<int>(out.realign));
   expect("phase count", sign_extend(net.gdf_top__DOT__phase_count, 16), out.phase_count);
   expect("slicer switch", static_cast<int>(net.gdf_top__DOT__slice_switch), static_cast<int>(out.slice_switch));
-  const uint32_t mode = package_ ? gdf_tlm::pack(*package_, out.mode).words()[0] : 0u;
+  const uint64_t mode = package_ ? gdf_tlm::pack(*package_, out.mode).get(0, mode_width_) : 0u;
   ++checks_;
-  if (package_ && net.gdf_top__DOT__mode != mode) {
+  if (package_ && static_cast<uint64_t>(net.gdf_top__DOT__mode) != mode) {
     gdf_tlm::Mode seen = gdf_tlm::unpack_mode(*package_, gdf_tlm::sample(net.gdf_top__DOT__mode, mode_width_));
     std::ostringstream text;
     text << "mode vector: design phase " << seen.phase << " ted_sel " << seen.ted_sel << " tloop gear "
