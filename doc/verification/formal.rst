@@ -23,7 +23,7 @@ Results go to ``build/formal``, with the solver's log and any trace of each proo
 
 Every proof uses the engine ``smtbmc yices`` in prove mode, that is, a base case and k-induction to the depth in the file.
 Each proof below closes by induction, so it holds for every reachable state and not only up to the depth.
-The whole target takes about two minutes, most of it the two stream proofs.
+The proofs take about two minutes, most of it the two stream proofs, and the covers of data mode below take 2 and 9 minutes more, the slave's with a time limit of 1,800 s.
 
 .. list-table::
    :header-rows: 1
@@ -80,6 +80,37 @@ Two cover runs (``seq_cover`` and ``tloop_cover``, mode cover, depth 24) show th
      - 11
    * - a request held across a receive tick without an ack
      - 8
+
+Three more cover runs reach the end of activation and the first received beat, each from reset in its own harness.
+Their environments are narrower than those of the proofs, but every trace they allow is also allowed by the proof harness of the same unit, so a reached cover shows that the proof's rules do not shut out data mode or the receive stream.
+
+* ``seq_cover_master`` and ``seq_cover_slave`` (``gdf_seq_cover_harness.sv``) run the sequencer in one role with fixed short timers (every stage one tick, every limit out of reach), a receive tick every other cycle, a decoded bit in every cycle, both flags high, and the loss-of-signal input, the transmitter's data flag and the bits free.
+  The cover is the entry to data mode, phase 4 with ``o_data_up_evt``, before any retrain.
+  No setting shortens the two 32-bit pattern runs and the marker that the path needs, so the trace is over 100 cycles long.
+  The solver checks the cover only from step 100 for the master and 106 for the slave (``skip``), because each earlier step is a deep query with no trace, and with checks from step 80 the two runs took 4 and 14 minutes on a loaded machine.
+* ``stream_rx_cover`` (``gdf_stream_rx_cover_harness.sv``) runs ``gdf_stream_rx`` in data mode with a decision every other cycle, PAM-4, and the levels, suspect flag and ready free.
+  The cover is the first beat offered with its first mark (``tuser[1]``).
+  The beat leaves the 64-decision delay line only after 64 decisions, which bounds the trace from below at 130 cycles.
+
+.. list-table::
+   :header-rows: 1
+
+   * - cover
+     - depth
+     - reached at step
+     - run time
+   * - master enters phase 4
+     - 150
+     - 105
+     - 105 s
+   * - slave enters phase 4
+     - 200
+     - 111
+     - 9 minutes
+   * - first received beat offered
+     - 160
+     - 136
+     - 14 s
 
 Environment
 -----------
@@ -243,8 +274,8 @@ Checking the harnesses
 
 Each harness was run against copies of its unit with one planted fault, and every fault was found: data mode entered without the flags, a phase 2 timeout removed, a retrain into phase 1, the mode written outside ticks, a phase 3A exit that waits for the margin, a request raised while one is outstanding, a request raised without a receive tick, a step of two counts, a request dropped or turned around before its ack, an ack taken without a request, an output register that drops an unaccepted beat, one that loads during a soft reset and one cleared by the soft reset, a transmit ready open in reset, a flush pop left out of the FIFO pop, a flush that goes unreported and a line that keeps sending during a flush.
 Several of these were found by the induction step alone, because the base case does not reach phase 4 or a first output beat within its depth, and the target fails on them as undecided.
-Phase 4 needs two 32-bit pattern runs and the marker, and the first received beat needs 64 decisions through the delay line.
-A bounded cover of the first beat was still short of it at step 85 after ten minutes, so we leave both to the link tests, where the concurrent twins run.
+Phase 4 needs two 32-bit pattern runs and the marker, and the first received beat needs 64 decisions through the delay line, so the proof harnesses with their free configuration do not reach either within a depth that finishes.
+The cover harnesses above reach both.
 
 Coverage
 --------
@@ -263,9 +294,58 @@ A unit that no passing test reaches counts as 0% and fails.
 
 Exclusions are rows of ``dv/coverage/exclusions.tsv`` with the file, a line or line range, the kind (line, branch or both) and the reason.
 A row without a reason stops the report, and a row that matches no point is named in the output.
-The file has no rows yet.
+The same file lists covergroup bins by name (``group.point.bin``) with the kind ``bin`` for a bin left out and ``waiting`` for a bin whose design logic is on another branch.
+No line, branch or bin is excluded so far, and every row is a waiting bin.
 
-The test plan has no cover points yet, so the cover point column of the table is empty.
+Cover points
+~~~~~~~~~~~~
+
+The test plan's cover points are covergroups in ``dv/coverage``, one module a unit, which ``gdf_cover_bind.sv`` binds to ``gdf_seq``, ``gdf_tloop``, ``gdf_stream``, ``gdf_mon`` and ``gdf_ec``.
+The build of every test adds these files when it holds the package, so the unit tests count as well as the replay and link tests.
+A bind whose unit is not in a build is ignored.
+The cover modules read the unit's ports and, for the FIFO levels, the stream's own nets, and change nothing in the design.
+
+.. list-table::
+   :header-rows: 1
+
+   * - covergroup
+     - point
+     - bins and sampling
+   * - ``cg_role_phase``
+     - ``role_by_phase``
+     - role (master, slave) crossed with the phase (quiet, 1, 2, 3A, 3B, 4), every cycle out of reset
+   * - ``cg_retrain``
+     - ``cause``
+     - software, apply, timeout, loss of signal, margin, burst and realign, at ``o_retrain_evt``
+   * - ``cg_data_mode``
+     - ``constellation_by_rate``
+     - rate step 0 to 7 crossed with PAM-4, 8, 16 and 32, at the entry to data mode
+   * - ``cg_track_modes``
+     - ``dither``, ``step_taps``, ``atten_from_g``
+     - the phases in which ``mode.tloop_dither`` (3A), ``mode.ec_step_en`` (3A, 3B, 4) and ``mode.atten_from_g`` (1 to 4) are set
+   * - ``cg_steps``
+     - ``role_by_direction``, ``dither``
+     - each acknowledged phase step by role and direction, and by direction while ``mode.tloop_dither`` is set
+   * - ``cg_realign``
+     - ``direction``
+     - up and down realigns
+   * - ``cg_tx_fifo``, ``cg_rx_fifo``
+     - ``level``, ``underrun``, ``overflow``
+     - empty, partly filled and full in data mode, a transmit underrun and a receive overflow
+   * - ``cg_burst``
+     - ``burst``, ``limit``
+     - the start and the end of a decision-error burst, and a burst past its limit
+   * - ``cg_step_taps``
+     - ``compensate``, ``learn``, ``next_step``, ``realign``, ``snapshot``
+     - a master step with ``mode.ec_step_en`` in 3A, 3B and 4, a receive symbol inside the learning window (``cfg.ec.step_learn_window`` symbols after a step), a step inside and one after the window of the last, a realign with the step taps on, and a snapshot read of the step taps (addresses 240 to 479)
+
+Verilator runs covergroups with plain crosses, but its ``get_coverage()`` returns 0, so ``report.py`` reads the bins from the merged coverage file.
+It prints one row a cover point and writes every bin with its count, and the missed and waiting bins, to ``build/coverage/cover_points.txt``.
+The coverage target passes only when every bin that is not excluded was hit.
+A waiting bin counts as not hit, and a covergroup that no passing test reached fails the target by name.
+
+Three waiting bins have no code yet, because their nets do not exist: the step direction at the canceller (``i_step_dir``), the step-tap saturation and the timing loop's ``o_dither_done``.
+They are added to the cover modules with those ports.
 
 Results
 ~~~~~~~

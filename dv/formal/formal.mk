@@ -2,9 +2,11 @@
 # One SymbiYosys file a proof in dv/formal/, each run from that folder with its
 # harness. The verdict is read from the solver's status file.
 
-FORMAL_PROOFS  := stream_fifo stream_rx stream_tx seq seq_cover tloop tloop_cover
+FORMAL_PROOFS  := stream_fifo stream_rx stream_rx_cover stream_tx seq seq_cover seq_cover_master seq_cover_slave tloop tloop_cover
 FORMAL_DIR      = $(BUILD)/formal
 FORMAL_TIMEOUT ?= 900
+# The slave's cover of data mode took 512 s on a loaded machine.
+FORMAL_TIMEOUT_seq_cover_slave ?= 1800
 
 .PHONY: formal
 
@@ -16,5 +18,5 @@ formal:
 
 formal-%:
 	@mkdir -p $(CHECKS)
-	@sh dv/formal/run_proof.sh $* $(abspath $(FORMAL_DIR)) $(FORMAL_TIMEOUT); \
+	@sh dv/formal/run_proof.sh $* $(abspath $(FORMAL_DIR)) $(or $(FORMAL_TIMEOUT_$*),$(FORMAL_TIMEOUT)); \
 	  code=$$?; cp $(FORMAL_DIR)/results/$* $(CHECKS)/formal-$*; exit $$code

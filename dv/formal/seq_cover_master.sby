@@ -1,0 +1,19 @@
+[options]
+mode cover
+depth 150
+# Steps below the shortest trace (105 master, 111 slave) are not checked, because each is a
+# deep unsatisfiable query.
+skip 100
+
+[engines]
+smtbmc yices
+
+[script]
+read_slang -D FORMAL -U SYNTHESIS -G MASTER=1 gdf_pkg.sv gdf_seq_pattern.sv gdf_seq.sv gdf_seq_cover_harness.sv --top gdf_seq_cover_harness
+prep -top gdf_seq_cover_harness
+
+[files]
+../../rtl/pkg/gdf_pkg.sv
+../../rtl/seq/gdf_seq_pattern.sv
+../../rtl/seq/gdf_seq.sv
+gdf_seq_cover_harness.sv
