@@ -22,7 +22,7 @@ Failing checks
 * ``test-replay_retrain`` fails on its cycle watchdog. The design and the model agree at every cycle for 499,000 symbols, through the retrain, but the end under test does not reach data mode again against the model far end before the watchdog.
 * ``mutant-m26`` survives (``gdf_dfe_ffe.sv``, reset value of ``rd_valid_r``). Its only reader is an accumulator that the first pass overwrites, so it looks equivalent, but no proof finished.
 * ``mutant-m27`` survives (``gdf_dfe_fbf.sv``, reset value of the FBF saturation flag). The first residual clears the flag before any decision reads it, so it looks equivalent at the unit's ports, but no proof finished.
-* ``coverage`` fails on the register file alone, at 76.9% of its lines and 83.0% of its branches, because only passing tests are merged and most of its registers are reached by the link tests alone. Every other unit is at 97% or more of its lines and branches (``make coverage``).
+* ``coverage`` fails on the register file alone, at 76.9% of its lines and 83.0% of its branches, because only passing tests are merged and most of its registers are reached by the link tests alone. Every other unit is at 97% or more of its lines and branches (``make coverage``). It also fails on the cover points: no passing test retrains on margin or enters data mode at a rate step other than 0 or with a constellation other than PAM-4, and the 23 step-tap and dither bins wait for their design logic.
 
 Missed targets
 --------------
@@ -48,8 +48,6 @@ Design weaknesses
 Not built or not run
 --------------------
 
-* The test plan has no cover points, so coverage reports lines and branches only.
-* No formal cover reaches phase 4 or the first received beat.
+* The step-tap and dither cover points wait for their design logic: the sequencer does not set ``mode.ec_step_en`` or ``mode.tloop_dither``, and sets ``mode.atten_from_g`` from phase 3A only, the canceller has no ``i_step_dir`` input or step-tap saturation output, the timing loop has no ``o_dither_done`` output, and the monitor's snapshot does not read the step taps. Their 23 bins are listed as waiting in ``dv/coverage/exclusions.tsv`` and count as missed.
 * No layout of the whole block, no equivalence check of the whole block, no LVS and no full sign-off DRC (see the physical design notes).
-* The synthesized netlist runs only the reset test, not a top-level functional test.
 * The SNR, echo and phase targets on reference loops 2 to 4, the AGC step in tracking and the rate change between 4 and 3 MBd with a settled link were not reached, because the link does not hold data mode.

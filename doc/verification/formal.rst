@@ -344,11 +344,48 @@ It prints one row a cover point and writes every bin with its count, and the mis
 The coverage target passes only when every bin that is not excluded was hit.
 A waiting bin counts as not hit, and a covergroup that no passing test reached fails the target by name.
 
-Three waiting bins have no code yet, because their nets do not exist: the step direction at the canceller (``i_step_dir``), the step-tap saturation and the timing loop's ``o_dither_done``.
+Four waiting bins have no code yet, because their nets do not exist: the two step directions at the canceller (``i_step_dir``), the step-tap saturation and the timing loop's ``o_dither_done``.
 They are added to the cover modules with those ports.
 
-Results
-~~~~~~~
+Cover point results
+~~~~~~~~~~~~~~~~~~~
+
+Measured by ``make coverage-report`` over seven tests that pass at commit ddae833 (``tlm_seq``, ``tlm_stream``, ``tlm_tloop``, ``tlm_mon``, ``ec_realign``, ``replay_slave`` and ``replay_master``), not over the whole suite.
+54 of the 96 bins that do not wait were hit, and 23 more wait for their design logic.
+
+.. list-table::
+   :header-rows: 1
+
+   * - cover point
+     - bins hit
+     - missed or waiting
+   * - ``role_by_phase``
+     - 12 of 12
+     -
+   * - retrain ``cause``
+     - 6 of 7
+     - margin, which no passing test reaches (the link tests that retrain on margin fail)
+   * - ``constellation_by_rate``
+     - 1 of 32
+     - every rate step but 0 and every constellation but PAM-4, because the loop model is built for rate steps 0 and 1 only and every test runs the reset constellation
+   * - step and realign directions, by role
+     - 8 of 8
+     - the two dither directions wait
+   * - FIFO levels, underrun and overflow
+     - 8 of 8
+     -
+   * - burst start, end and limit
+     - 3 of 3
+     -
+   * - ``atten_from_g``
+     - 3 of 3
+     - phases 1 and 2 wait
+   * - step taps and dither
+     - 1 of 1 (snapshot of the coefficients)
+     - 21 bins wait
+
+Line and branch results
+~~~~~~~~~~~~~~~~~~~~~~~
 
 Measured by ``make coverage -j4`` at commit 45915d5.
 26 of the 37 tests passed and were merged.
