@@ -97,39 +97,37 @@ def read_info(path):
     return lines, branches
 
 
-def read_user_points(path):
-    """Cover points written by the tests (SVA cover properties and covergroups), by file."""
-    points = collections.defaultdict(lambda: [0, 0])
+def read_records(path, kind):
+    """Fields and count of every point of one kind in a coverage data file."""
     with open(path, encoding="latin-1") as handle:
         for raw in handle:
             if not raw.startswith("C '"):
                 continue
             key, count = raw[3:].rstrip("\n").rsplit("' ", 1)
             fields = dict(item.split("\x02", 1) for item in key.split("\x01") if "\x02" in item)
-            if fields.get("t") != "user":
-                continue
-            file = os.path.normpath(fields.get("f", ""))
-            points[file][1] += 1
-            points[file][0] += int(count) > 0
+            if fields.get("t") == kind:
+                yield fields, int(count)
+
+
+def read_user_points(path):
+    """Cover points written by the tests (SVA cover properties), by file."""
+    points = collections.defaultdict(lambda: [0, 0])
+    for fields, count in read_records(path, "user"):
+        file = os.path.normpath(fields.get("f", ""))
+        points[file][1] += 1
+        points[file][0] += count > 0
     return points
 
 
 def read_cover_bins(path):
     """Covergroup bins, as group.point.bin with the file and the count summed over instances."""
     bins = collections.OrderedDict()
-    with open(path, encoding="latin-1") as handle:
-        for raw in handle:
-            if not raw.startswith("C '"):
-                continue
-            key, count = raw[3:].rstrip("\n").rsplit("' ", 1)
-            fields = dict(item.split("\x02", 1) for item in key.split("\x01") if "\x02" in item)
-            if fields.get("t") != "covergroup":
-                continue
-            name = fields.get("h", "")
-            if name.count(".") < 2:
-                sys.exit(f"{path}: covergroup bin without a group.point.bin name: {name!r}")
-            entry = bins.setdefault(name, {"file": os.path.normpath(fields.get("f", "")), "count": 0})
-            entry["count"] += int(count)
+    for fields, count in read_records(path, "covergroup"):
+        name = fields.get("h", "")
+        if name.count(".") < 2:
+            sys.exit(f"{path}: covergroup bin without a group.point.bin name: {name!r}")
+        entry = bins.setdefault(name, {"file": os.path.normpath(fields.get("f", "")), "count": 0})
+        entry["count"] += count
     return bins
 
 
