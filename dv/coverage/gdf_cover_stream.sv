@@ -11,11 +11,15 @@ module gdf_cover_stream (
     input logic i_rx_overflow
 );
 
+  logic [1:0] tx_level;  // full, empty
+  logic [1:0] rx_level;
+
+  assign tx_level = {i_tx_full, i_tx_empty};
+  assign rx_level = {i_rx_full, i_rx_empty};
+
   // TRANSMIT FIFO
   covergroup cg_tx_fifo @(posedge i_clk);
-    level: coverpoint {
-      i_tx_full, i_tx_empty
-    } iff (i_dp_rst_n && i_data_mode) {
+    level: coverpoint tx_level iff (i_dp_rst_n && i_data_mode) {
       bins empty = {2'b01}; bins partial = {2'b00}; bins full = {2'b10};
     }
     underrun: coverpoint i_tx_underrun iff (i_dp_rst_n) {bins seen = {1'b1};}
@@ -23,9 +27,7 @@ module gdf_cover_stream (
 
   // RECEIVE FIFO
   covergroup cg_rx_fifo @(posedge i_clk);
-    level: coverpoint {
-      i_rx_full, i_rx_empty
-    } iff (i_dp_rst_n && i_data_mode) {
+    level: coverpoint rx_level iff (i_dp_rst_n && i_data_mode) {
       bins empty = {2'b01}; bins partial = {2'b00}; bins full = {2'b10};
     }
     overflow: coverpoint i_rx_overflow iff (i_dp_rst_n) {bins seen = {1'b1};}
