@@ -177,3 +177,38 @@ gate-reset:
 	grep -h -E "^gate reset|rror" $(GATE_DIR)/reset.log | head -n 20; \
 	echo "gate-reset: $$verdict (exit $$status), log $(GATE_DIR)/reset.log"; \
 	test $$verdict = pass
+
+# GATE-LEVEL REPLAY
+# The netlist of make synth as the slave end of the replay harness, built
+# through the project simulator's Verilator-compatible front end with the
+# kit's cell models. Only the ports and the coefficient snapshot are compared
+# with the twin model, from cold start to 3,000 symbols of data mode. Every
+# received beat is checked, and a run that delivers none fails.
+GATE_REPLAY_DIR     = $(GATE_DIR)/replay
+GATE_REPLAY_CYCLES ?= 12000000
+GATE_REPLAY_TIMEOUT ?= 3600
+GATE_REPLAY_FLAGS   = --cc --exe --build -O2 --build-jobs $(BUILD_JOBS) --quiet-build \
+  -Wno-fatal -Wno-lint -Wno-style -Mdir $(abspath $(GATE_REPLAY_DIR))/obj --top-module $(TOP) -o sim \
+  -CFLAGS "-std=c++17 -O2 -DREPLAY_PORTS_ONLY -I$(CURDIR)/dv/replay -I$(CURDIR)/dv/tlm -I$(CURDIR)/dv/link -I$(CURDIR)/sw"
+
+.PHONY: gate-replay
+
+gate-replay: replay-model
+	@mkdir -p $(GATE_REPLAY_DIR) $(CHECKS)
+	@echo fail > $(CHECKS)/gate-replay
+	@test -f $(GATE_NETLIST) || { echo "no netlist of $(TOP): run make synth"; exit 1; }
+	@poppy verilate $(GATE_REPLAY_FLAGS) $(STDCELL_MODELS) $(SRAM_MODELS) $(GATE_NETLIST) \
+	  $(addprefix $(CURDIR)/,$(filter %.cpp,$(REPLAY_FILES))) > $(GATE_REPLAY_DIR)/build.log 2>&1 || { \
+	  echo "gate-replay: build failed, see $(GATE_REPLAY_DIR)/build.log"; tail -n 20 $(GATE_REPLAY_DIR)/build.log; exit 1; }
+	@timeout --kill-after=10 $(GATE_REPLAY_TIMEOUT) $(GATE_REPLAY_DIR)/obj/sim +verilator+rand+reset+2 \
+	  +verilator+seed+$(REPLAY_SEED) +test=replay_slave +seed=$(REPLAY_SEED) +channel=$(REPLAY_MODEL) \
+	  +package=rtl/pkg/gdf_pkg.sv +max_symbols=0 +max_cycles=$(GATE_REPLAY_CYCLES) \
+	  > $(GATE_REPLAY_DIR)/run.log 2>&1; \
+	status=$$?; \
+	beats=$$(sed -n 's/.* \([0-9][0-9]*\) receive beats.*/\1/p' $(GATE_REPLAY_DIR)/run.log | tail -n 1); \
+	if [ $$status -eq 0 ] && grep -Eq '^PASS: [1-9][0-9]* checks' $(GATE_REPLAY_DIR)/run.log && \
+	  [ "$${beats:-0}" -gt 0 ]; then verdict=pass; else verdict=fail; fi; \
+	echo $$verdict > $(CHECKS)/gate-replay; \
+	grep -h -E '^(data mode|FAIL|PASS)|receive beats' $(GATE_REPLAY_DIR)/run.log | tail -n 5; \
+	echo "gate-replay: $$verdict (exit $$status), log $(GATE_REPLAY_DIR)/run.log"; \
+	test $$verdict = pass
