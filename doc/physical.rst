@@ -300,11 +300,48 @@ Every ID read must complete within eight cycles, without an error and with 0x474
 All 1,830 checked cycles passed on the netlist at commit c639326, with every control output known from the first clock edge of reset.
 With reset never asserted the same testbench fails on every cycle, which shows that it sees unknown outputs.
 
+Gate-level replay
+-----------------
+
+``make gate-replay`` runs the netlist of ``make synth`` as the slave end of the replay testbench described in "Replay of one end against the model", against the closed-loop model far end on reference loop 1 at 4 MBd.
+The harness is built for the netlist with the kit's cell models and leaves out the comparison of nets inside the block, which a flat netlist does not have.
+Its twin model still runs on exactly the netlist's inputs and is compared in every cycle outside reset at the ports: each DAC word, the PGA code, phase requests and their direction, transmit ready, every received beat with its data and marks, the link-up flag, the loop-timed flag and the front end rate.
+Every 8,192 symbols, and once at the end, all 360 snapshot words are read over APB and compared with the twin's coefficients.
+Registers start from random values, and the run goes from cold start into data mode and through 3,000 data symbols.
+It passes only when the harness passes and at least one beat was received.
+
+.. list-table::
+   :header-rows: 1
+
+   * - netlist
+     - data mode at symbol
+     - symbols
+     - received beats
+     - snapshots
+     - checks
+     - run time
+     - result
+   * - commit a7a5f03, 143,694 cells
+     - 214,573
+     - 217,650
+     - 3,013
+     - 27
+     - 37,509,209
+     - 500 to 750 s, and about a minute to build
+     - pass
+
+On that tree the slave's first training times out in phase 2 and the second reaches data mode, in the netlist and in the twin alike.
+The RTL in ``make test-replay_slave`` reaches data mode on its first training, at symbol 103,277.
+The two runs log the same phase, step and snapshot counts up to symbol 70,000 and then part, while each stays equal to its own twin at every cycle.
+The cause is not found.
+The harness around the netlist is compiled through the project simulator and the RTL's through Verilator, so a difference in the loop model's floating point is the likeliest, and the netlist's ports showed no difference from the model.
+The run is too long for the per-landing CI, so it is a target of its own, like ``make gate-reset``, and both need ``make synth`` first.
+
 Not run
 -------
 
 * A layout of the whole block, because it is past the size for one layout. The paths between units are timed only against the port budgets above, and no layout times them end to end.
 * An equivalence check of the whole block. Each unit is checked on its own.
 * LVS, and DRC with the kit's full sign-off deck. DRC here is the router's own check and the platform's KLayout deck.
-* A top-level functional test of the synthesized netlist. Only the reset test above runs on it.
+* A functional test of the netlist as master, and of a routed netlist. The replay above takes the synthesized netlist as slave only.
 * Setup at the fast corner and hold at the slow corner are reported for information and are not part of the verdict.

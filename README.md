@@ -43,6 +43,7 @@ These failures and every missed target are listed in `doc/known_issues.rst`, and
 | slicer SNR in data mode, loop 1 | within 0.5 dB of the model (33.9 dB) | slave 27.0 to 29.5 dB, master 24.0 to 28.0 dB | `make test-link_cold_start LINK_ARGS=+trace=2000` |
 | echo return loss enhancement, canceller unit on a synthetic echo | at least 50 dB after activation | 67 dB, equal to the model | `make test-ec_converge` |
 | RTL against the bit-exact model, one end against a model far end | symbol for symbol | equal at every cycle: slave through data mode (114,000 symbols), master through phase 3B (130,000 symbols) | `make test-replay_slave test-replay_master` |
+| synthesized netlist against the bit-exact model, slave end | equal at every port | equal at every cycle from cold start through data mode (symbol 214,573) and 3,013 received beats, in 500 to 750 s | `make gate-replay` |
 | whole block synthesis, slow corner | 96 MHz | 143,562 cells, met by the layout estimate with 0.04 ns to spare | `make synth` |
 | unit layouts, slow and fast corners | no negative slack, no DRC | every unit met (see `doc/physical.rst`) | `make pnr UNIT=...` |
 | link harness throughput, two ends | | 50,000 to 90,000 cycles a second in Verilator | `make test-link_cold_start` |
@@ -61,10 +62,11 @@ It runs lint, elaboration, every unit and link test, the formal proofs, the cove
 | `make elab` | the synthesis tool's check for latches, loops, undriven and multiply driven nets |
 | `make test` | every test of `dv/tests.mk`, with assertions on, a cycle watchdog and a random initial state |
 | `make formal` | SymbiYosys proofs of the sequencer, the phase-step handshake and the streams |
-| `make coverage` | line and branch coverage of the passing tests, by unit, against 90% |
+| `make coverage` | line and branch coverage of the passing tests, by unit, against 90%, and the bins of the test plan's cover points |
 | `make mutants` | the one-line fault table of `dv/mutants/`, each fault on a copy of the RTL against its catching test |
 | `make synth`, `make synth-unit UNIT=gdf_ec` | synthesis at the slow corner |
 | `make pnr UNIT=gdf_ec`, `make equiv UNIT=gdf_ec`, `make gate-reset` | layout of one unit, its equivalence proof, and the netlist leaving reset from unknown values |
+| `make gate-replay` | the netlist of `make synth` as one end against the model far end, into data mode (about 15 minutes, outside `make ci`) |
 
 The whole block is past 40,000 cells, so layout runs unit by unit from the one configuration in `syn/config.mk` and the one constraint file `syn/gdf.sdc`.
 The tools behind each step, their versions and their commands are in `tools/README.rst`.
