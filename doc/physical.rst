@@ -333,8 +333,10 @@ It passes only when the harness passes and at least one beat was received.
 On that tree the slave's first training times out in phase 2 and the second reaches data mode, in the netlist and in the twin alike.
 The RTL in ``make test-replay_slave`` reaches data mode on its first training, at symbol 103,277.
 The two runs log the same phase, step and snapshot counts up to symbol 70,000 and then part, while each stays equal to its own twin at every cycle.
-The cause is not found.
-The harness around the netlist is compiled through the project simulator and the RTL's through Verilator, so a difference in the loop model's floating point is the likeliest, and the netlist's ports showed no difference from the model.
+The harness's front end model acts on the block's outputs from the first cycle, before the first clock edge of reset has set them.
+In that cycle the netlist's random start showed the loop-timed flag high and a PGA code of 44, so the model moved its DAC grid and queued two gain changes, while the RTL's showed the flag low.
+From the second cycle on, the outputs of the two runs were equal during reset, and the APB transfers of the two runs kept the same cycles up to symbol 75,000, but the coefficients read by the fifth snapshot already differed.
+The RTL harness built by the project simulator follows the Verilator run, so the compiler is not the cause.
 The run is too long for the per-landing CI, so it is a target of its own, like ``make gate-reset``, and both need ``make synth`` first.
 
 Not run
