@@ -46,6 +46,7 @@ These failures and every missed target are listed in `doc/known_issues.rst`, and
 | mean sampling phase against the model's optimum, loop 1 | within 2/128 UI | master +40.9/128 UI, slave +43.1/128 UI, jitter 0.5 and 0.3/128 UI over 3,000 symbols | `make link-targets` for the 500,000-symbol run |
 | Mueller and Mueller tracking drift, loop 1, 500,000 symbols, crystals 100 ppm apart | printed beside the phase target | master -23.0/128 UI, slave -17.2/128 UI from the first to the last tenth, data held throughout at 31.7 dB SNR | `make link-targets` |
 | RTL against the bit-exact model, one end against a model far end | symbol for symbol | equal at every cycle: slave through data mode (114,000 symbols), master through phase 3B (130,000 symbols) | `make test-replay_slave test-replay_master` |
+| synthesized netlist against the bit-exact model, slave end | equal at every port | equal at every cycle from cold start through data mode (symbol 214,573) and 3,013 received beats, in 500 to 750 s | `make gate-replay` |
 | whole block synthesis, slow corner | 96 MHz | 143,562 cells, met by the layout estimate with 0.04 ns to spare | `make synth` |
 | unit layouts, slow and fast corners | no negative slack, no DRC | every unit met (see `doc/physical.rst`) | `make pnr UNIT=...` |
 | link harness throughput, two ends | | 50,000 to 90,000 cycles a second in Verilator | `make test-link_cold_start` |
@@ -69,10 +70,12 @@ It runs lint, elaboration, every unit and link test, the formal proofs, the cove
 | `make coverage` | line and branch coverage of the passing tests, by unit, against 90% |
 | `make link-targets` | the 500,000-symbol tracking run and its Mueller and Mueller twin, outside CI |
 | `make link-speed` | cycles a second of the link harness with and without coverage |
+| `make coverage` | line and branch coverage of the passing tests, by unit, against 90%, and the bins of the test plan's cover points |
 | `make mutants` | the one-line fault table of `dv/mutants/`, each fault on a copy of the RTL against its catching test |
 | `make synth`, `make synth-unit UNIT=gdf_ec` | synthesis at the slow corner |
 | `make beta-table` | the beta table's reset values from the bit-exact front end, AGC and equalizer over a cable sweep, outside CI (about 15 minutes) |
 | `make pnr UNIT=gdf_ec`, `make equiv UNIT=gdf_ec`, `make gate-reset` | layout of one unit, its equivalence proof, and the netlist leaving reset from unknown values |
+| `make gate-replay` | the netlist of `make synth` as one end against the model far end, into data mode (about 15 minutes, outside `make ci`) |
 
 The whole block is past 40,000 cells, so layout runs unit by unit from the one configuration in `syn/config.mk` and the one constraint file `syn/gdf.sdc`.
 The tools behind each step, their versions and their commands are in `tools/README.rst`.
