@@ -1,8 +1,8 @@
 """Draws one-line mutants for the units listed as ready and appends them to mutants.tsv.
 
 Lines are drawn with shuf from a fixed random source, so a draw is repeatable.
-A unit is drawn once, when it first appears in units.txt; rows already in the
-table are never changed.
+A unit is drawn when it first appears in units.txt, and again only for rows
+that left the table because their line is gone; rows in the table are never changed.
 """
 
 import hashlib
@@ -281,22 +281,32 @@ def read_ready():
 
 def main():
     rows = read_table()
-    drawn = {Path(row["file"]).parts[1] for row in rows}
+    taken = {f"{row['file']}:{row['line']}" for row in rows}
+    held = {}
+    for row in rows:
+        key = (Path(row["file"]).parts[1], row["class"])
+        held[key] = held.get(key, 0) + 1
     next_id = 1 + max((int(row["id"].lstrip("m")) for row in rows), default=0)
     added = []
     for unit, test in read_ready():
-        if unit in drawn:
+        control_share, data_share = SHARES[unit]
+        # A unit is drawn once, and again only for rows that left the table
+        control_share -= held.get((unit, "control"), 0)
+        data_share -= held.get((unit, "data"), 0)
+        if control_share <= 0 and data_share <= 0:
             continue
+        control_share, data_share = max(control_share, 0), max(data_share, 0)
+        round_label = "" if not any(key[0] == unit for key in held) else f"/again{len(rows)}"
         files = sorted((ROOT / "rtl" / unit).glob("*.sv"))
         pool = {"control": {}, "data": {}}
         for path in files:
             relative = path.relative_to(ROOT).as_posix()
             for number, kind, text, options in classify(path):
-                pool[kind][f"{relative}:{number}"] = (text, options)
-        control_share, data_share = SHARES[unit]
+                if f"{relative}:{number}" not in taken:
+                    pool[kind][f"{relative}:{number}"] = (text, options)
         picks = {
-            "control": shuf(sorted(pool["control"]), control_share, f"{unit}/control"),
-            "data": shuf(sorted(pool["data"]), data_share, f"{unit}/data"),
+            "control": shuf(sorted(pool["control"]), control_share, f"{unit}/control{round_label}"),
+            "data": shuf(sorted(pool["data"]), data_share, f"{unit}/data{round_label}"),
         }
         # A class with too few lines lends its share to the other
         for kind, other in (("control", "data"), ("data", "control")):
