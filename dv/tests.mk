@@ -31,13 +31,7 @@ TESTS += link_crossed_pair
 TESTS += link_impulse_burst
 TESTS += link_ppm_plus
 TESTS += link_ppm_minus
-TESTS += link_crossed_pam8
-TESTS += link_crossed_pam16
-TESTS += link_crossed_pam32
 TESTS += link_pam4
-TESTS += link_pam8
-TESTS += link_pam16
-TESTS += link_pam32
 TESTS += link_agc_step_master
 TESTS += link_agc_step_slave
 include dv/link/link.mk

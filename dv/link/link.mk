@@ -122,3 +122,14 @@ link-targets: link-fast-build link-model
 	    +test=$$run +seed=$(LINK_SEED) +channel=$(LINK_MODEL) +model=$(LINK_MODEL) $(LINK_ARGS) || status=1; \
 	  grep '^result: ' $(TEST_BUILD)/$$run/sim.log; \
 	done; exit $$status
+
+# EXTENDED LINK TESTS
+# Outside CI, because each is a cold start of its own: every data constellation, straight and
+# on a crossed pair.
+LINK_EXTENDED := link_pam8 link_pam16 link_pam32 link_crossed_pam8 link_crossed_pam16 link_crossed_pam32
+
+.PHONY: link-extended
+link-extended:
+	@status=0; for test in $(LINK_EXTENDED); do \
+	  $(MAKE) --no-print-directory test-$$test || status=1; \
+	done; exit $$status
