@@ -359,6 +359,12 @@ So the unit adds the step taps to the coefficients in the pass where the step re
 Compensation and learning act only while ``mode.ec_step_en`` is high, which the sequencer sets for a master from its phase 3A dither onward.
 The slave never sets it, because its steps move its DAC and ADC together.
 
+Slave steps.
+Only the echo of symbols sent before a slave step is off after it, because those symbols keep their old timing while the receive samples move.
+The loop model puts that error at -37 to -39 dB of the echo power for the first four receive symbols after the step, and below -49 dB from the sixth on, on reference loops 1 and 5 at 4 MBd over every sampling phase (``dv/model/slave_step.py``).
+A slave whose crystal is 100 ppm off steps about every 78 symbols, so the transient averages to about -52 dB of the echo, inside the 50 dB target but using most of its margin, and at 50 ppm to about -55 dB.
+Nothing compensates it.
+
 Step timing.
 The front end moves every ADC strobe after the cycle of ``i_phase_ack``, and gdf_tloop pulses ``o_step_done`` one cycle after the ack.
 So with ``i_step_done`` in cycle s, the ADC strobes from cycle s on are at the new phase.

@@ -967,6 +967,12 @@ Note the following about this table:
 
 The receiver model also writes its own tables from the MMSE solution (``beta_table.txt`` and ``beta_table_agc.txt`` in its output folder), which we keep for comparison with the bit-exact ones.
 
+Slave step transient
+~~~~~~~~~~~~~~~~~~~~
+
+``slave_step.py --model DIR`` computes the echo error that a slave's own phase step leaves for the symbols after it, from the echo responses of the loop model, the shaping filter and the matched filter, over the sampling phases of one UI.
+On loops 1 and 5 at 4 MBd it is -37 to -39 dB of the echo power for the first four symbols and below -49 dB from the sixth on, which the canceller specification quotes.
+
 Checks
 ------
 
