@@ -1,4 +1,4 @@
-// Reachability harness of the receive stream: one decision every other cycle in data mode.
+// Reachability harness of the receive stream: one data decision every other cycle.
 module gdf_stream_rx_cover_harness
   import gdf_pkg::*;
 (
@@ -24,7 +24,6 @@ module gdf_stream_rx_cover_harness
       .i_rst_n          (i_rst_n),
       .i_dp_rst_n       (i_rst_n),
       .i_rx_invert      (1'b0),
-      .i_data_mode      (1'b1),
       .i_dec_valid      (dec_valid_r),
       .i_dec_level      (i_dec_level),
       .i_dec_idx        (dec_idx_r),
