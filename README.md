@@ -18,41 +18,41 @@ The same block serves as master or slave, chosen by a register field.
 
 - Eight symbol rates from 0.5 to 4 MBd (24 to 192 clocks a symbol), 2-PAM for activation and PAM-4 to PAM-32 for data on one 6-bit level grid.
 - Transmitter with a self-synchronizing scrambler and lock-up guard, Gray mapper, in-band patterns, 4x root raised cosine shaping and a 14-bit DAC word.
-- Receive front end with PGA gain undo, DC removal and a decimating matched filter at the selected sample phase, and an AGC with equalizer input normalization and a loop attenuation estimate.
-- 240-tap echo canceller: twelve lanes that update and sum every tap in 20 clocks, sign-data LMS with gears, leakage and an error clip, pairing by symbol index and a realign at UI wraps.
+- Receive front end with PGA gain undo, DC removal and a decimating matched filter at the selected sample phase, and an AGC with equalizer input normalization and a loop attenuation estimate from log2 of the equalizer gain and the held normalization shift.
+- 240-tap echo canceller: twelve lanes that update and sum every tap in 20 clocks, sign-data LMS with gears, leakage and an error clip, pairing by symbol index, a realign at UI wraps, and a step tap beside every coefficient that compensates each master phase step and learns in a window after it.
 - 24-tap FFE with the cursor fixed at 1.0 on its oldest tap, a scalar gain on two pipelined 16x16 multipliers, a 96-tap FBF in which the newest decision enters last, a slicer for every constellation and sign-error LMS with gears and leakage.
-- Mueller and Mueller and equalizer-based (c[-1] + beta) timing error detectors with a hitless handover and beta ramp, and a PI timing loop with an NCO of 32 fractional UI bits issuing 1/128 UI steps with one outstanding.
+- Mueller and Mueller and equalizer-based (c[-1] + beta) timing error detectors with a hitless handover in each end's receive-alone acquisition and a beta ramp, and a PI timing loop with an NCO of 32 fractional UI bits issuing 1/128 UI steps with one outstanding, a master dither for the step taps, and a master loop that runs proportional only.
 - Four-phase activation for both roles with in-band ready, echo-converged and switch patterns, timers, retrain from any state through a quiet state, and crossed-pair detection.
-- AXI4-Stream ports at one symbol's bits a beat with idle on underrun, overflow counting and suspect marks, APB4 registers with shadowed rate and constellation, a beta table, saturation counters and interrupts, and a coefficient snapshot of all 360 coefficients.
+- AXI4-Stream ports at one symbol's bits a beat, each direction opening on its own switch, with idle on underrun, overflow counting and suspect marks, APB4 registers with shadowed rate and constellation, a generated beta table, saturation counters and interrupts, and a coefficient snapshot of 600 words (every coefficient and step tap).
 
 The specification is in `doc/spec/` (one section a unit, every word length, rounding and saturation point), the ports and registers in `doc/interface.rst`, and the software header in `sw/gdf_regs.h`.
 
 ## Status
 
-Both ends train from cold start to data mode over the loop model and pass data, but the link does not yet hold data mode for the length of the target runs.
-The master's timing loop keeps stepping in tracking, and each step costs echo cancellation, so its slicer SNR falls until the margin monitor retrains the link.
-Most link tests therefore fail after data mode is reached, and the tests that end within the first 26,000 symbols of data (receive backpressure, the impulse burst, both hard resets and the soft reset of the master) pass.
+Both ends train from cold start to data mode over the loop model in about 153,000 symbols and hold it.
+In `make test-link_cold_start` the link stays in data mode for the whole 110,000-symbol window with no retrain and no wrong beat at either port.
+Each end hands over to equalizer-based tracking and travels to its tracking point while it alone receives, with the loop integrator held during the travel and in the master, so in full duplex the master's phase moved by 5 steps over 100,000 symbols.
+The slicer SNR, echo return loss enhancement and phase targets are still missed, the master marks some received beats suspect when its margin dips, the AGC step and the 100 ppm crystal offset retrain the link, and the master does not return to data mode after its own soft reset.
 These failures and every missed target are listed in `doc/known_issues.rst`, and the run prints them as known.
 
 ## Measured results
 
 | figure | target | measured | make target |
 |---|---|---|---|
-| cold start to data mode, reference loop 1, 4 MBd | at most 300,000 symbols | 103,900 symbols (PAM-4), both ends | `make test-link_cold_start` |
-| data after data mode | error free | 9,889 and 9,935 beats in order with no unmarked error in the first 10,000 symbols, then a margin retrain | `make test-link_cold_start` |
-| slicer SNR in data mode, loop 1 | within 0.5 dB of the model (33.9 dB) | slave 27.0 to 29.5 dB, master 24.0 to 28.0 dB | `make test-link_cold_start LINK_ARGS=+trace=2000` |
-| echo return loss enhancement, canceller unit on a synthetic echo | at least 50 dB after activation | 67 dB, equal to the model | `make test-ec_converge` |
-| echo return loss enhancement in the link, loop 1, first 3,000 symbols of data | at least 50 dB | master 34.3 dB, slave 41.5 dB | `make test-link_cold_start LINK_ARGS=+traffic=3000` |
-| mean sampling phase against the model's optimum, loop 1 | within 2/128 UI | master +40.9/128 UI, slave +43.1/128 UI, jitter 0.5 and 0.3/128 UI over 3,000 symbols | `make link-targets` for the 500,000-symbol run |
-| Mueller and Mueller tracking drift, loop 1, 500,000 symbols, crystals 100 ppm apart | printed beside the phase target | master -23.0/128 UI, slave -17.2/128 UI from the first to the last tenth, data held throughout at 31.7 dB SNR | `make link-targets` |
-| RTL against the bit-exact model, one end against a model far end | symbol for symbol | equal at every cycle: slave through data mode (114,000 symbols), master through phase 3B (130,000 symbols) | `make test-replay_slave test-replay_master` |
-| synthesized netlist against the bit-exact model, slave end | equal at every port | equal at every cycle from cold start through data mode (symbol 214,573) and 3,013 received beats, in 500 to 750 s | `make gate-replay` |
-| whole block synthesis, slow corner | 96 MHz | 143,562 cells, met by the layout estimate with 0.04 ns to spare | `make synth` |
-| unit layouts, slow and fast corners | no negative slack, no DRC | every unit met (see `doc/physical.rst`) | `make pnr UNIT=...` |
-| link harness throughput, two ends | | 50,000 to 90,000 cycles a second in Verilator | `make test-link_cold_start` |
+| cold start to data mode, reference loop 1, 4 MBd | at most 300,000 symbols | 152,792 (master) and 152,738 (slave) symbols, PAM-4 | `make test-link_cold_start` |
+| data after data mode, 110,000 symbols both ways | error free | 110,017 and 101,328 beats in order, none wrong, 8,610 marked suspect at the master, no retrain | `make test-link_cold_start` |
+| slicer SNR in data mode, loop 1, 100,000 symbols | within 0.5 dB of the model (33.93 dB) | master 30.12 dB, slave 32.51 dB | `make test-link_cold_start` |
+| echo return loss enhancement in the link, loop 1, 100,000 symbols | at least 50 dB | master 28.0 dB, slave 44.0 dB | `make test-link_cold_start` |
+| echo return loss enhancement, canceller unit on the loop 1 echo at moving phases | at least 50 dB | 52.9 to 55.2 dB after single master steps, 54.9 dB after 40,000 step-free symbols (gear 3 at shift 7) | `make test-ec_step_taps` |
+| mean sampling phase against the model's optimum, loop 1, 100,000 symbols | within 2/128 UI over 500,000 symbols | master -6.6/128 UI, slave -5.1/128 UI, RMS jitter 1.2 and 0.4/128 UI | `make test-link_cold_start`, and `make link-targets` for the 500,000-symbol run |
+| phase steps in data mode, 100,000 symbols | | master 5 net, slave -639 against -640 from the crystals | `make test-link_cold_start` |
+| RTL against the bit-exact model, one end against a model far end | symbol for symbol | see `doc/verification/replay.rst` | `make test-replay_slave test-replay_master` |
+| synthesized netlist against the bit-exact model, slave end | equal at every port | equal at every cycle from cold start through data mode (symbol 214,573) and 3,013 received beats, on the netlist before the step taps | `make gate-replay` |
+| whole block synthesis, slow corner | 96 MHz | 143,562 cells before the step taps; not run again since | `make synth` |
+| unit layouts, slow and fast corners | no negative slack, no DRC | every unit met (see `doc/physical.rst`); the canceller with its step taps met with 1.137 ns of setup slack at the slow corner | `make pnr UNIT=...` |
 | register file line and branch coverage, register tests alone | 90% | 100% of 241 lines and 53 branches | `make coverage-report` after the `regs_*` tests |
 | link harness throughput, two ends, on a loaded machine | | 14,000 to 22,000 cycles a second with coverage, 37,000 to 43,000 without (see `doc/verification/link.rst`) | `make link-speed` |
-| CI run on this 8-core machine, fresh clone | half an hour | 770 s for `make ci` | `.ci/run` |
+| CI run on this 8-core machine, fresh clone | half an hour | see the closing line of `.ci/run` | `.ci/run` |
 
 The layout, equivalence and gate-level figures are in `doc/physical.rst`, the proofs and coverage in `doc/verification/formal.rst`, the register tests in `doc/verification/registers.rst`, the mutant table in `doc/verification/mutants.rst`, and the loop model and the double-precision bounds in `doc/verification/channel.rst`.
 
@@ -67,9 +67,9 @@ It runs lint, elaboration, every unit and link test, the formal proofs, the cove
 | `make elab` | the synthesis tool's check for latches, loops, undriven and multiply driven nets |
 | `make test` | every test of `dv/tests.mk`, with assertions on, a cycle watchdog and a random initial state |
 | `make formal` | SymbiYosys proofs of the sequencer, the phase-step handshake and the streams |
-| `make coverage` | line and branch coverage of the passing tests, by unit, against 90% |
 | `make link-targets` | the 500,000-symbol tracking run and its Mueller and Mueller twin, outside CI |
 | `make link-speed` | cycles a second of the link harness with and without coverage |
+| `make link-extended` | the link with PAM-8, PAM-16 and PAM-32, straight and on a crossed pair, outside CI |
 | `make coverage` | line and branch coverage of the passing tests, by unit, against 90%, and the bins of the test plan's cover points |
 | `make mutants` | the one-line fault table of `dv/mutants/`, each fault on a copy of the RTL against its catching test |
 | `make synth`, `make synth-unit UNIT=gdf_ec` | synthesis at the slow corner |
