@@ -103,7 +103,7 @@ The harness also builds with the project simulator's Verilator-compatible front 
 Result
 ------
 
-On the design as of commit 34526be, with seed 1:
+With the receive-alone handover, the step taps and the held loop integrator, ``.ci/run`` on a fresh clone gave, with seed 1:
 
 .. list-table::
    :header-rows: 1
@@ -114,30 +114,24 @@ On the design as of commit 34526be, with seed 1:
      - checks
      - simulation time
    * - ``replay_slave``
-     - pass, data mode at symbol 111,259
-     - 114,321
-     - 54,341,803
-     - 68 s
+     - pass, data mode at symbol 149,971
+     - 153,098
+     - 72,764,185
+     - 229 s
    * - ``replay_master``
-     - pass
+     - pass, through the handover in phase 2, phase 3A with its dither and into phase 3B
      - 130,000
-     - 61,768,570
-     - 96 s
+     - 61,763,295
+     - 208 s
    * - ``replay_reset``
      - pass
      - 60,000
-     - 28,530,235
-     - 36 s
+     - 28,541,070
+     - 89 s
    * - ``replay_retrain``
-     - fail, no second data mode before the watchdog, no mismatch
-     - 499,393
-     - every cycle
-     - about 5 minutes
+     - pass, data mode again at symbol 306,127 after the software retrain
+     - 309,254
+     - 146,979,652
+     - 453 s
 
-A later run on commit 2b2415c, with PAM-4 as the data constellation, passed ``replay_slave`` (data mode at symbol 103,277) and ``replay_reset`` as well.
-
-``replay_retrain`` first failed in the quiet state that follows a training, on the normalization shift, because the AGC specification gave no cycle for its return to 4.
-The specification now gives it (two clocks after the tick's ``rx_valid``, as the design does), and the model follows it.
-On that tree the design and the model agree at every cycle for 499,000 symbols, through the retrain, and the test fails only because the end under test does not reach data mode again before the cycle watchdog (``make test-replay_retrain``).
-
-With the shift left uncompared in the quiet state only (a local change to the harness, not kept), an earlier master run, made before the reset values of the transmit gain and of g changed, went on for 833,000 symbols with everything else met, through several retrains and phases 3A and 3B, until the watchdog ended it.
+The simulation times were taken on a machine loaded by the rest of the run.
