@@ -220,7 +220,7 @@ One run takes about 30 million cycles of both ends, which took 8 minutes on the 
 Running
 -------
 
-``make test-link_cold_start`` builds the harness and the model files under ``build/test/link`` and runs one test, and ``make test`` runs them all.
+``make test-link_cold_start`` builds the harness and the model files under ``build/test/link`` and runs one test, and ``make test`` runs every link test but the PAM-8, PAM-16 and PAM-32 tests, straight and crossed, which ``make link-extended`` runs outside CI because each is a cold start of its own.
 ``SIM`` picks the simulator as for every test (see ``tools/``).
 ``make link-fast-build`` builds the fast harness under ``build/test/link-fast-tN``, where N is ``LINK_THREADS`` (default 1), and ``make link-targets`` and ``make link-speed`` use it.
 The binary takes these plusargs besides the simulator's own.
