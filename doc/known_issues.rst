@@ -27,7 +27,8 @@ Missed targets
 * Echo return loss enhancement in the link: 28.0 dB at the master and 44.0 dB at the slave against 50 dB (``make test-link_cold_start``). On the canceller's own testbench the step taps hold 52.9 to 55.2 dB after every master step, but only with gear 3 at shift 7 (``make test-ec_step_taps``). At the reset shift of 8 the canceller's rounding makes no update for errors below 128 line LSB.
 * Mean sampling phase against the model's MMSE-optimal phase on loop 1: -6.6/128 UI at the master and -5.1/128 UI at the slave over 100,000 symbols, against 2/128 over 500,000 symbols, with an RMS jitter of 1.2 and 0.4/128 UI. The 500,000-symbol run of ``make link-targets`` was not run on this design.
 * The Mueller and Mueller drift printed by ``make link-targets`` was last measured before the receive-alone handover (-23.0 and -17.2/128 UI over 500,000 symbols).
-* The CI run takes longer than the half hour it aims at (see the closing line of ``.ci/run``).
+* Whole block synthesis with the step taps (``make synth``): 183,715 cells, and the synthesis tool's estimate of the layout misses the 10.42 ns clock by 1.19 ns (worst slack -2.86 ns by ideal clocks) on the path from the last coefficient slot of a canceller lane through its shift-add product to ``o_product``. The layout of ``gdf_ec`` alone met both corners with 1.137 ns of setup slack at the slow corner after the flow's repair, so the product stage was not split in this round. Splitting it moves the canceller's residual by a clock, which the specification, the model and the sum stage must follow.
+* The CI run takes 2,520 s for ``make ci`` on this 8-core machine against the half hour it aims at.
 
 Design weaknesses
 -----------------
@@ -51,7 +52,6 @@ Design weaknesses
 Not built or not run
 --------------------
 
-* The whole block was not synthesized or timed again since the step taps. ``gdf_ec`` alone synthesized to 98,611 cells and its layout met both corners, while a synthesis report of the earlier whole block gave -2.75 ns on the canceller's lane product paths although the flow's estimate met the clock, which is not resolved.
 * The netlist replay ran on the netlist before the step taps and the receive-alone handover.
 * No layout of the whole block, no equivalence check of the whole block, no LVS and no full sign-off DRC (see the physical design notes). The monitor's layout was taken with one snapshot macro, and it now has two.
 * The reference loops 2 to 4 at their own rates, their SNR, echo and phase targets, and the constellation tests of ``make link-extended`` were not run on this design.

@@ -48,7 +48,7 @@ These failures and every missed target are listed in `doc/known_issues.rst`, and
 | phase steps in data mode, 100,000 symbols | | master 5 net, slave -639 against -640 from the crystals | `make test-link_cold_start` |
 | RTL against the bit-exact model, one end against a model far end | symbol for symbol | see `doc/verification/replay.rst` | `make test-replay_slave test-replay_master` |
 | synthesized netlist against the bit-exact model, slave end | equal at every port | equal at every cycle from cold start through data mode (symbol 214,573) and 3,013 received beats, on the netlist before the step taps | `make gate-replay` |
-| whole block synthesis, slow corner | 96 MHz | 143,562 cells before the step taps; not run again since | `make synth` |
+| whole block synthesis, slow corner | 96 MHz | 183,715 cells with the step taps; the layout estimate misses the clock by 1.19 ns on the canceller lanes' product path, while the layout of the canceller alone meets it (see `doc/physical.rst`) | `make synth` |
 | unit layouts, slow and fast corners | no negative slack, no DRC | every unit met (see `doc/physical.rst`); the canceller with its step taps met with 1.137 ns of setup slack at the slow corner | `make pnr UNIT=...` |
 | register file line and branch coverage, register tests alone | 90% | 100% of 241 lines and 53 branches | `make coverage-report` after the `regs_*` tests |
 | link harness throughput, two ends, on a loaded machine | | 14,000 to 22,000 cycles a second with coverage, 37,000 to 43,000 without (see `doc/verification/link.rst`) | `make link-speed` |
