@@ -93,6 +93,7 @@ class InstanceModel {
   const TloopModel& tloop() const { return tloop_; }
   const AgcModel& agc() const { return agc_; }
   const SeqModel& seq() const { return seq_; }
+  const SeqOut& seq_out() const { return seq_out_; }  // registered sequencer outputs after the last clock
   uint64_t cycle() const { return cycle_; }
 
  private:
