@@ -189,8 +189,9 @@ InstanceOut InstanceModel::clock(const InstanceIn& in) {
   if (slice_switch) dfe_.slice_switch(static_cast<int64_t>(c), slice_switch_idx, cfg.common.data_const);
   if (res_now) {
     int idx = static_cast<int>(residual_passes_.front() & 0xff);
-    DfeModel::Start start = dfe_.residual(static_cast<int64_t>(c), residuals_.front().value, idx, norm_shift_,
-                                          mode, cfg, freeze, snap_hold);
+    const int64_t residual = equalizer_input ? equalizer_input(residuals_.front().value) : residuals_.front().value;
+    DfeModel::Start start = dfe_.residual(static_cast<int64_t>(c), residual, idx, norm_shift_, mode, cfg, freeze,
+                                          snap_hold);
     if (start.decides) decisions_.push_back(c + kDfeDecLatency);
     residuals_.pop_front();
     residual_passes_.pop_front();

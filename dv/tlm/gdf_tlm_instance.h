@@ -3,6 +3,7 @@
 
 #include <cstdint>
 #include <deque>
+#include <functional>
 #include <vector>
 
 #include "gdf_tlm_dfe.h"
@@ -95,6 +96,10 @@ class InstanceModel {
   const SeqModel& seq() const { return seq_; }
   const SeqOut& seq_out() const { return seq_out_; }  // registered sequencer outputs after the last clock
   uint64_t cycle() const { return cycle_; }
+
+  // Model only, never set in a bit-exact run: the equalizer takes this function of the residual
+  // instead of the residual, so a harness can stand in an ideal canceller.
+  std::function<int64_t(int64_t)> equalizer_input;
 
  private:
   template <typename T>
