@@ -28,7 +28,9 @@ The far-end model gets the same defaults with the other role, random transmit be
    * - file
      - contents
    * - ``replay.cpp``
-     - the front ends, the APB master, the design and its twin, the far-end model, the comparisons and the tests
+     - the APB master, the design and its twin, the far-end model, the comparisons and the tests
+   * - ``afe_model.h``, ``afe_model.cpp``
+     - the analog front end of one end (strobes, PGA, rotator, DAC history and noise), shared with the model link
    * - ``replay_regs.h``, ``replay_regs.cpp``
      - the register shadow
    * - ``replay.vlt``
@@ -135,3 +137,52 @@ With the receive-alone handover, the step taps and the held loop integrator, ``.
      - 453 s
 
 The simulation times were taken on a machine loaded by the rest of the run.
+
+Model link
+==========
+
+The model link (``dv/replay/model_link.cpp``) joins two closed-loop models, a master and a slave, through the same front end, loop, hybrid and noise models, and runs no RTL.
+It follows the link testbench's order of events at every edge, so that it reproduces ``link_cold_start`` cycle for cycle:
+
+- the front end takes the DAC word and the phase request before the edge, and the PGA code, the clock source and ``o_link_up`` after it, which the model gives as its registered sequencer and AGC outputs,
+- one random stream an end draws the acknowledge latency, the transmit beats and the receive ready in the testbench's order, from the testbench's seeds,
+- the register bus runs the testbench's transfers (the ID read in the last reset cycle, the role write, its read back and the ``ACTIVE`` read) with one wait state, and a write reaches the model's configuration from the second access cycle,
+- the status poll reads ``STATUS`` at both ends every 1,000 master symbols and, in the window, ``MSE.SNR``, whose value is the model monitor's in the first access cycle.
+
+It measures what the link testbench measures, with the same definitions (see the link testbench notes), and also counts the margin flag's falls in data mode with the monitor's SNR at each fall, decision-error bursts, suspect beats received and clipped ADC samples.
+The front end rate follows the active rate once the end has sent eight zero DAC words, which stands in for ``o_afe_rate`` and is not checked against the design.
+
+``make model-link`` builds it with the C++ compiler alone and runs the cold start on loop 1 at 4 MBd.
+``MODEL_LINK_ARGS`` passes plusargs: ``+loop``, ``+rate`` (a rate step, written and applied before training), ``+seed``, ``+ppm_master``, ``+ppm_slave``, ``+budget``, ``+settle``, ``+traffic``, ``+noise=0``, ``+trace=N`` and register overrides.
+An override names a register or a field of ``sw/gdf_regs.h`` with its value, for example ``+cfg=CFG_EC_MU.MU_SHIFT_3=7`` at both ends or ``+cfg_master=CFG_TLOOP.DEAD_BAND=0``, and several are separated by commas.
+Each is written after the role, before the link leaves phase 1.
+``+echo_scale`` scales the hybrid's echo at both ends, which the link testbench cannot do.
+
+With seed 1 and the link testbench's settings, the model link and the fast link harness (``link-fast-build``, ``+test=link_cold_start``) gave the same figures to the last printed digit and the same count of clock cycles, 12,613,754:
+
+.. list-table::
+   :header-rows: 1
+
+   * - figure
+     - master
+     - slave
+   * - link-up time, symbols from reset
+     - 152,792
+     - 152,738
+   * - slicer SNR, dB
+     - 30.12
+     - 32.51
+   * - echo return loss enhancement, dB
+     - 28.0
+     - 44.0
+   * - sampling phase from the model's optimum and RMS jitter, 1/128 UI
+     - -6.56 and 1.21
+     - -5.10 and 0.37
+   * - net phase steps in the window
+     - 5
+     - -639
+   * - received beats marked suspect
+     - 8,610
+     - 0
+
+The model link ran at 142,000 to 221,000 clock cycles a second (both ends together), 57 to 89 s for the run, where the fast link harness ran at 33,000 and took 378 s, on the same loaded machine.

@@ -17,6 +17,7 @@
 #include "gdf_regs.h"
 #include "gdf_tlm_check.h"
 #include "gdf_tlm_instance.h"
+#include "afe_model.h"
 #include "link_channel.h"
 #include "replay_regs.h"
 #include "verilated.h"
@@ -24,171 +25,15 @@
 #include "verilated_cov.h"
 #endif
 
-using linkbench::DacHistory;
-using linkbench::Noise;
 using linkbench::NoiseSettings;
 using linkbench::Pulse;
 
 namespace replay {
 
-// FRONT END CONSTANTS
-constexpr double kClockHz = 96.0e6;
-constexpr int kClocksPerSymbol = 24;  // rate step 0
-constexpr int kStepsPerUi = 128;
-constexpr int kPgaLatency = 8;  // ADC samples
-constexpr double kPgaStepDb = 0.75;
-constexpr double kDacVolts = 1.0 / 8192.0;
-constexpr double kAdcLsbPerVolt = 2048.0;
-constexpr double kDacDelay = 3.0 / kClockHz;
-constexpr int kPhaseDirLater = 1;
 constexpr int kResetCycles = 16;
 constexpr int kSoftResetCycles = 4;
 constexpr uint32_t kSnapWords = GDF_SNAP_COUNT;
 constexpr uint32_t kSnapEcWords = GDF_SNAP_FFE_BASE;
-
-inline int sign_extend(uint32_t value, int bits) {
-  const uint32_t mask = (1u << bits) - 1u;
-  value &= mask;
-  return (value & (1u << (bits - 1))) ? static_cast<int>(value) - (1 << bits) : static_cast<int>(value);
-}
-
-// ANALOG FRONT END OF ONE END
-// Port values of one cycle that the front end acts on.
-struct AfePorts {
-  int dac = 0;
-  int pga_code = 0;
-  bool phase_req = false;
-  int phase_dir = 0;
-  bool loop_timed = false;
-};
-
-struct AfeInputs {
-  bool adc_valid = false;
-  int adc = 0;
-  bool dac_strobe = false;
-  bool phase_ack = false;
-};
-
-class FrontEnd {
- public:
-  FrontEnd(double ppm, double first_edge, uint64_t seed, uint64_t noise_seed, const NoiseSettings& noise)
-      : first_edge_(first_edge) {
-    period_ = 1.0 / (kClockHz * (1.0 + ppm * 1e-6));
-    random_.seed(seed);
-    noise_.setup(noise, noise_seed);
-    rx_base_ = first_edge + ui() / 4.0;
-    tx_base_ = first_edge + ui() / 8.0;
-  }
-
-  uint64_t cycle = 0;
-  DacHistory dac;
-  uint64_t steps = 0;
-
-  double next_edge() const { return first_edge_ + static_cast<double>(cycle) * period_; }
-  double now() const { return first_edge_ + static_cast<double>(cycle - 1) * period_; }
-  double ui() const { return kClocksPerSymbol * period_; }
-  double noise() { return noise_.next(); }
-
-  // Outputs of the cycle that ends at the coming edge.
-  void take(const AfePorts& ports, bool in_reset) {
-    if (dac_now_) {
-      dac.push(dac_instant_ + kDacDelay, ports.dac * kDacVolts);
-      last_dac_ = dac_instant_;
-    }
-    if (ack_now_) {
-      phase_ += req_dir_ == kPhaseDirLater ? 1 : -1;
-      req_pending_ = false;
-      ++steps;
-    } else if (!req_pending_ && ports.phase_req && !in_reset) {
-      req_pending_ = true;
-      req_dir_ = ports.phase_dir;
-      std::uniform_int_distribution<int> latency(4, 12);
-      ack_countdown_ = latency(random_);
-    }
-    if (ports.pga_code != pga_seen_) {
-      pga_seen_ = ports.pga_code;
-      pga_pending_.push_back({ports.pga_code, kPgaLatency});
-    }
-    if (ports.loop_timed != loop_timed_) {
-      loop_timed_ = ports.loop_timed;
-      rebase_tx(next_edge());
-    }
-  }
-
-  // Inputs of the cycle that starts at the edge just taken.
-  AfeInputs next(const std::function<double(double)>& received) {
-    AfeInputs in;
-    const double t = now();
-    if (adc_time(adc_index_) <= t) {
-      for (auto& change : pga_pending_) --change.remaining;
-      while (!pga_pending_.empty() && pga_pending_.front().remaining <= 0) {
-        pga_applied_ = pga_pending_.front().code;
-        pga_pending_.pop_front();
-      }
-      double volts = received(adc_time(adc_index_));
-      double gain = std::pow(10.0, kPgaStepDb * pga_applied_ / 20.0);
-      double value = std::nearbyint(volts * gain * kAdcLsbPerVolt);
-      value = std::min(2047.0, std::max(-2048.0, value));
-      in.adc_valid = true;
-      in.adc = static_cast<int>(value);
-      ++adc_index_;
-    }
-    dac_now_ = false;
-    if (dac_time(dac_index_) <= t) {
-      dac_now_ = true;
-      dac_instant_ = dac_time(dac_index_);
-      in.dac_strobe = true;
-      ++dac_index_;
-    }
-    ack_now_ = false;
-    if (req_pending_ && --ack_countdown_ <= 0) {
-      ack_now_ = true;
-      in.phase_ack = true;
-    }
-    return in;
-  }
-
-  void prune(double reach) {
-    if ((cycle & 0x3ff) == 0) dac.prune(now() - reach - 4.0 * ui());
-  }
-
- private:
-  struct PgaChange {
-    int code;
-    int remaining;
-  };
-  double first_edge_;
-  double period_ = 0.0;
-  std::mt19937_64 random_;
-  Noise noise_;
-  int64_t phase_ = 0;
-  double rx_base_ = 0.0, tx_base_ = 0.0;
-  int64_t adc_index_ = 0, dac_index_ = 0;
-  bool loop_timed_ = false;
-  double last_dac_ = -1.0;
-  bool dac_now_ = false;
-  double dac_instant_ = 0.0;
-  std::deque<PgaChange> pga_pending_;
-  int pga_seen_ = 0, pga_applied_ = 0;
-  bool req_pending_ = false, ack_now_ = false;
-  int req_dir_ = 0, ack_countdown_ = 0;
-
-  double adc_time(int64_t n) const { return rx_base_ + static_cast<double>(32 * n + phase_) * ui() / kStepsPerUi; }
-  double dac_time(int64_t n) const {
-    if (loop_timed_) return adc_time(n);
-    return tx_base_ + static_cast<double>(32 * n) * ui() / kStepsPerUi;
-  }
-  // A new grid starts a quarter symbol after the last strobe, so no strobe is added.
-  void rebase_tx(double at) {
-    double earliest = std::max(at, last_dac_ + ui() / 4.0 * (1.0 - 1.0 / 32.0));
-    if (loop_timed_) {
-      double steps = (earliest - rx_base_) * kStepsPerUi / ui() - static_cast<double>(phase_);
-      dac_index_ = static_cast<int64_t>(std::ceil(steps / 32.0));
-    } else {
-      tx_base_ = earliest - static_cast<double>(32 * dac_index_) * ui() / kStepsPerUi;
-    }
-  }
-};
 
 // APB MASTER, with the register shadow of the twin model
 struct ApbOp {
@@ -661,7 +506,7 @@ void Replay::edge_design() {
   }
   in.cfg = shadow_.cfg();
 
-  AfeInputs afe_in = afe.next([this](double t) { return received(0, t); });
+  AfeInputs afe_in = afe.next([this](double t, double&) { return received(0, t); });
   top.i_adc_valid = afe_in.adc_valid;
   top.i_adc_data = static_cast<uint16_t>(afe_in.adc & 0xfff);
   top.i_dac_strobe = afe_in.dac_strobe;
@@ -727,7 +572,7 @@ void Replay::edge_far() {
     in.reset = true;
     in.hard_reset = true;
   }
-  AfeInputs afe_in = afe.next([this](double t) { return received(1, t); });
+  AfeInputs afe_in = afe.next([this](double t, double&) { return received(1, t); });
   in.adc_valid = afe_in.adc_valid;
   in.adc_data = afe_in.adc;
   in.dac_strobe = afe_in.dac_strobe;

@@ -29,7 +29,7 @@ REPLAY_TIMEOUT = 3600
 endif
 
 REPLAY_MODEL_SRC := $(addprefix dv/tlm/gdf_tlm_,pkg.cpp types.cpp front.cpp ec.cpp dfe.cpp timing.cpp seq.cpp mon.cpp stream.cpp instance.cpp)
-REPLAY_FILES     := dv/replay/replay.vlt dv/replay/replay.cpp dv/replay/replay_regs.cpp dv/link/link_channel.cpp $(REPLAY_MODEL_SRC)
+REPLAY_FILES     := dv/replay/replay.vlt dv/replay/replay.cpp dv/replay/afe_model.cpp dv/replay/replay_regs.cpp dv/link/link_channel.cpp $(REPLAY_MODEL_SRC)
 REPLAY_FLAGS      = -CFLAGS "-std=c++17 -O2 -I$(CURDIR)/dv/replay -I$(CURDIR)/dv/tlm -I$(CURDIR)/dv/link -I$(CURDIR)/sw"
 
 .PHONY: replay-build replay-model
@@ -70,3 +70,30 @@ test-$(1): build-$(1)
 endef
 
 $(foreach test,$(REPLAY_TESTS),$(eval $(call replay_test,$(test))))
+
+# MODEL LINK
+# Both ends as closed-loop models, in the link testbench's order of events, with no RTL.
+# It reproduces link_cold_start's figures at the same seed and settings. MODEL_LINK_ARGS
+# takes +loop, +rate, +seed, +ppm_master, +ppm_slave, +budget, +settle, +traffic, +noise,
+# +trace and register overrides such as +cfg=CFG_EC_MU.MU_SHIFT_3=7 (+cfg_master and
+# +cfg_slave for one end). +echo_scale scales the hybrid's echo, which no test of the
+# design can do.
+MODEL_LINK_DIR   = $(TEST_BUILD)/model-link
+MODEL_LINK_SRC  := dv/replay/model_link.cpp dv/replay/afe_model.cpp dv/replay/replay_regs.cpp dv/link/link_channel.cpp
+MODEL_LINK_SRC  += $(REPLAY_MODEL_SRC)
+MODEL_LINK_HDR   = $(wildcard dv/replay/*.h dv/tlm/*.h) dv/link/link_channel.h sw/gdf_regs.h
+MODEL_LINK_ARGS ?=
+MODEL_LINK_LOG  ?= $(MODEL_LINK_DIR)/run.log
+
+.PHONY: model-link model-link-build
+
+model-link-build: $(MODEL_LINK_DIR)/model_link
+
+$(MODEL_LINK_DIR)/model_link: $(MODEL_LINK_SRC) $(MODEL_LINK_HDR)
+	@mkdir -p $(MODEL_LINK_DIR)
+	@$(CXX) -std=c++17 -O2 -Idv/replay -Idv/tlm -Idv/link -Isw -o $@ $(MODEL_LINK_SRC) > $(MODEL_LINK_DIR)/build.log 2>&1 || { \
+	  echo "model link: build failed, see $(MODEL_LINK_DIR)/build.log"; tail -n 20 $(MODEL_LINK_DIR)/build.log; exit 1; }
+
+model-link: model-link-build link-model
+	@status=0; $(MODEL_LINK_DIR)/model_link +channel=$(LINK_MODEL) +model=$(LINK_MODEL) +header=sw/gdf_regs.h \
+	  $(MODEL_LINK_ARGS) > $(MODEL_LINK_LOG) 2>&1 || status=$$?; cat $(MODEL_LINK_LOG); exit $$status

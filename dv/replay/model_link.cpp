@@ -1,0 +1,901 @@
+// Two closed-loop models of gdf_top joined by the loop model, in the link testbench's order of events.
+#include <algorithm>
+#include <cctype>
+#include <chrono>
+#include <cmath>
+#include <cstdio>
+#include <cstring>
+#include <deque>
+#include <fstream>
+#include <functional>
+#include <map>
+#include <memory>
+#include <random>
+#include <sstream>
+#include <string>
+#include <vector>
+
+#include "afe_model.h"
+#include "gdf_regs.h"
+#include "gdf_tlm_instance.h"
+#include "link_channel.h"
+#include "replay_regs.h"
+
+namespace modellink {
+
+using replay::AfeInputs;
+using replay::AfePorts;
+using replay::FrontEnd;
+using replay::kClocksPerSymbol;
+using replay::kStepsPerUi;
+
+constexpr int kResetCycles = 16;
+constexpr uint64_t kColdStartSymbols = 300000;
+constexpr uint64_t kPollSymbols = 1000;
+constexpr uint64_t kFirstPoll = 24000;  // master cycles
+constexpr uint64_t kSilentStrobes = 8;
+constexpr double kSnrWindowDb = 0.5;
+constexpr double kErleDb = 50.0;
+
+// OPTIONS
+struct Override {
+  uint32_t addr = 0;
+  uint32_t mask = 0;
+  uint32_t value = 0;  // already shifted
+  std::string text;
+};
+
+struct Options {
+  std::string channel_dir;
+  std::string model_dir;
+  std::string header = "sw/gdf_regs.h";
+  std::string loop = "loop1";
+  int rate = 0;
+  uint64_t seed = 1;
+  double ppm_master = 20.0;
+  double ppm_slave = -30.0;
+  uint64_t budget = kColdStartSymbols;
+  uint64_t settle = 10000;
+  uint64_t traffic = 100000;
+  bool noise = true;
+  double echo_scale = 1.0;  // model only: scales the hybrid's echo
+  bool ideal_canceller[2] = {false, false};  // model only: the equalizer takes the input less its exact echo
+  uint64_t trace = 0;
+  std::vector<Override> overrides[2];  // master, slave
+};
+
+// Field or whole-register values from the register header, as REG=VALUE or REG.FIELD=VALUE.
+class RegisterNames {
+ public:
+  explicit RegisterNames(const std::string& path) {
+    std::ifstream in(path);
+    std::string word, name, value;
+    while (in >> word) {
+      if (word != "#define" || !(in >> name >> value)) continue;
+      if (name.rfind("GDF_", 0) != 0 || value.empty() || !std::isdigit(static_cast<unsigned char>(value[0]))) continue;
+      defines_[name.substr(4)] = std::stoul(value, nullptr, 0);
+    }
+    for (const auto& define : defines_) {
+      const std::string& key = define.first;
+      if (key.size() < 7 || key.compare(key.size() - 7, 7, "_OFFSET") != 0) continue;
+      auto reset = defines_.find(key.substr(0, key.size() - 7) + "_RESET");
+      if (reset != defines_.end()) resets_[static_cast<uint32_t>(define.second)] = static_cast<uint32_t>(reset->second);
+    }
+  }
+  bool loaded() const { return !defines_.empty(); }
+  uint32_t reset(uint32_t addr) const {
+    auto found = resets_.find(addr);
+    return found != resets_.end() ? found->second : 0u;
+  }
+
+  bool parse(const std::string& item, Override& out, std::string& error) const {
+    const size_t equals = item.find('=');
+    if (equals == std::string::npos) {
+      error = "no value in " + item;
+      return false;
+    }
+    const std::string target = item.substr(0, equals);
+    const uint32_t value = static_cast<uint32_t>(std::stoul(item.substr(equals + 1), nullptr, 0));
+    const size_t dot = target.find('.');
+    const std::string reg = target.substr(0, dot);
+    auto offset = defines_.find(reg + "_OFFSET");
+    if (offset == defines_.end()) {
+      error = "no register " + reg + " in the header";
+      return false;
+    }
+    out.addr = static_cast<uint32_t>(offset->second);
+    out.text = item;
+    if (dot == std::string::npos) {
+      out.mask = 0xffffffffu;
+      out.value = value;
+      return true;
+    }
+    const std::string field = reg + "_" + target.substr(dot + 1);
+    auto mask = defines_.find(field + "_MASK");
+    auto shift = defines_.find(field + "_SHIFT");
+    if (mask == defines_.end() || shift == defines_.end()) {
+      error = "no field " + target + " in the header";
+      return false;
+    }
+    out.mask = static_cast<uint32_t>(mask->second);
+    out.value = (value << shift->second) & out.mask;
+    return true;
+  }
+
+ private:
+  std::map<std::string, unsigned long> defines_;
+  std::map<uint32_t, uint32_t> resets_;
+};
+
+// MEASUREMENTS
+struct Measure {
+  double echo_square = 0.0;
+  double residual_square = 0.0;
+  uint64_t echo_samples = 0;
+  double phase_sum = 0.0;
+  double phase_square = 0.0;
+  uint64_t phase_samples = 0;
+  double snr_sum = 0.0;
+  uint64_t snr_count = 0;
+  uint64_t rx_beats = 0, suspect = 0;
+  uint64_t margin_dips = 0, margin_low_cycles = 0, burst_starts = 0;
+  std::map<int, uint64_t> dip_snr;  // monitor SNR in quarter dB at each dip
+  int64_t steps_start = 0;
+
+  double erle_db() const {
+    if (echo_samples == 0 || echo_square <= 0.0) return 0.0;
+    if (residual_square <= 0.0) return 999.0;
+    return 10.0 * std::log10(echo_square / residual_square);
+  }
+  double phase_mean() const { return phase_samples ? phase_sum / static_cast<double>(phase_samples) : 0.0; }
+  double phase_jitter() const {
+    if (phase_samples == 0) return 0.0;
+    const double mean = phase_mean();
+    return std::sqrt(std::max(0.0, phase_square / static_cast<double>(phase_samples) - mean * mean));
+  }
+  double snr() const { return snr_count ? snr_sum / static_cast<double>(snr_count) : 0.0; }
+};
+
+// ONE END
+struct ApbOp {
+  bool write = false;
+  uint32_t addr = 0;
+  uint32_t data = 0;
+  std::function<void(uint32_t)> done;
+};
+
+class End {
+ public:
+  End(const std::string& end_name, double ppm, double first_edge, uint64_t seed, uint64_t noise_seed,
+      const linkbench::NoiseSettings& noise)
+      : name(end_name), afe(ppm, first_edge, seed, noise_seed, noise, 0.0) {
+    in.reset = true;
+    in.hard_reset = true;
+    in.cfg = shadow.cfg();
+    uint32_t rxfe = GDF_CFG_RXFE_RESET;
+    front_cfg.rxfe.sample_phase = static_cast<int>((rxfe & GDF_CFG_RXFE_SAMPLE_PHASE_MASK) >> GDF_CFG_RXFE_SAMPLE_PHASE_SHIFT);
+    front_cfg.rxfe.dc_shift = static_cast<int>((rxfe & GDF_CFG_RXFE_DC_SHIFT_MASK) >> GDF_CFG_RXFE_DC_SHIFT_SHIFT);
+    front_cfg.rxfe.power_shift = static_cast<int>((rxfe & GDF_CFG_RXFE_POWER_SHIFT_MASK) >> GDF_CFG_RXFE_POWER_SHIFT_SHIFT);
+    words[GDF_CFG_COMMON_OFFSET] = GDF_CFG_COMMON_RESET;
+  }
+
+  std::string name;
+  FrontEnd afe;
+  gdf_tlm::InstanceModel model{true};
+  gdf_tlm::InstanceIn in;       // inputs of the cycle that ends at the next edge
+  AfeInputs afe_in;             // front end events of that cycle
+  gdf_tlm::InstanceOut out;     // outputs of the cycle that ended at the last edge
+  gdf_tlm::StreamOut stream;    // receive port of the coming cycle
+  replay::RegShadow shadow;
+  std::map<uint32_t, uint32_t> words;  // written values that reads return
+  gdf_tlm::Cfg front_cfg;
+
+  // register bus
+  std::deque<ApbOp> apb;
+  enum class Bus { kIdle, kSetup, kAccess } bus = Bus::kIdle;
+  int access_cycles = 0;
+  uint32_t read_data = 0;
+  replay::Commands commands;  // of the write that acted at the last edge
+  bool commands_ready = false;
+  std::function<void()> on_last_reset_cycle;
+
+  // reset and link state
+  int reset_left = kResetCycles;
+  uint64_t last_reset_cycle = 0;
+  bool rst_cycle = true, rst_prev = false;
+  bool link_up = false;
+  int64_t link_up_cycle = -1;
+  uint64_t link_up_rises = 0, link_up_falls = 0;
+  int afe_rate = 0;
+  uint64_t dac_zero_run = 0;
+  int last_phase = -1;
+
+  // streams
+  bool tx_has_beat = false;
+  uint8_t tx_beat = 0;
+  uint64_t tx_beats = 0, rx_beats = 0, suspect = 0, adc_clipped = 0;
+
+  // echo part of the canceller input, and the far-end symbol frame
+  gdf_tlm::RxfeModel echo_front;
+  std::deque<int64_t> echo_parts;
+  std::deque<std::pair<int64_t, int64_t>> ec_inputs;
+  uint64_t dac_strobes = 0;
+  double frame_start = 0.0;
+  bool have_frame = false;
+
+  // margin and monitor
+  bool margin_ok = false;
+  bool burst_active = false;
+  Measure measure;
+
+  int64_t net_steps() const { return afe.steps_later - afe.steps_earlier; }
+  void restart_front() {
+    echo_front.reset();
+    echo_parts.clear();
+    ec_inputs.clear();
+    dac_strobes = 0;
+    have_frame = false;
+  }
+};
+
+// LINK
+class Link {
+ public:
+  explicit Link(const Options& options);
+  Options options;
+  RegisterNames names;
+  std::unique_ptr<End> ends[2];
+  bool measuring = false;
+  double optimum_fraction = -1.0;
+  std::string failure;
+
+  void step();
+  bool run_cycles(int end, uint64_t cycles);
+  bool run_until(const std::function<bool()>& done, int end, uint64_t max_cycles, const std::string& what);
+  uint32_t read(int end, uint32_t addr);
+  void write(int end, uint32_t addr, uint32_t data);
+  void fail(const std::string& message) {
+    if (failure.empty()) failure = message;
+  }
+  uint64_t symbols(int end) const { return ends[end]->afe.cycle / kClocksPerSymbol[ends[end]->afe.rate()]; }
+  void log(const std::string& message) const {
+    std::printf("[%10llu] %s\n", static_cast<unsigned long long>(symbols(0)), message.c_str());
+    std::fflush(stdout);
+  }
+  double model_value(const std::string& column) const;
+
+ private:
+  linkbench::Pulse far_[8], echo_[8];
+  uint64_t next_poll_ = kFirstPoll;
+  uint64_t next_trace_ = kFirstPoll;
+  bool poll_busy_[2] = {false, false};
+  const linkbench::Pulse& pulse(int rate, bool echo);
+  linkbench::NoiseSettings noise_settings(int rate);
+  uint64_t noise_seed(int index, int rate) const {
+    return options.seed * 7919 + static_cast<uint64_t>(index) * 104729 + static_cast<uint64_t>(rate);
+  }
+  double received(int index, double t, double& echo);
+  void edge(int index);
+  void before_edge(End& end, int index);
+  void after_edge(End& end, int index);
+  void observe(End& end, int index);
+  void bus_drive(End& end);
+  void bus_act(End& end);
+  void poll();
+  void trace(int index);
+};
+
+Link::Link(const Options& link_options) : options(link_options), names(link_options.header) {
+  const double ppm[2] = {options.ppm_master, options.ppm_slave};
+  const double first_edge[2] = {0.0, 0.37 / replay::kClockHz};
+  const char* names[2] = {"master", "slave"};
+  for (int i = 0; i < 2; ++i)
+    ends[i].reset(new End(names[i], ppm[i], first_edge[i], options.seed * 2 + 1 + static_cast<uint64_t>(i),
+                          noise_seed(i, 0), noise_settings(0)));
+  for (int i = 0; i < 2; ++i) {
+    if (!options.ideal_canceller[i]) continue;
+    End& end = *ends[i];
+    end.model.equalizer_input = [&end](int64_t residual) {
+      if (end.ec_inputs.empty()) return residual;
+      return end.ec_inputs.front().first - end.ec_inputs.front().second;
+    };
+  }
+  std::string error;
+  if (!linkbench::load_response(options.channel_dir, options.loop, 0, false, far_[0], error) ||
+      !linkbench::load_response(options.channel_dir, options.loop, 0, true, echo_[0], error))
+    fail("loop model: " + error);
+}
+
+const linkbench::Pulse& Link::pulse(int rate, bool echo) {
+  linkbench::Pulse& response = echo ? echo_[rate] : far_[rate];
+  if (!response.loaded()) {
+    std::string error;
+    if (!linkbench::load_response(options.channel_dir, options.loop, rate, echo, response, error))
+      fail("loop model: " + error);
+  }
+  return response;
+}
+
+linkbench::NoiseSettings Link::noise_settings(int rate) {
+  linkbench::NoiseSettings noise;
+  std::string error;
+  if (options.noise && !linkbench::load_noise(options.channel_dir, rate, true, true, false, noise, error))
+    fail("noise model: " + error);
+  return noise;
+}
+
+// The far end through the loop, the own echo through the hybrid, and noise.
+double Link::received(int index, double t, double& echo) {
+  End& own = *ends[index];
+  End& far = *ends[1 - index];
+  echo = own.afe.dac.convolve(pulse(own.afe.rate(), true), t, 1.0);
+  if (options.echo_scale != 1.0) echo *= options.echo_scale;
+  return far.afe.dac.convolve(pulse(far.afe.rate(), false), t, 1.0) + echo + own.afe.noise();
+}
+
+void Link::step() {
+  edge(ends[0]->afe.next_edge() <= ends[1]->afe.next_edge() ? 0 : 1);
+}
+
+void Link::edge(int index) {
+  End& end = *ends[index];
+  before_edge(end, index);
+  ++end.afe.cycle;
+  after_edge(end, index);
+  if (index == 0) poll();
+}
+
+// Outputs of the cycle that ends at this edge.
+void Link::before_edge(End& end, int index) {
+  end.out = end.model.clock(end.in);
+  const gdf_tlm::InstanceOut& out = end.out;
+  const gdf_tlm::StreamOut port = end.stream;
+  end.stream = end.in.reset ? gdf_tlm::StreamOut() : out.stream;
+  if (end.afe.cycle == 0) return;
+  const bool transfers = !end.rst_cycle;
+
+  if (end.in.dac_strobe) end.dac_zero_run = out.dac == 0 ? end.dac_zero_run + 1 : 0;
+  observe(end, index);
+  AfePorts ports;
+  ports.dac = out.dac;
+  ports.phase_req = out.phase_req;
+  ports.phase_dir = out.phase_dir;
+  end.afe.take_strobes(ports, end.rst_cycle);
+
+  // register bus, one wait state
+  if (transfers && end.bus == End::Bus::kAccess && end.access_cycles == 2) {
+    ApbOp op = end.apb.front();
+    end.apb.pop_front();
+    end.bus = End::Bus::kIdle;
+    if (op.done) op.done(end.read_data);
+  }
+
+  // streams
+  if (transfers && end.in.tx_tvalid && out.tx_tready) {
+    end.tx_has_beat = false;
+    ++end.tx_beats;
+  }
+  if (transfers && port.rx_tvalid && end.in.rx_tready) {
+    ++end.rx_beats;
+    if (port.rx_tuser & 1) ++end.suspect;
+    if (measuring && end.link_up) {
+      ++end.measure.rx_beats;
+      if (port.rx_tuser & 1) ++end.measure.suspect;
+    }
+  }
+
+  // margin flag and bursts in data mode
+  if (end.link_up && !out.monitor.margin_ok && end.margin_ok && measuring) {
+    ++end.measure.margin_dips;
+    ++end.measure.dip_snr[out.monitor.snr];
+  }
+  if (end.link_up && !out.monitor.margin_ok && measuring) ++end.measure.margin_low_cycles;
+  if (end.link_up && out.monitor.burst_active && !end.burst_active && measuring) ++end.measure.burst_starts;
+  end.margin_ok = out.monitor.margin_ok;
+  end.burst_active = out.monitor.burst_active;
+}
+
+// Echo part of the canceller input, residual echo and the sampling phase.
+void Link::observe(End& end, int index) {
+  if (end.in.reset) {
+    end.restart_front();
+    return;
+  }
+  const End& far = *ends[1 - index];
+  const AfeInputs& strobes = end.afe_in;
+  if (strobes.dac_strobe) {
+    if ((end.dac_strobes & 3) == 0) {
+      end.frame_start = strobes.dac_time + replay::kDacDelay;
+      end.have_frame = true;
+    }
+    ++end.dac_strobes;
+  }
+  if (strobes.adc_valid) {
+    gdf_tlm::RxfeOut echo = end.echo_front.sample(strobes.adc_echo, end.out.pga_code, end.front_cfg);
+    if (echo.valid) {
+      end.echo_parts.push_back(echo.sample);
+      if (measuring && end.link_up && far.have_frame && optimum_fraction >= 0.0) {
+        double position = (strobes.adc_time - far.frame_start) / far.afe.ui();
+        double error = (position - std::floor(position) - optimum_fraction) * kStepsPerUi;
+        error -= kStepsPerUi * std::floor(error / kStepsPerUi + 0.5);
+        end.measure.phase_sum += error;
+        end.measure.phase_square += error * error;
+        ++end.measure.phase_samples;
+      }
+    }
+  }
+  if (end.out.rx_valid) {
+    int64_t echo = 0;
+    if (!end.echo_parts.empty()) {
+      echo = end.echo_parts.front();
+      end.echo_parts.pop_front();
+    }
+    end.ec_inputs.push_back({end.out.rx_sample, echo});
+  }
+  if (end.out.res_valid && !end.ec_inputs.empty()) {
+    auto input = end.ec_inputs.front();
+    end.ec_inputs.pop_front();
+    if (measuring && end.link_up) {
+      const double echo = static_cast<double>(input.second);
+      const double left = echo - static_cast<double>(input.first - end.out.residual);
+      end.measure.echo_square += echo * echo;
+      end.measure.residual_square += left * left;
+      ++end.measure.echo_samples;
+    }
+  }
+}
+
+// Inputs of the cycle that starts at this edge.
+void Link::after_edge(End& end, int index) {
+  const double t = end.afe.now();
+  gdf_tlm::InstanceIn in;
+
+  // reset
+  end.rst_prev = end.rst_cycle;
+  end.rst_cycle = end.reset_left > 0;
+  if (end.reset_left > 0) {
+    --end.reset_left;
+    in.reset = true;
+    in.hard_reset = true;
+    end.shadow.reset();
+    end.last_reset_cycle = end.afe.cycle;
+    if (end.reset_left == 0 && end.on_last_reset_cycle) {
+      auto hook = std::move(end.on_last_reset_cycle);
+      end.on_last_reset_cycle = nullptr;
+      hook();
+    }
+  }
+
+  // link state and sequencer phase after the edge
+  const gdf_tlm::SeqOut& seq = end.model.seq_out();
+  const bool up = seq.data_mode && !end.rst_prev;
+  if (up != end.link_up) {
+    end.link_up = up;
+    if (up) {
+      ++end.link_up_rises;
+      if (end.link_up_cycle < 0) end.link_up_cycle = static_cast<int64_t>(end.afe.cycle);
+    } else {
+      ++end.link_up_falls;
+    }
+    log(end.name + (up ? ": data mode" : ": data mode left, cause " + std::to_string(seq.cause)));
+  }
+  if (seq.mode.phase != end.last_phase && !end.rst_cycle) {
+    end.last_phase = seq.mode.phase;
+    log(end.name + ": phase " + std::to_string(seq.mode.phase) + ", cause " + std::to_string(seq.cause));
+  }
+
+  // front end rate, taken once the block has been silent
+  const int rate = end.shadow.cfg().common.rate;
+  if (rate != end.afe_rate && end.dac_zero_run >= kSilentStrobes) {
+    end.afe_rate = rate;
+    end.afe.change_rate(rate, t);
+    end.afe.setup_noise(noise_settings(rate), noise_seed(index, rate));
+    log(end.name + ": front end rate step " + std::to_string(rate));
+  }
+  end.afe.follow_clock(seq.mode.loop_timed != 0, t);
+
+  // strobes, and the PGA code from the next ADC sample on
+  end.afe_in = end.afe.next([this, index](double instant, double& echo) { return received(index, instant, echo); });
+  if (end.afe_in.adc_clipped) ++end.adc_clipped;
+  end.afe.follow_pga(end.model.agc().pga_code());
+  in.adc_valid = end.afe_in.adc_valid;
+  in.adc_data = end.afe_in.adc;
+  in.dac_strobe = end.afe_in.dac_strobe;
+  in.phase_ack = end.afe_in.phase_ack;
+
+  // register bus: a write acts at the end of the first access cycle
+  if (!in.reset && end.bus == End::Bus::kAccess && end.access_cycles == 1) bus_act(end);
+  bus_drive(end);
+  if (end.commands_ready) {
+    in.apply = end.commands.apply;
+    in.const_apply = end.commands.const_apply;
+    in.retrain_cmd = end.commands.retrain;
+    in.snap_req = end.commands.snap_req;
+    end.commands_ready = false;
+  }
+  in.cfg = end.shadow.cfg();
+
+  // transmit source and receive sink
+  std::mt19937_64& random = end.afe.random();
+  std::uniform_real_distribution<double> coin(0.0, 1.0);
+  if (!end.tx_has_beat && coin(random) < 0.7) {
+    end.tx_has_beat = true;
+    end.tx_beat = static_cast<uint8_t>(random() & 0xff);
+  }
+  in.tx_tvalid = end.tx_has_beat;
+  in.tx_tdata = end.tx_beat;
+  in.rx_tready = coin(random) < 0.8;
+  end.in = in;
+  end.afe.prune(std::max(pulse(end.afe.rate(), false).span(), pulse(end.afe.rate(), true).span()));
+}
+
+// REGISTER BUS
+void Link::bus_drive(End& end) {
+  if (end.bus == End::Bus::kSetup) {
+    end.bus = End::Bus::kAccess;
+    end.access_cycles = 1;
+  } else if (end.bus == End::Bus::kAccess) {
+    ++end.access_cycles;
+  } else if (!end.apb.empty()) {
+    end.bus = End::Bus::kSetup;
+  }
+}
+
+void Link::bus_act(End& end) {
+  const ApbOp& op = end.apb.front();
+  const uint32_t addr = op.addr & 0xffcu;
+  if (op.write) {
+    end.commands = end.shadow.write(addr, op.data);
+    end.commands_ready = true;
+    if (addr != GDF_CTRL_OFFSET) end.words[addr] = op.data;
+    return;
+  }
+  const gdf_tlm::Cfg& cfg = end.shadow.cfg();
+  const gdf_tlm::MonOut& monitor = end.out.monitor;
+  switch (addr) {
+    case GDF_ID_OFFSET:
+      end.read_data = GDF_ID_RESET;
+      break;
+    case GDF_ACTIVE_OFFSET:
+      end.read_data = (static_cast<uint32_t>(cfg.common.rate) << GDF_ACTIVE_RATE_SHIFT) |
+                      (static_cast<uint32_t>(cfg.common.data_const) << GDF_ACTIVE_DATA_CONST_SHIFT);
+      break;
+    case GDF_MSE_OFFSET:
+      end.read_data = (static_cast<uint32_t>(monitor.snr) << GDF_MSE_SNR_SHIFT) |
+                      (static_cast<uint32_t>(monitor.mse) << GDF_MSE_MSE_SHIFT);
+      break;
+    default: {
+      auto word = end.words.find(addr);
+      end.read_data = word != end.words.end() ? word->second : names.reset(addr);
+    }
+  }
+}
+
+// Status poll of both ends every 1,000 master symbols, with the SNR register inside the window.
+void Link::poll() {
+  End& master = *ends[0];
+  if (options.trace > 0 && master.afe.cycle >= next_trace_) {
+    next_trace_ = master.afe.cycle + options.trace * static_cast<uint64_t>(kClocksPerSymbol[master.afe.rate()]);
+    for (int i = 0; i < 2; ++i)
+      if (ends[i]->reset_left == 0) trace(i);
+  }
+  if (master.afe.cycle < next_poll_) return;
+  next_poll_ = master.afe.cycle + kPollSymbols * static_cast<uint64_t>(kClocksPerSymbol[master.afe.rate()]);
+  for (int i = 0; i < 2; ++i) {
+    End& end = *ends[i];
+    if (poll_busy_[i] || end.reset_left > 0) continue;
+    if (measuring && end.link_up)
+      end.apb.push_back({false, GDF_MSE_OFFSET, 0, [&end](uint32_t word) {
+                           end.measure.snr_sum += 0.25 * ((word & GDF_MSE_SNR_MASK) >> GDF_MSE_SNR_SHIFT);
+                           ++end.measure.snr_count;
+                         }});
+    poll_busy_[i] = true;
+    end.apb.push_back({false, GDF_STATUS_OFFSET, 0, [this, i](uint32_t) { poll_busy_[i] = false; }});
+  }
+}
+
+void Link::trace(int index) {
+  const End& end = *ends[index];
+  const gdf_tlm::InstanceOut& out = end.out;
+  char text[320];
+  std::snprintf(text, sizeof(text),
+                "%s: phase %d pga %d norm %d index %d mse %d snr %.2f resid %d input %d steps %lld margin %d",
+                end.name.c_str(), out.mode.phase, out.pga_code, out.norm_shift, out.beta_index, out.monitor.mse,
+                0.25 * out.monitor.snr, out.monitor.resid_power, out.monitor.input_power,
+                static_cast<long long>(end.net_steps()), out.monitor.margin_ok ? 1 : 0);
+  log(text);
+}
+
+// TIME AND BLOCKING ACCESS
+bool Link::run_cycles(int end, uint64_t cycles) {
+  const uint64_t stop = ends[end]->afe.cycle + cycles;
+  while (ends[end]->afe.cycle < stop && failure.empty()) step();
+  return failure.empty();
+}
+
+bool Link::run_until(const std::function<bool()>& done, int end, uint64_t max_cycles, const std::string& what) {
+  const uint64_t stop = ends[end]->afe.cycle + max_cycles;
+  while (!done()) {
+    if (!failure.empty()) return false;
+    if (ends[end]->afe.cycle >= stop) {
+      fail("watchdog: " + what + " not reached within " + std::to_string(max_cycles) + " cycles");
+      return false;
+    }
+    step();
+  }
+  return failure.empty();
+}
+
+uint32_t Link::read(int end, uint32_t addr) {
+  bool complete = false;
+  uint32_t value = 0;
+  ends[end]->apb.push_back({false, addr, 0, [&](uint32_t data) {
+                              value = data;
+                              complete = true;
+                            }});
+  run_until([&] { return complete; }, end, 10000, "register read");
+  return value;
+}
+
+void Link::write(int end, uint32_t addr, uint32_t data) {
+  bool complete = false;
+  ends[end]->apb.push_back({true, addr, data, [&](uint32_t) { complete = true; }});
+  run_until([&] { return complete; }, end, 10000, "register write");
+}
+
+// A column of the receiver model's row for this loop with white and crosstalk noise, or -1.
+double Link::model_value(const std::string& column) const {
+  if (options.model_dir.empty() || !options.noise) return -1.0;
+  std::ifstream in(options.model_dir + "/receiver_results.txt");
+  std::string line;
+  std::vector<std::string> columns;
+  while (std::getline(in, line)) {
+    if (line.empty()) continue;
+    std::istringstream words(line[0] == '#' ? line.substr(1) : line);
+    std::vector<std::string> fields;
+    for (std::string word; words >> word;) fields.push_back(word);
+    if (line[0] == '#') {
+      columns = fields;
+      continue;
+    }
+    if (fields.size() < 2 || fields[0] != options.loop || fields[1] != "white+next") continue;
+    for (size_t k = 0; k < columns.size() && k < fields.size(); ++k)
+      if (columns[k] == column) return std::stod(fields[k]);
+  }
+  return -1.0;
+}
+
+// RUN
+// Reset, configuration, cold start, settling traffic and the measurement window, as link_cold_start.
+int run(Link& link) {
+  const Options& options = link.options;
+  int failed_checks = 0;
+  auto check = [&](bool condition, const std::string& what) {
+    if (!condition) ++failed_checks;
+    std::printf("%s: %s\n", condition ? "check" : "CHECK FAILED", what.c_str());
+  };
+
+  // leave reset with an ID read at both ends
+  bool id_done[2] = {false, false};
+  for (int i = 0; i < 2; ++i) {
+    End& end = *link.ends[i];
+    end.on_last_reset_cycle = [&end, &id_done, i] {
+      end.apb.push_back({false, GDF_ID_OFFSET, 0, [&id_done, i](uint32_t) { id_done[i] = true; }});
+    };
+  }
+  link.run_until([&] { return id_done[0] && id_done[1]; }, 0, 1000, "first register read after reset");
+  const uint64_t start[2] = {link.ends[0]->last_reset_cycle, link.ends[1]->last_reset_cycle};
+
+  // role, rate and overrides
+  const uint32_t data_const = (GDF_CFG_COMMON_RESET & GDF_CFG_COMMON_DATA_CONST_MASK) >> GDF_CFG_COMMON_DATA_CONST_SHIFT;
+  for (int i = 0; i < 2; ++i) {
+    uint32_t word = link.read(i, GDF_CFG_COMMON_OFFSET);
+    word = (word & ~GDF_CFG_COMMON_MASTER_MASK) | ((i == 0 ? 1u : 0u) << GDF_CFG_COMMON_MASTER_SHIFT);
+    word = (word & ~GDF_CFG_COMMON_DATA_CONST_MASK) | (data_const << GDF_CFG_COMMON_DATA_CONST_SHIFT);
+    if (options.rate != 0)
+      word = (word & ~GDF_CFG_COMMON_RATE_MASK) | (static_cast<uint32_t>(options.rate) << GDF_CFG_COMMON_RATE_SHIFT);
+    link.write(i, GDF_CFG_COMMON_OFFSET, word);
+    link.read(i, GDF_CFG_COMMON_OFFSET);
+    const uint32_t active = link.read(i, GDF_ACTIVE_OFFSET);
+    const uint32_t active_rate = (active & GDF_ACTIVE_RATE_MASK) >> GDF_ACTIVE_RATE_SHIFT;
+    const uint32_t active_const = (active & GDF_ACTIVE_DATA_CONST_MASK) >> GDF_ACTIVE_DATA_CONST_SHIFT;
+    if (active_const != data_const || active_rate != static_cast<uint32_t>(options.rate))
+      link.write(i, GDF_CTRL_OFFSET, GDF_CTRL_APPLY_MASK);
+    for (const Override& item : options.overrides[i]) {
+      uint32_t value = link.read(i, item.addr);
+      link.write(i, item.addr, (value & ~item.mask) | item.value);
+      link.log(link.ends[i]->name + ": " + item.text);
+    }
+  }
+  link.read(0, GDF_ACTIVE_OFFSET);
+
+  // cold start
+  const int rate = options.rate;
+  link.run_until([&] { return link.ends[0]->link_up && link.ends[1]->link_up; }, 0,
+                 options.budget * static_cast<uint64_t>(kClocksPerSymbol[rate]), "data mode at both ends");
+  for (int i = 0; i < 2; ++i) {
+    const End& end = *link.ends[i];
+    if (end.link_up_cycle < 0) {
+      std::printf("result: %s never reached data mode\n", end.name.c_str());
+      check(false, end.name + ": data mode within " + std::to_string(options.budget) + " symbols");
+      continue;
+    }
+    const uint64_t symbols = (static_cast<uint64_t>(end.link_up_cycle) - start[i]) /
+                             static_cast<uint64_t>(kClocksPerSymbol[end.afe.rate()]);
+    std::printf("result: %s link-up time %llu symbols from reset, requirement at most 300,000\n", end.name.c_str(),
+                static_cast<unsigned long long>(symbols));
+    check(symbols <= kColdStartSymbols, end.name + ": cold start within 300,000 symbols");
+  }
+
+  // settling, then the window
+  const int clocks = kClocksPerSymbol[link.ends[0]->afe.rate()];
+  if (link.failure.empty()) link.run_cycles(0, options.settle * static_cast<uint64_t>(clocks));
+  for (int i = 0; i < 2; ++i) {
+    link.ends[i]->measure = Measure();
+    link.ends[i]->measure.steps_start = link.ends[i]->net_steps();
+  }
+  const uint64_t falls[2] = {link.ends[0]->link_up_falls, link.ends[1]->link_up_falls};
+  const uint64_t slave_start = link.ends[1]->afe.cycle;
+  link.measuring = true;
+  const uint64_t blocks = 10;
+  for (uint64_t block = 0; block < blocks && link.failure.empty(); ++block) {
+    Measure before[2] = {link.ends[0]->measure, link.ends[1]->measure};
+    int64_t later[2], earlier[2];
+    for (int i = 0; i < 2; ++i) {
+      later[i] = link.ends[i]->afe.steps_later;
+      earlier[i] = link.ends[i]->afe.steps_earlier;
+    }
+    link.run_cycles(0, options.traffic / blocks * static_cast<uint64_t>(clocks));
+    for (int i = 0; i < 2; ++i) {
+      const End& end = *link.ends[i];
+      Measure part = end.measure;
+      part.echo_square -= before[i].echo_square;
+      part.residual_square -= before[i].residual_square;
+      part.echo_samples -= before[i].echo_samples;
+      part.snr_sum -= before[i].snr_sum;
+      part.snr_count -= before[i].snr_count;
+      std::printf("block %llu: %s SNR %.2f dB, echo return loss enhancement %.1f dB, %lld steps later and %lld "
+                  "earlier, %llu margin dips, %llu suspect beats\n",
+                  static_cast<unsigned long long>(block), end.name.c_str(), part.snr(), part.erle_db(),
+                  static_cast<long long>(end.afe.steps_later - later[i]),
+                  static_cast<long long>(end.afe.steps_earlier - earlier[i]),
+                  static_cast<unsigned long long>(part.margin_dips - before[i].margin_dips),
+                  static_cast<unsigned long long>(part.suspect - before[i].suspect));
+    }
+  }
+  link.measuring = false;
+
+  // figures
+  const double model = link.model_value("snr_dB");
+  const End& slave = *link.ends[1];
+  const double seconds = static_cast<double>(slave.afe.cycle - slave_start) * slave.afe.period();
+  const double offset = (options.ppm_master - options.ppm_slave) * 1e-6;
+  const double predicted = -offset * seconds / slave.afe.ui() * kStepsPerUi;
+  for (int i = 0; i < 2; ++i) {
+    const End& end = *link.ends[i];
+    const Measure& m = end.measure;
+    std::printf("result: %s slicer SNR %.2f dB over %llu readings, model %.2f dB, requirement within %.1f dB\n",
+                end.name.c_str(), m.snr(), static_cast<unsigned long long>(m.snr_count), model, kSnrWindowDb);
+    std::printf("result: %s echo return loss enhancement %.1f dB over %llu symbols, requirement at least %.0f dB\n",
+                end.name.c_str(), m.erle_db(), static_cast<unsigned long long>(m.echo_samples), kErleDb);
+    if (m.phase_samples > 0)
+      std::printf("result: %s sampling phase %+.2f/128 UI from the model's optimum, RMS jitter %.2f/128 UI over %llu "
+                  "symbols\n",
+                  end.name.c_str(), m.phase_mean(), m.phase_jitter(), static_cast<unsigned long long>(m.phase_samples));
+    else
+      std::printf("result: %s sampling phase not measured, no model optimum for this loop\n", end.name.c_str());
+    std::printf("result: %s %lld net phase steps in the window, %llu retrains, %llu of %llu received beats marked "
+                "suspect, %llu margin dips (%llu cycles low), %llu burst starts, %llu ADC samples clipped\n",
+                end.name.c_str(), static_cast<long long>(end.net_steps() - m.steps_start),
+                static_cast<unsigned long long>(end.link_up_falls - falls[i]), static_cast<unsigned long long>(m.suspect),
+                static_cast<unsigned long long>(m.rx_beats), static_cast<unsigned long long>(m.margin_dips),
+                static_cast<unsigned long long>(m.margin_low_cycles), static_cast<unsigned long long>(m.burst_starts),
+                static_cast<unsigned long long>(end.adc_clipped));
+    if (!m.dip_snr.empty()) {
+      std::ostringstream text;
+      text << "result: " << end.name << " monitor SNR at the margin dips:";
+      for (const auto& item : m.dip_snr) text << " " << 0.25 * item.first << " dB x" << item.second;
+      std::printf("%s\n", text.str().c_str());
+    }
+    check(m.snr_count > 0, end.name + ": slicer SNR read in the window");
+    check(model > 0.0 && std::fabs(m.snr() - model) <= kSnrWindowDb, end.name + ": slicer SNR within 0.5 dB of the model");
+    check(m.echo_samples > 0 && m.erle_db() >= kErleDb, end.name + ": echo return loss enhancement at least 50 dB");
+    check(end.link_up_falls == falls[i], end.name + ": no retrain in the window");
+  }
+  std::printf("result: over %llu symbols the slave stepped %lld (crystals predict %.1f), the master %lld\n",
+              static_cast<unsigned long long>(options.traffic),
+              static_cast<long long>(link.ends[1]->net_steps() - link.ends[1]->measure.steps_start), predicted,
+              static_cast<long long>(link.ends[0]->net_steps() - link.ends[0]->measure.steps_start));
+  if (!link.failure.empty()) {
+    std::printf("FAIL: %s\n", link.failure.c_str());
+    return 1;
+  }
+  if (failed_checks > 0) {
+    std::printf("FAIL: %d checks failed\n", failed_checks);
+    return 1;
+  }
+  std::printf("PASS\n");
+  return 0;
+}
+
+// OPTIONS
+bool plusarg(const char* arg, const char* name, std::string& value) {
+  size_t length = std::strlen(name);
+  if (arg[0] != '+' || std::strncmp(arg + 1, name, length) != 0 || arg[1 + length] != '=') return false;
+  value = arg + 2 + length;
+  return true;
+}
+
+bool parse(int argc, char** argv, Options& options) {
+  std::vector<std::pair<int, std::string>> items;  // end (2 for both) and REG[.FIELD]=VALUE
+  for (int i = 1; i < argc; ++i) {
+    std::string value;
+    if (plusarg(argv[i], "channel", value)) options.channel_dir = value;
+    if (plusarg(argv[i], "model", value)) options.model_dir = value;
+    if (plusarg(argv[i], "header", value)) options.header = value;
+    if (plusarg(argv[i], "loop", value)) options.loop = value;
+    if (plusarg(argv[i], "rate", value)) options.rate = std::stoi(value);
+    if (plusarg(argv[i], "seed", value)) options.seed = std::stoull(value);
+    if (plusarg(argv[i], "ppm_master", value)) options.ppm_master = std::stod(value);
+    if (plusarg(argv[i], "ppm_slave", value)) options.ppm_slave = std::stod(value);
+    if (plusarg(argv[i], "budget", value)) options.budget = std::stoull(value);
+    if (plusarg(argv[i], "settle", value)) options.settle = std::stoull(value);
+    if (plusarg(argv[i], "traffic", value)) options.traffic = std::stoull(value);
+    if (plusarg(argv[i], "noise", value)) options.noise = value != "0";
+    if (plusarg(argv[i], "echo_scale", value)) options.echo_scale = std::stod(value);
+    if (plusarg(argv[i], "trace", value)) options.trace = std::stoull(value);
+    if (plusarg(argv[i], "ideal_canceller", value)) {
+      options.ideal_canceller[0] = value == "1" || value == "master";
+      options.ideal_canceller[1] = value == "1" || value == "slave";
+    }
+    const char* targets[3] = {"cfg_master", "cfg_slave", "cfg"};
+    for (int end = 0; end < 3; ++end)
+      if (plusarg(argv[i], targets[end], value)) {
+        std::istringstream list(value);
+        for (std::string item; std::getline(list, item, ',');) items.push_back({end, item});
+      }
+  }
+  if (options.rate < 0 || options.rate > 7) {
+    std::printf("FAIL: +rate=%d is not a rate step\n", options.rate);
+    return false;
+  }
+  if (items.empty()) return true;
+  RegisterNames names(options.header);
+  if (!names.loaded()) {
+    std::printf("FAIL: register header %s not read\n", options.header.c_str());
+    return false;
+  }
+  for (const auto& item : items) {
+    Override parsed;
+    std::string error;
+    if (!names.parse(item.second, parsed, error)) {
+      std::printf("FAIL: %s\n", error.c_str());
+      return false;
+    }
+    for (int end = 0; end < 2; ++end)
+      if (item.first == end || item.first == 2) options.overrides[end].push_back(parsed);
+  }
+  return true;
+}
+
+}  // namespace modellink
+
+int main(int argc, char** argv) {
+  modellink::Options options;
+  if (!modellink::parse(argc, argv, options)) return 2;
+  std::printf("model link, %s at rate step %d, seed %llu, crystals %+.1f and %+.1f ppm, noise %s, echo scale %g%s%s\n",
+              options.loop.c_str(), options.rate, static_cast<unsigned long long>(options.seed), options.ppm_master,
+              options.ppm_slave, options.noise ? "white and crosstalk" : "off", options.echo_scale,
+              options.ideal_canceller[0] ? ", ideal canceller at the master" : "",
+              options.ideal_canceller[1] ? ", ideal canceller at the slave" : "");
+  modellink::Link link(options);
+  const double optimum = link.model_value("opt_frac_steps");
+  if (optimum >= 0.0 && link.model_value("rate_step") == options.rate) link.optimum_fraction = optimum / modellink::kStepsPerUi;
+  const auto start = std::chrono::steady_clock::now();
+  const int status = modellink::run(link);
+  const double seconds = std::chrono::duration<double>(std::chrono::steady_clock::now() - start).count();
+  const uint64_t cycles = link.ends[0]->afe.cycle + link.ends[1]->afe.cycle;
+  std::printf("result: %llu clock cycles of both ends in %.1f s, %.0f cycles a second\n",
+              static_cast<unsigned long long>(cycles), seconds, seconds > 0 ? cycles / seconds : 0.0);
+  return status;
+}
