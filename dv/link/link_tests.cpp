@@ -38,6 +38,8 @@ struct Options {
   std::string channel_dir = "build/channel";
   std::string model_dir;
   std::string loop = "loop1";
+  int rate = -1;           // rate step of the run, the loop's own in the receiver model unless given
+  std::string beta_file;  // beta table written at the start, as generated for the run's rate
   uint64_t seed = 1;
   double ppm_master = 20.0;
   double ppm_slave = -30.0;
@@ -68,6 +70,8 @@ Options parse(int argc, char** argv) {
     if (plusarg(argv[i], "channel", value)) options.channel_dir = value;
     if (plusarg(argv[i], "model", value)) options.model_dir = value;
     if (plusarg(argv[i], "loop", value)) options.loop = value;
+    if (plusarg(argv[i], "rate", value)) options.rate = std::stoi(value);
+    if (plusarg(argv[i], "beta", value)) options.beta_file = value;
     if (plusarg(argv[i], "seed", value)) options.seed = std::stoull(value);
     if (plusarg(argv[i], "ppm_master", value)) {
       options.ppm_master = std::stod(value);
@@ -139,6 +143,8 @@ class LinkTest {
   bool measured = false;  // a measurement window was opened
   bool reported = false;
   uint32_t data_const = (GDF_CFG_COMMON_RESET & GDF_CFG_COMMON_DATA_CONST_MASK) >> GDF_CFG_COMMON_DATA_CONST_SHIFT;
+  int rate = 0;               // rate step both ends are configured to
+  std::vector<uint32_t> beta;  // beta table to write, empty for the reset values
 
   std::string name(int end) const { return bench.ends[end]->settings.name; }
   int clocks(int end) const { return kClocksPerSymbol[bench.ends[end]->rate]; }
@@ -317,13 +323,54 @@ class LinkTest {
     uint32_t word = bench.read(index, regs::kMaster.addr);
     word = regs::kMaster.put(word, master ? 1 : 0);
     word = regs::kDataConst.put(word, data_const);
+    word = regs::kRate.put(word, static_cast<uint32_t>(rate));
     bench.write(index, regs::kMaster.addr, word);
     uint32_t back = bench.read(index, regs::kMaster.addr);
     checks.expect(back == word, name(index) + ": CFG_COMMON reads back 0x" + hex(back));
-    if (regs::kActiveConst.get(bench.read(index, regs::kActiveConst.addr)) != data_const)
+    write_beta_table(index);
+    uint32_t active = bench.read(index, regs::kActiveConst.addr);
+    if (regs::kActiveConst.get(active) != data_const || regs::kActiveRate.get(active) != static_cast<uint32_t>(rate))
       bench.write(index, regs::kCtrlAddr, regs::kApply);
     if (options.mm_z)
       bench.write(index, GDF_CFG_SEQ_OFFSET, bench.read(index, GDF_CFG_SEQ_OFFSET) | GDF_CFG_SEQ_TRACK_MM_Z_MASK);
+  }
+
+  // The beta table generated for the run's rate, written and read back entry by entry. The reset
+  // values hold for 4 MBd alone.
+  void write_beta_table(int index) {
+    if (beta.empty()) {
+      if (rate != 0) checks.expect(false, name(index) + ": beta table for rate step " + std::to_string(rate) + " given");
+      return;
+    }
+    bool same = true;
+    for (uint32_t entry = 0; entry < GDF_CFG_BETA_COUNT; ++entry) {
+      bench.write(index, GDF_CFG_BETA_OFFSET(entry), beta[entry]);
+      same = same && bench.read(index, GDF_CFG_BETA_OFFSET(entry)) == beta[entry];
+    }
+    checks.expect(same, name(index) + ": beta table for rate step " + std::to_string(rate) + " written and read back");
+  }
+
+  // Entries of a generated beta table, by index. A file that does not give every entry once fails.
+  bool load_beta_table(const std::string& path) {
+    std::ifstream in(path);
+    std::vector<int> seen(GDF_CFG_BETA_COUNT, 0);
+    beta.assign(GDF_CFG_BETA_COUNT, 0);
+    std::string line;
+    bool good = static_cast<bool>(in);
+    while (good && std::getline(in, line)) {
+      if (line.empty() || line[0] == '#') continue;
+      std::istringstream fields(line);
+      int entry = -1;
+      int source = -1;
+      double value = 0.0;
+      long word = 0;
+      good = static_cast<bool>(fields >> entry >> source >> value >> word) && entry >= 0 &&
+             entry < static_cast<int>(GDF_CFG_BETA_COUNT) && seen[entry]++ == 0;
+      if (good) beta[entry] = static_cast<uint32_t>(word) & 0xffffu;
+    }
+    for (int count : seen) good = good && count == 1;
+    if (!good) beta.clear();
+    return good;
   }
 
   // Scoreboard width from the active constellation.
@@ -348,7 +395,7 @@ class LinkTest {
     configure(0, true);
     configure(1, false);
     set_width();
-    bool up = wait_link_up(options.budget_symbols, bench.ends[0]->rate);
+    bool up = wait_link_up(options.budget_symbols, rate);
     checks.expect(up, "both ends reach data mode within " + std::to_string(options.budget_symbols) + " symbols");
     for (int i = 0; i < 2; ++i) {
       End& end = *bench.ends[i];
@@ -361,6 +408,8 @@ class LinkTest {
       std::printf("result: %s link-up time %llu symbols from reset, requirement at most 300,000\n", name(i).c_str(),
                   static_cast<unsigned long long>(symbols));
       checks.expect(symbols <= kColdStartSymbols, name(i) + ": cold start within 300,000 symbols");
+      checks.expect(end.rate == rate, name(i) + ": front end at rate step " + std::to_string(end.rate) + ", configured " +
+                                          std::to_string(rate));
     }
     return up && !bench.failed();
   }
@@ -401,6 +450,7 @@ class LinkTest {
   void report(bool gate) {
     reported = true;
     double model = model_value("snr_dB");
+    report_model_optimum();
     for (int i = 0; i < 2; ++i) {
       const End& end = *bench.ends[i];
       const Measure& m = end.measure;
@@ -440,9 +490,34 @@ class LinkTest {
     }
   }
 
-  // A column of the receiver model's row for this loop and noise, or -1 if there is none.
+  // The block tracks the model's tracking optimum, the MMSE minimum downhill from the M&M lock, and
+  // is gated on its SNR. Where the MMSE-optimal phase of the whole sweep lies elsewhere, it is printed.
+  void report_model_optimum() const {
+    if (model_value("snr_dB") <= 0.0) return;
+    double tracking = model_signed("opt_phase");
+    double best = model_signed("feasible_phase");
+    if (std::isnan(tracking) || std::isnan(best) || tracking == best) return;
+    std::printf("result: model's MMSE-optimal phase %+.0f/128 UI from its tracking optimum, slicer SNR %.2f dB there "
+                "against %.2f dB, fraction of a UI %.2f/128 against %.2f/128 (printed, not gated)\n",
+                best - tracking, model_value("feasible_snr_dB"), model_value("snr_dB"),
+                model_value("feasible_frac_steps"), model_value("opt_frac_steps"));
+  }
+
+  // A column of the receiver model's row for this loop, rate and noise, or -1 if there is none.
   double model_value(const std::string& column) const {
-    if (options.model_dir.empty() || !bench.settings.white_noise) return -1.0;
+    double row_rate = model_column("rate_step");
+    if (row_rate < 0.0 || static_cast<int>(row_rate) != rate) return -1.0;
+    return model_column(column);
+  }
+
+  // The same for a column that can be negative, NaN if there is none.
+  double model_signed(const std::string& column) const {
+    if (model_value("rate_step") < 0.0) return std::nan("");
+    return model_column(column, std::nan(""));
+  }
+
+  double model_column(const std::string& column, double missing = -1.0) const {
+    if (options.model_dir.empty() || !bench.settings.white_noise) return missing;
     std::ifstream in(options.model_dir + "/receiver_results.txt");
     std::string line;
     std::vector<std::string> columns;
@@ -460,7 +535,7 @@ class LinkTest {
       for (size_t k = 0; k < columns.size() && k < fields.size(); ++k)
         if (columns[k] == column) return std::stod(fields[k]);
     }
-    return -1.0;
+    return missing;
   }
 
   void report_streams() {
@@ -666,6 +741,7 @@ bool link_rate_change(LinkTest& test) {
   bench.run_until([&] { return bench.ends[0]->rate == 1 && bench.ends[1]->rate == 1; }, 0,
                   50000ull * kClocksPerSymbol[1], "front end at the new rate");
   bench.optimum_fraction = -1.0;
+  test.rate = 1;
   bool up = test.wait_link_up(kColdStartSymbols, 1);
   uint64_t symbols = (bench.ends[0]->cycle - start) / static_cast<uint64_t>(kClocksPerSymbol[1]);
   std::printf("result: data mode at 3 MBd %llu symbols after the apply, requirement at most 300,000\n",
@@ -919,10 +995,23 @@ int main(int argc, char** argv) {
     if (options.test.size() > length && options.test.compare(options.test.size() - length, length, ending.first) == 0)
       test.data_const = ending.second;
   }
+  // the loop's own rate unless one is given
+  double own_rate = test.model_column("rate_step");
+  test.rate = options.rate >= 0 ? options.rate : (own_rate >= 0.0 ? static_cast<int>(own_rate) : 0);
+  if (test.rate < 0 || test.rate > 7) {
+    std::printf("FAIL: rate step %d\n", test.rate);
+    return 2;
+  }
+  if (!options.beta_file.empty() && !test.load_beta_table(options.beta_file)) {
+    std::printf("FAIL: beta table %s unreadable or incomplete\n", options.beta_file.c_str());
+    return 2;
+  }
   double optimum = test.model_value("opt_frac_steps");
   if (optimum >= 0.0) test.bench.optimum_fraction = optimum / kStepsPerUi;
-  std::printf("test %s, %s, seed %llu, crystals %+.1f and %+.1f ppm, noise %s, data constellation code %u%s\n",
-              options.test.c_str(), options.loop.c_str(), static_cast<unsigned long long>(options.seed),
+  std::printf("test %s, %s at rate step %d (%d clocks a symbol), seed %llu, crystals %+.1f and %+.1f ppm, noise %s, "
+              "data constellation code %u%s\n",
+              options.test.c_str(), options.loop.c_str(), test.rate, kClocksPerSymbol[test.rate],
+              static_cast<unsigned long long>(options.seed),
               options.ppm_master, options.ppm_slave, options.noise ? "white and crosstalk" : "off", test.data_const,
               options.mm_z ? ", tracking on M&M on z" : "");
 
