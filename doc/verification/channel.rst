@@ -849,7 +849,8 @@ The reset values of the beta table come from the bit-exact model, because the bl
 * The bit-exact receive front end, AGC and equalizer run the slave's receive-alone stages at the reset configuration: 200 symbols of wait, ``agc_time`` of PGA acquisition, the latch, then stage ADAPT through the gear schedule, with ``atten_from_g`` from ``gear_time_2``.
 * c[-1] is averaged over 30,000 symbols that start 10,000 symbols after ``gear_time_3``. The index is the one the AGC gives at the end of that window.
 
-A cable is settled when its decisions over the window match the far-end symbols (best lag, not inverted) with an error rate of at most 1e-3, and the mean c[-1] of the two halves of the window differ by at most 0.005, which is less than one phase step of the c[-1] slope.
+A cable is settled when its decisions over the window match the far-end symbols (best lag, not inverted) with an error rate of at most 1e-3, the mean c[-1] of the two halves of the window differ by at most 0.005, which is less than one phase step of the c[-1] slope, and c[-1] lies within 0.15 of the model's at the tracking phase.
+The last rule rejects a walk that ends on another solution of the equalizer with error-free decisions (at 2 MBd, 0.5 mm 1,800 m settled with c[-1] at +0.154 against the model's -0.223), and it rejects no cable of the 4 MBd sweep.
 A cable that does not settle at the fixed phase is run again from its M&M lock, and it steps to the tracking phase one step every 64 symbols from ``gear_time_2`` on, so that it arrives before gear 3.
 Its row gives the second run.
 
@@ -964,6 +965,42 @@ Note the following about this table:
 * Three settled rows (0.4 mm 700 and 900 m, 0.5 mm 900 m) reach an SNR 7 to 11 dB below the model's bound, with c[-1] well short of the model's. They settle at a worse point of the sign-error LMS, and they pull the mean of their index toward zero.
 * Within one index beta spreads by up to 0.2 (index 1), because c[-1] at the tracking phase is not a function of the estimate alone.
 * The table holds for 4 MBd, the reset transmit gain and the reference noise only.
+
+Tables for the lower rates
+~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+c[-1] at the tracking phase depends on the rate, so software writes a table of the rate it runs at.
+``make beta-table BETA_RATE=N`` runs the same sweep and generator at rate step N and writes ``sw/beta_table_rateN.txt``, which leaves the reset values alone.
+The loss at Nyquist grows about with the root of the frequency, so the 4 MBd lengths are stretched by the root of the rate ratio, at twice the spacing to keep each sweep near two minutes.
+The tables of the rates of loops 2 to 4 are committed, and the link runs at those rates write them (see the link testbench notes).
+
+.. list-table::
+   :header-rows: 1
+
+   * - rate
+     - cables
+     - settled
+     - indices measured
+     - indices copied
+   * - 2 MBd (step 3)
+     - 0.4 mm 300 to 2,700 m, 0.5 mm 300 to 3,600 m, every 300 m
+     - 10 of 21, none past 38 dB of loss at 1 MHz
+     - 1 to 5, 7
+     - 0 (from 1), 6 (from 5), 8 to 15 (from 7)
+   * - 1 MBd (step 5)
+     - 0.4 mm 400 to 4,000 m, 0.5 mm 400 to 5,200 m, every 400 m
+     - 15 of 23
+     - 1 to 9
+     - 0 (from 1), 10 to 15 (from 9)
+   * - 0.5 MBd (step 7)
+     - 0.4 mm 550 to 5,500 m, 0.5 mm 550 to 7,150 m, every 550 m
+     - 18 of 23
+     - 2 to 12
+     - 0 and 1 (from 2), 13 to 15 (from 12)
+
+Loop2 (0.4 mm, 1,500 m) is the last settled cable of its sweep and lands in index 7.
+Loop3 lies between settled cables of indices 7 and 8 (0.5 mm 2,800 and 3,200 m at 1 MBd), and loop4 between those of indices 8 and 9 (0.5 mm 3,850 and 4,400 m at 0.5 MBd).
+At 0.5 MBd the settled 0.4 mm 4,400 m cable is the only one of index 12 and reached it by the walk, with c[-1] 0.04 from the model's, so indices 12 to 15 rest on one walked cable.
 
 The receiver model also writes its own tables from the MMSE solution (``beta_table.txt`` and ``beta_table_agc.txt`` in its output folder), which we keep for comparison with the bit-exact ones.
 
