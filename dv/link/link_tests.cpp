@@ -40,6 +40,7 @@ struct Options {
   std::string loop = "loop1";
   int rate = -1;           // rate step of the run, the loop's own in the receiver model unless given
   std::string beta_file;  // beta table written at the start, as generated for the run's rate
+  int64_t los_level = -1;  // CFG_LOS.LEVEL at both ends for diagnosis, the reset value if negative
   uint64_t seed = 1;
   double ppm_master = 20.0;
   double ppm_slave = -30.0;
@@ -72,6 +73,7 @@ Options parse(int argc, char** argv) {
     if (plusarg(argv[i], "loop", value)) options.loop = value;
     if (plusarg(argv[i], "rate", value)) options.rate = std::stoi(value);
     if (plusarg(argv[i], "beta", value)) options.beta_file = value;
+    if (plusarg(argv[i], "los_level", value)) options.los_level = std::stoll(value, nullptr, 0);
     if (plusarg(argv[i], "seed", value)) options.seed = std::stoull(value);
     if (plusarg(argv[i], "ppm_master", value)) {
       options.ppm_master = std::stod(value);
@@ -328,6 +330,10 @@ class LinkTest {
     uint32_t back = bench.read(index, regs::kMaster.addr);
     checks.expect(back == word, name(index) + ": CFG_COMMON reads back 0x" + hex(back));
     write_beta_table(index);
+    if (options.los_level >= 0) {
+      uint32_t los = bench.read(index, GDF_CFG_LOS_OFFSET) & ~GDF_CFG_LOS_LEVEL_MASK;
+      bench.write(index, GDF_CFG_LOS_OFFSET, los | (static_cast<uint32_t>(options.los_level) & GDF_CFG_LOS_LEVEL_MASK));
+    }
     uint32_t active = bench.read(index, regs::kActiveConst.addr);
     if (regs::kActiveConst.get(active) != data_const || regs::kActiveRate.get(active) != static_cast<uint32_t>(rate))
       bench.write(index, regs::kCtrlAddr, regs::kApply);
@@ -1014,6 +1020,9 @@ int main(int argc, char** argv) {
               static_cast<unsigned long long>(options.seed),
               options.ppm_master, options.ppm_slave, options.noise ? "white and crosstalk" : "off", test.data_const,
               options.mm_z ? ", tracking on M&M on z" : "");
+  if (options.los_level >= 0)
+    std::printf("CFG_LOS.LEVEL %lld at both ends instead of the reset value, for diagnosis\n",
+                static_cast<long long>(options.los_level));
 
   auto start = std::chrono::steady_clock::now();
   found->second(test);
