@@ -149,7 +149,7 @@ The receiver model gives its optimum as t_s, the instant of the newest matched f
 For every receive sample the harness takes the instant of the selected ADC strobe (the one at which the front end model gives an output) minus the analog start of the far end's last phase-0 strobe, in the far end's UI.
 Its fraction of a UI, minus the fraction of the model's optimum (``opt_frac_steps``), is the phase error, wrapped to half a UI either side.
 Whole UIs are left out, because they only say which symbol the equalizer takes as its cursor.
-The model has an optimum for the four reference loops at 4 MBd, so the rate change prints no phase.
+The model gives the SNR and the optimum of each loop at that loop's own rate alone, so a run at any other rate (the rate change test) prints neither.
 
 The Mueller and Mueller drift is the phase figure of a run with ``CFG_SEQ.TRACK_MM_Z`` set (``+mm_z=1``), which keeps tracking on M&M on z.
 It is printed beside the targets, with the change of the mean phase from the first to the last tenth of the window, and it is not gated.
@@ -217,6 +217,76 @@ One run takes about 30 million cycles of both ends, which took 8 minutes on the 
    * - link_track_mm
      - the same run with ``CFG_SEQ.TRACK_MM_Z`` set, printing the Mueller and Mueller drift beside the targets, not gated
 
+Reference loops at their own rates
+----------------------------------
+
+``make link-loops`` runs the cold start test on loops 2 to 4, each at the rate step that the loop model gives it, on the fast harness and outside CI.
+``make link-loop2``, ``link-loop3`` and ``link-loop4`` run one loop.
+Each run is gated as ``link_cold_start``: data mode within 300,000 symbols, and over 100,000 symbols of data the slicer SNR within 0.5 dB of the receiver model's figure for that loop and rate and the echo return loss enhancement at least 50 dB at both ends.
+The sampling phase and jitter are printed against the model's optimum for the loop, with the crystals at +20 and -30 ppm, and they are not gated there.
+
+A run at a loop's own rate starts as software would start a link at that rate:
+
+1. After reset and the ID read, each end gets its role, the data constellation and the rate step in ``CFG_COMMON``, which go to the shadow.
+2. All 16 ``CFG_BETA`` entries are written from ``sw/beta_table_rateN.txt`` and read back, because the reset values are measured at 4 MBd.
+3. ``CTRL.APPLY`` copies the shadow to the active set, and the block starts again from the quiet state.
+4. The front end model follows ``o_afe_rate`` once the block is silent, and loads the responses and noise filters of that rate.
+
+The harness keeps every interval it owns in symbols of the running rate (status polls, the receive progress watchdog, the traffic windows and the cold start budget), and so do the block's own timers.
+The link-up time is counted from the end of reset in symbols of the new rate, which includes the quiet state after the apply.
+The cycle watchdog of each run allows 450,000 symbols at its rate.
+A symbol at 0.5 MBd takes eight times the clocks of one at 4 MBd.
+
+.. list-table::
+   :header-rows: 1
+
+   * - target
+     - loop, rate
+     - run time on the loaded machine
+   * - ``make link-loop2``
+     - 0.4 mm, 1,500 m, 2 MBd (48 clocks a symbol)
+     - 9 minutes (540 s at 53,000 cycles a second, the whole 300,000-symbol budget)
+   * - ``make link-loop3``
+     - 0.5 mm, 3,000 m, 1 MBd (96 clocks a symbol)
+     - about 18 minutes at the same speed, not run to its end
+   * - ``make link-loop4``
+     - 0.5 mm, 4,000 m, 0.5 MBd (192 clocks a symbol)
+     - about 36 minutes at the same speed, not run to its end
+
+``make link-loops`` therefore takes about an hour when no loop reaches data mode, and a little less when they do, because the budget then ends early.
+
+Results on loops 2 to 4
+~~~~~~~~~~~~~~~~~~~~~~~
+
+We ran ``make link-loop2`` to its end, and loops 3 and 4 for their first 8,000 symbols with the same arguments and ``+trace=1000``.
+No loop reaches data mode, so no SNR, echo or phase figure was measured at these rates.
+
+.. list-table::
+   :header-rows: 1
+
+   * - run
+     - cold start
+     - what the trace shows
+   * - loop2 at 2 MBd
+     - no data mode in 300,000 symbols at either end
+     - the slave's phase 1 times out twice (cause 3 at 104,500 and 208,500 symbols) and the master's phase 2 once
+   * - loop3 at 1 MBd, loop4 at 0.5 MBd
+     - not run to the end
+     - the same state as loop2 at 8,000 symbols
+
+In the quiet state the slave's AGC acquires on the background noise alone, which is lower at these rates, and it reaches the top PGA code (63) before loss of signal rises and stops it.
+At code 63 the ADC's full scale is 8.9 LSB at code 0, so even a clipped far-end signal gives a line-referred power of at most about 79 LSB^2, which is within 1 dB of the reset threshold of ``CFG_LOS.LEVEL`` (1,024, that is 64 LSB^2).
+The slave keeps seeing loss of signal with its ADC clipped (RMS 1,976), its receive-alone stages stay in WAIT, and the AGC never leaves code 63.
+At 4 MBd the noise stops the AGC at code 58 on loop1, where the full scale is 2.4 dB higher, and the far end clears the threshold.
+
+To look past this we ran loop2 once more with ``+los_level=256`` (16 LSB^2), a setting for diagnosis that the targets do not use:
+
+* The slave acquires at code 20 and index 7, the index the generator gives 0.4 mm 1,500 m at 2 MBd, and ends phase 1 at 67,500 symbols with a 2-PAM slicer SNR of 26.75 dB, against the model's 27.84 dB for PAM-4 at the tracking optimum.
+  Its flywheel in phase 2 steps at 6.4 steps a thousand symbols, which is the 50 ppm between the crystals.
+* The master's phase 2 ends at 19.0 dB (MSE 3,360 against the PAM-4 margin threshold of 1,300), so its margin flag never rises and phase 2 times out at 144,500 symbols.
+  Its receive phase moved 127 steps, a whole UI, in the travel, against 75 steps from the model's lock to its tracking optimum, and c[-1] settled at -0.143 against the entry of index 6 (0.153).
+* In the second activation the master reaches 22.25 dB and phase 3A at 284,500 symbols, so data mode would come after the 300,000-symbol budget.
+
 Running
 -------
 
@@ -236,6 +306,12 @@ The binary takes these plusargs besides the simulator's own.
      - folders of the loop and noise model files and of the receiver model results
    * - ``+loop=loopN``
      - reference loop, default loop1
+   * - ``+rate=N``
+     - rate step of both ends, by default the loop's own in the receiver model's results
+   * - ``+beta=FILE``
+     - beta table to write before the start, in the generator's format. A run at a rate other than 4 MBd fails without one
+   * - ``+los_level=N``
+     - ``CFG_LOS.LEVEL`` at both ends before the start, for diagnosis
    * - ``+seed=N``
      - seed of every random source
    * - ``+ppm_master=X``, ``+ppm_slave=X``
