@@ -345,7 +345,8 @@ class LinkTest {
   // values hold for 4 MBd alone.
   void write_beta_table(int index) {
     if (beta.empty()) {
-      if (rate != 0) checks.expect(false, name(index) + ": beta table for rate step " + std::to_string(rate) + " given");
+      if (rate != 0)
+        checks.expect(false, name(index) + ": beta table for rate step " + std::to_string(rate) + " given");
       return;
     }
     bool same = true;
@@ -414,8 +415,8 @@ class LinkTest {
       std::printf("result: %s link-up time %llu symbols from reset, requirement at most 300,000\n", name(i).c_str(),
                   static_cast<unsigned long long>(symbols));
       checks.expect(symbols <= kColdStartSymbols, name(i) + ": cold start within 300,000 symbols");
-      checks.expect(end.rate == rate, name(i) + ": front end at rate step " + std::to_string(end.rate) + ", configured " +
-                                          std::to_string(rate));
+      checks.expect(end.rate == rate, name(i) + ": front end at rate step " + std::to_string(end.rate) +
+                                          ", configured " + std::to_string(rate));
     }
     return up && !bench.failed();
   }
