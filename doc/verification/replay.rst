@@ -150,13 +150,19 @@ It follows the link testbench's order of events at every edge, so that it reprod
 - the status poll reads ``STATUS`` at both ends every 1,000 master symbols and, in the window, ``MSE.SNR``, whose value is the model monitor's in the first access cycle.
 
 It measures what the link testbench measures, with the same definitions (see the link testbench notes), and also counts the margin flag's falls in data mode with the monitor's SNR at each fall, decision-error bursts, suspect beats received and clipped ADC samples.
+It also prints an SNR of its own from the decision words, the mean square of the decided value (z less the slicer error) over that of the slicer error, in power and not rounded, and every figure again for each tenth of the window.
 The front end rate follows the active rate once the end has sent eight zero DAC words, which stands in for ``o_afe_rate`` and is not checked against the design.
 
 ``make model-link`` builds it with the C++ compiler alone and runs the cold start on loop 1 at 4 MBd.
 ``MODEL_LINK_ARGS`` passes plusargs: ``+loop``, ``+rate`` (a rate step, written and applied before training), ``+seed``, ``+ppm_master``, ``+ppm_slave``, ``+budget``, ``+settle``, ``+traffic``, ``+noise=0``, ``+trace=N`` and register overrides.
 An override names a register or a field of ``sw/gdf_regs.h`` with its value, for example ``+cfg=CFG_EC_MU.MU_SHIFT_3=7`` at both ends or ``+cfg_master=CFG_TLOOP.DEAD_BAND=0``, and several are separated by commas.
 Each is written after the role, before the link leaves phase 1.
-``+echo_scale`` scales the hybrid's echo at both ends, which the link testbench cannot do.
+``+beta=VALUE`` writes every entry of the beta table at both ends.
+
+Two switches exist in the model link alone and are never set in a bit-exact run.
+``+echo_scale`` scales the hybrid's echo at both ends.
+``+ideal_canceller=1`` (or ``master`` or ``slave``) hands the equalizer the canceller's input less its exact echo part instead of the residual, through the instance model's ``equalizer_input`` hook, while the canceller, the AGC and the monitor go on with the real residual.
+The echo part is the echo alone rounded to an ADC word and run through its own copy of the front end model, so the ideal canceller leaves that rounding.
 
 With seed 1 and the link testbench's settings, the model link and the fast link harness (``link-fast-build``, ``+test=link_cold_start``) gave the same figures to the last printed digit and the same count of clock cycles, 12,613,754:
 

@@ -75,6 +75,11 @@ class RegisterNames {
       if (name.rfind("GDF_", 0) != 0 || value.empty() || !std::isdigit(static_cast<unsigned char>(value[0]))) continue;
       defines_[name.substr(4)] = std::stoul(value, nullptr, 0);
     }
+    for (uint32_t n = 0; n < GDF_CFG_BETA_COUNT; ++n) {
+      defines_["CFG_BETA_" + std::to_string(n) + "_OFFSET"] = GDF_CFG_BETA_OFFSET(n);
+      auto reset = defines_.find("CFG_BETA_RESET_" + std::to_string(n));
+      if (reset != defines_.end()) defines_["CFG_BETA_" + std::to_string(n) + "_RESET"] = reset->second;
+    }
     for (const auto& define : defines_) {
       const std::string& key = define.first;
       if (key.size() < 7 || key.compare(key.size() - 7, 7, "_OFFSET") != 0) continue;
@@ -137,6 +142,7 @@ struct Measure {
   uint64_t phase_samples = 0;
   double snr_sum = 0.0;
   uint64_t snr_count = 0;
+  double decided_square = 0.0, error_square = 0.0;  // decision words, for an SNR of our own
   uint64_t rx_beats = 0, suspect = 0;
   uint64_t margin_dips = 0, margin_low_cycles = 0, burst_starts = 0;
   std::map<int, uint64_t> dip_snr;  // monitor SNR in quarter dB at each dip
@@ -154,6 +160,7 @@ struct Measure {
     return std::sqrt(std::max(0.0, phase_square / static_cast<double>(phase_samples) - mean * mean));
   }
   double snr() const { return snr_count ? snr_sum / static_cast<double>(snr_count) : 0.0; }
+  double decision_snr() const { return error_square > 0.0 ? 10.0 * std::log10(decided_square / error_square) : 0.0; }
 };
 
 // ONE END
@@ -382,6 +389,13 @@ void Link::before_edge(End& end, int index) {
       ++end.measure.rx_beats;
       if (port.rx_tuser & 1) ++end.measure.suspect;
     }
+  }
+
+  // slicer error against the decided value, from the decision words
+  if (measuring && end.link_up && out.dec_valid && out.decision.data_const) {
+    const double decided = static_cast<double>(out.decision.z - out.decision.err);
+    end.measure.decided_square += decided * decided;
+    end.measure.error_square += static_cast<double>(out.decision.err) * static_cast<double>(out.decision.err);
   }
 
   // margin flag and bursts in data mode
@@ -754,9 +768,11 @@ int run(Link& link) {
       part.echo_samples -= before[i].echo_samples;
       part.snr_sum -= before[i].snr_sum;
       part.snr_count -= before[i].snr_count;
-      std::printf("block %llu: %s SNR %.2f dB, echo return loss enhancement %.1f dB, %lld steps later and %lld "
+      part.decided_square -= before[i].decided_square;
+      part.error_square -= before[i].error_square;
+      std::printf("block %llu: %s SNR %.2f dB (%.2f dB from the decisions), echo return loss enhancement %.1f dB, %lld steps later and %lld "
                   "earlier, %llu margin dips, %llu suspect beats\n",
-                  static_cast<unsigned long long>(block), end.name.c_str(), part.snr(), part.erle_db(),
+                  static_cast<unsigned long long>(block), end.name.c_str(), part.snr(), part.decision_snr(), part.erle_db(),
                   static_cast<long long>(end.afe.steps_later - later[i]),
                   static_cast<long long>(end.afe.steps_earlier - earlier[i]),
                   static_cast<unsigned long long>(part.margin_dips - before[i].margin_dips),
@@ -776,6 +792,8 @@ int run(Link& link) {
     const Measure& m = end.measure;
     std::printf("result: %s slicer SNR %.2f dB over %llu readings, model %.2f dB, requirement within %.1f dB\n",
                 end.name.c_str(), m.snr(), static_cast<unsigned long long>(m.snr_count), model, kSnrWindowDb);
+    std::printf("result: %s SNR of the decision words %.2f dB (decided value over slicer error, not rounded)\n",
+                end.name.c_str(), m.decision_snr());
     std::printf("result: %s echo return loss enhancement %.1f dB over %llu symbols, requirement at least %.0f dB\n",
                 end.name.c_str(), m.erle_db(), static_cast<unsigned long long>(m.echo_samples), kErleDb);
     if (m.phase_samples > 0)
@@ -848,6 +866,8 @@ bool parse(int argc, char** argv, Options& options) {
       options.ideal_canceller[0] = value == "1" || value == "master";
       options.ideal_canceller[1] = value == "1" || value == "slave";
     }
+    if (plusarg(argv[i], "beta", value))
+      for (uint32_t n = 0; n < GDF_CFG_BETA_COUNT; ++n) items.push_back({2, "CFG_BETA_" + std::to_string(n) + "=" + value});
     const char* targets[3] = {"cfg_master", "cfg_slave", "cfg"};
     for (int end = 0; end < 3; ++end)
       if (plusarg(argv[i], targets[end], value)) {
