@@ -36,6 +36,7 @@ constexpr uint64_t kFirstPoll = 24000;  // master cycles
 constexpr uint64_t kSilentStrobes = 8;
 constexpr double kSnrWindowDb = 0.5;
 constexpr double kErleDb = 50.0;
+constexpr uint64_t kStepFollow = 10000;  // symbols after an own phase step over which the taps' movement is taken
 
 // OPTIONS
 struct Override {
@@ -146,6 +147,9 @@ struct Measure {
   uint64_t rx_beats = 0, suspect = 0;
   uint64_t margin_dips = 0, margin_low_cycles = 0, burst_starts = 0;
   std::map<int, uint64_t> dip_snr;  // monitor SNR in quarter dB at each dip
+  static constexpr int kStepBins = 40;
+  static constexpr uint64_t kStepBin = 250;  // residual samples a bin after an own phase step
+  double step_echo[kStepBins] = {}, step_residual[kStepBins] = {};
   int64_t steps_start = 0;
 
   double erle_db() const {
@@ -162,6 +166,12 @@ struct Measure {
   double snr() const { return snr_count ? snr_sum / static_cast<double>(snr_count) : 0.0; }
   double decision_snr() const { return error_square > 0.0 ? 10.0 * std::log10(decided_square / error_square) : 0.0; }
 };
+
+std::string fixed(double value) {
+  char text[32];
+  std::snprintf(text, sizeof(text), "%.1f", value);
+  return text;
+}
 
 // ONE END
 struct ApbOp {
@@ -230,6 +240,16 @@ class End {
   double frame_start = 0.0;
   bool have_frame = false;
 
+  // canceller taps at the last own phase step, against their movement over the next 10,000 symbols
+  std::vector<int64_t> coef_at_step, step_taps_at_step;
+  int step_direction = 0;
+  uint64_t step_symbol = 0;
+  bool step_open = false;
+
+  // residual samples since the last own phase step
+  uint64_t steps_seen = 0;
+  uint64_t since_step = ~0ull;
+
   // margin and monitor
   bool margin_ok = false;
   bool burst_active = false;
@@ -290,6 +310,8 @@ class Link {
   void bus_act(End& end);
   void poll();
   void trace(int index);
+  void open_step(End& end, bool later);
+  void close_step(End& end);
 };
 
 Link::Link(const Options& link_options) : options(link_options), names(link_options.header) {
@@ -367,7 +389,11 @@ void Link::before_edge(End& end, int index) {
   ports.dac = out.dac;
   ports.phase_req = out.phase_req;
   ports.phase_dir = out.phase_dir;
+  const int64_t later_before = end.afe.steps_later;
+  const uint64_t steps_before = end.afe.steps;
   end.afe.take_strobes(ports, end.rst_cycle);
+  if (index == 0 && end.afe.steps != steps_before && measuring && end.link_up) open_step(end, end.afe.steps_later != later_before);
+  if (end.step_open && symbols(index) >= end.step_symbol + kStepFollow) close_step(end);
 
   // register bus, one wait state
   if (transfers && end.bus == End::Bus::kAccess && end.access_cycles == 2) {
@@ -449,13 +475,23 @@ void Link::observe(End& end, int index) {
   if (end.out.res_valid && !end.ec_inputs.empty()) {
     auto input = end.ec_inputs.front();
     end.ec_inputs.pop_front();
+    if (end.afe.steps != end.steps_seen) {
+      end.steps_seen = end.afe.steps;
+      end.since_step = 0;
+    }
     if (measuring && end.link_up) {
       const double echo = static_cast<double>(input.second);
       const double left = echo - static_cast<double>(input.first - end.out.residual);
       end.measure.echo_square += echo * echo;
       end.measure.residual_square += left * left;
       ++end.measure.echo_samples;
+      const uint64_t bin = end.since_step / Measure::kStepBin;
+      if (bin < static_cast<uint64_t>(Measure::kStepBins)) {
+        end.measure.step_echo[bin] += echo * echo;
+        end.measure.step_residual[bin] += left * left;
+      }
     }
+    if (end.since_step != ~0ull) ++end.since_step;
   }
 }
 
@@ -586,6 +622,44 @@ void Link::bus_act(End& end) {
 }
 
 // Status poll of both ends every 1,000 master symbols, with the SNR register inside the window.
+// The movement the coefficients make after a step is what the step taps should have held. A step
+// adds S / 16 to C, rounded as the canceller does.
+void Link::open_step(End& end, bool later) {
+  if (end.step_open) close_step(end);
+  const gdf_tlm::EcModel& ec = end.model.ec();
+  end.coef_at_step.resize(gdf_tlm::kEcTaps);
+  end.step_taps_at_step.resize(gdf_tlm::kEcTaps);
+  for (int tap = 0; tap < gdf_tlm::kEcTaps; ++tap) {
+    end.coef_at_step[tap] = ec.coef(tap);
+    end.step_taps_at_step[tap] = ec.step_tap(tap);
+  }
+  end.step_direction = later ? 1 : -1;
+  end.step_symbol = symbols(&end == ends[0].get() ? 0 : 1);
+  end.step_open = true;
+}
+
+void Link::close_step(End& end) {
+  end.step_open = false;
+  const gdf_tlm::EcModel& ec = end.model.ec();
+  double moved = 0.0, held = 0.0, left = 0.0, taps = 0.0;
+  for (int tap = 0; tap < gdf_tlm::kEcTaps; ++tap) {
+    const double delta = static_cast<double>(ec.coef(tap) - end.coef_at_step[tap]);
+    const double step = end.step_direction * std::floor((static_cast<double>(end.step_taps_at_step[tap]) + 8.0) / 16.0);
+    moved += delta * delta;
+    held += step * step;
+    left += (delta - step) * (delta - step);
+    taps += static_cast<double>(end.coef_at_step[tap]) * static_cast<double>(end.coef_at_step[tap]);
+  }
+  char text[240];
+  std::snprintf(text, sizeof(text),
+                "%s: step %s, coefficients moved %.1f dB of their energy over %llu symbols, step taps held %.1f dB, "
+                "movement less step taps %.1f dB",
+                end.name.c_str(), end.step_direction > 0 ? "later" : "earlier", 10.0 * std::log10(moved / taps),
+                static_cast<unsigned long long>(kStepFollow), 10.0 * std::log10(held / taps),
+                10.0 * std::log10(left / taps));
+  log(text);
+}
+
 void Link::poll() {
   End& master = *ends[0];
   if (options.trace > 0 && master.afe.cycle >= next_trace_) {
@@ -813,6 +887,14 @@ int run(Link& link) {
       std::ostringstream text;
       text << "result: " << end.name << " monitor SNR at the margin dips:";
       for (const auto& item : m.dip_snr) text << " " << 0.25 * item.first << " dB x" << item.second;
+      std::printf("%s\n", text.str().c_str());
+    }
+    if (m.step_echo[0] > 0.0) {
+      std::ostringstream text;
+      text << "result: " << end.name << " echo return loss enhancement after an own phase step, dB for each "
+           << Measure::kStepBin << " symbols:";
+      for (int bin = 0; bin < Measure::kStepBins && m.step_residual[bin] > 0.0; ++bin)
+        text << " " << fixed(10.0 * std::log10(m.step_echo[bin] / m.step_residual[bin]));
       std::printf("%s\n", text.str().c_str());
     }
     check(m.snr_count > 0, end.name + ": slicer SNR read in the window");
