@@ -74,7 +74,8 @@ AfeInputs FrontEnd::next(const Received& received) {
     double value = std::nearbyint(volts * gain * kAdcLsbPerVolt);
     in.adc_clipped = value > 2047.0 || value < -2048.0;
     value = std::min(2047.0, std::max(-2048.0, value));
-    const double echo_value = std::min(2047.0, std::max(-2048.0, std::nearbyint(echo * gain * kAdcLsbPerVolt)));
+    in.adc_echo_exact = echo * gain * kAdcLsbPerVolt;
+    const double echo_value = std::min(2047.0, std::max(-2048.0, std::nearbyint(in.adc_echo_exact)));
     in.adc_valid = true;
     in.adc = static_cast<int>(value);
     in.adc_echo = static_cast<int>(echo_value);

@@ -40,6 +40,7 @@ struct AfeInputs {
   bool adc_valid = false;
   int adc = 0;
   int adc_echo = 0;       // echo part of the ADC word, for the measurements
+  double adc_echo_exact = 0.0;  // the same before rounding, in ADC LSB
   double adc_time = 0.0;  // s
   bool adc_clipped = false;
   bool dac_strobe = false;

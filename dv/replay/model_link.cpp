@@ -144,6 +144,7 @@ struct Measure {
   double snr_sum = 0.0;
   uint64_t snr_count = 0;
   double decided_square = 0.0, error_square = 0.0;  // decision words, for an SNR of our own
+  double adc_echo_square = 0.0, adc_rounding_square = 0.0;  // echo at the ADC and its rounding to a word
   uint64_t rx_beats = 0, suspect = 0;
   uint64_t margin_dips = 0, margin_low_cycles = 0, burst_starts = 0;
   std::map<int, uint64_t> dip_snr;  // monitor SNR in quarter dB at each dip
@@ -449,6 +450,11 @@ void Link::observe(End& end, int index) {
       end.have_frame = true;
     }
     ++end.dac_strobes;
+  }
+  if (strobes.adc_valid && measuring && end.link_up) {
+    const double rounding = strobes.adc_echo - strobes.adc_echo_exact;
+    end.measure.adc_echo_square += strobes.adc_echo_exact * strobes.adc_echo_exact;
+    end.measure.adc_rounding_square += rounding * rounding;
   }
   if (strobes.adc_valid) {
     gdf_tlm::RxfeOut echo = end.echo_front.sample(strobes.adc_echo, end.out.pga_code, end.front_cfg);
@@ -870,6 +876,9 @@ int run(Link& link) {
                 end.name.c_str(), m.decision_snr());
     std::printf("result: %s echo return loss enhancement %.1f dB over %llu symbols, requirement at least %.0f dB\n",
                 end.name.c_str(), m.erle_db(), static_cast<unsigned long long>(m.echo_samples), kErleDb);
+    if (m.adc_rounding_square > 0.0)
+      std::printf("result: %s echo at the ADC over its rounding to an ADC word %.1f dB\n", end.name.c_str(),
+                  10.0 * std::log10(m.adc_echo_square / m.adc_rounding_square));
     if (m.phase_samples > 0)
       std::printf("result: %s sampling phase %+.2f/128 UI from the model's optimum, RMS jitter %.2f/128 UI over %llu "
                   "symbols\n",
