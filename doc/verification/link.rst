@@ -285,3 +285,161 @@ The fast build is two to three times the CI build, and -O2 beat -O3 in every bac
 Verilator's threads cost far more than they gave, because each instance's evaluation is short and the two instances are evaluated in turn, so the fast build uses one thread.
 On an idle machine the CI build reached about 90,000 cycles a second before these changes.
 A test that never reaches data mode runs to its 300,000-symbol budget, so the reset tests, which need two activations, are the longest.
+
+Loss budget of the slicer SNR
+-----------------------------
+
+The model link of the replay notes reproduces ``link_cold_start`` to the last printed digit, so we took the loss budget on it, on loop 1 at 4 MBd with seed 1 and the test's crystals.
+Each row removes one cause, through a register setting, the crystals or the model link's ideal canceller (``+ideal_canceller=1``, where the equalizer takes the canceller's input less its exact echo part while the canceller runs on as before), and gives what the monitor's SNR gained over the 100,000-symbol window.
+The model's figure is 33.93 dB, and the design reads 30.12 dB at the master and 32.51 dB at the slave, so the master loses 3.81 dB and the slave 1.42 dB.
+
+.. list-table::
+   :header-rows: 1
+
+   * - cause
+     - master, dB
+     - slave, dB
+     - run (``make model-link MODEL_LINK_ARGS=...``)
+   * - step taps that hold the wrong change, applied at each of the master's 5 phase steps
+     - 2.31
+     - 0.04
+     - ``+cfg=CFG_EC_STEP_WINDOW.VALUE=0``
+   * - residual echo with the step taps at zero (master steps uncompensated, 43 to 44 dB between them)
+     - 0.31
+     - 0.32
+     - ``+ideal_canceller=1``, against the row above
+   * - the slave's own step transients
+     - none
+     - below 0.05
+     - ``+ppm_master=0 +ppm_slave=0``
+   * - the canceller's dead zone at gear 3 shift 8
+     - none
+     - none
+     - ``+cfg=CFG_EC_STEP_WINDOW.VALUE=0,CFG_EC_MU.MU_SHIFT_3=7``
+   * - the equalizer's gear-3 steps
+     - none
+     - none
+     - ``+ideal_canceller=1 +cfg=CFG_FFE_MU.MU_SHIFT_3=7,CFG_FBF_MU.MU_SHIFT_3=11,CFG_G_MU.MU_SHIFT_3=11``
+   * - sampling phase from the optimum (-6.6 and -5.1/128 UI), beta table included
+     - 0.03
+     - 0.02
+     - the receiver model's S-curve (``scurve_loop1_white_next.txt``) at the measured phase
+   * - the AGC's normalization shift
+     - none
+     - none
+     - ``+ideal_canceller=1 +cfg=CFG_AGC1.NORM_TARGET=1024`` (same shift) and ``=4096`` (next shift, 1.2 and 1.4 dB worse)
+   * - word lengths, sign-error adaptation and filter lengths
+     - 1.16
+     - 1.04
+     - the remainder of ``+ideal_canceller=1`` against the model
+
+Step taps.
+In the default run every master step leaves the echo return loss enhancement at 18.7 dB, and it climbs back by about 0.5 dB every 250 symbols, so it is still 37.6 dB 10,000 symbols later.
+Over the 10,000 symbols after each step the coefficients end up moving by only -34 to -38 dB of their energy, while the step taps add -16 dB at the step (S / 16 as the compensation rounds it).
+The step taps therefore hold about 18 dB more than the step's real change, which the coefficients must then unlearn.
+We read this as the taps having learned the canceller's own convergence in the learning windows of the dither at the end of phase 3A, when the coefficients still move far more than a step moves them.
+S shrank by about 1.5 dB a step over the five steps of the window, so the learning does converge, but far too slowly.
+With learning off (``CFG_EC_STEP_WINDOW.VALUE`` = 0) the taps stay at zero, a master step leaves 38.9 dB and the canceller is back above 43 dB within about 4,000 symbols.
+
+Margin dips.
+The master's margin flag fell 18 times in the window, at a monitor SNR of 24.0 to 24.25 dB, which is where the flag's threshold lies for PAM-4 with the reset ``CFG_MON1.MARGIN_MSE``.
+Every fall came in a tenth of the window that held a master step, and the flag stayed low for 8,112 symbols in all, which accounts for the 8,610 suspect beats.
+So the dips are the step taps' wrong compensation and nothing else.
+With learning off there is no dip and no suspect beat, and with the ideal canceller there is none either, although the master still steps five times.
+Once the SNR meets its target (33.4 dB or more) the flag has about 9 dB of margin, and a step that leaves 38.9 dB of echo return loss enhancement costs the master about 0.3 dB for a few thousand symbols, so we expect no dip.
+
+The master's five steps are all later, and they remain with equal crystals (6) and with the ideal canceller (5).
+They come from the slow drift of the master's equalizer-based detector in data mode, not from the slave's crystal or from echo.
+
+Echo return loss enhancement between steps stays at 41 to 44.5 dB whatever the step size (gear 3 shift 7, 8 or 9) or the leakage (shift 16 or 20), so neither the dead zone nor the leakage sets it.
+The run also prints the echo at the ADC over its rounding to an ADC word, which bounds what the measurement can show, and that is 55.5 dB at the master and 55.7 dB at the slave.
+The echo response holds less than -190 dB of its energy past 30 symbols, so the span of 240 taps does not set it either, and the cause of this floor is still open.
+
+Register settings
+~~~~~~~~~~~~~~~~~
+
+We tried the settings a user can make, each at both ends unless the table says otherwise, on the same run (``make model-link MODEL_LINK_ARGS=+cfg=...``).
+The targets are an SNR of at least 33.43 dB and an echo return loss enhancement of at least 50 dB at both ends, and no setting meets either.
+
+.. list-table::
+   :header-rows: 1
+
+   * - setting
+     - SNR master / slave, dB
+     - echo return loss enhancement master / slave, dB
+     - suspect beats at the master
+   * - reset values
+     - 30.12 / 32.51
+     - 28.0 / 44.0
+     - 8,610
+   * - ``CFG_EC_MU.MU_SHIFT_3=7``
+     - 31.06 / 32.32
+     - 30.8 / 41.0
+     - 4,987
+   * - ``CFG_EC_MU.MU_SHIFT_3=7`` at the master only
+     - 31.05 / 32.60
+     - 30.4 / 43.6
+     - 5,593
+   * - ``CFG_TLOOP.DEAD_BAND=160,CFG_TLOOP.MIN_STEP_INTERVAL=157`` at the master
+     - 30.16 / 32.50
+     - 28.3 / 44.0
+     - 7,877
+   * - ``CFG_EC_LEAK.LEAK_INTERVAL=0`` or ``CFG_EC_LEAK.LEAK_SHIFT=20``
+     - the master retrains on its margin about 8,500 symbols into data mode
+     -
+     -
+   * - ``CFG_EC_STEP.LEARN_SHIFT=1``, alone or with gear 3 at shift 7
+     - both ends retrain within the window
+     -
+     -
+   * - ``CFG_DITHER.STEPS=32`` at the master
+     - no data mode within 300,000 symbols
+     -
+     -
+   * - ``CFG_EC_STEP_WINDOW.VALUE=0``
+     - 32.43 / 32.55
+     - 43.3 / 43.7
+     - 0
+   * - the same with ``CFG_EC_MU.MU_SHIFT_3=7``
+     - 32.23 / 32.33
+     - 41.0 / 41.0
+     - 0
+   * - the same with ``CFG_EC_MU.MU_SHIFT_3=9``
+     - 32.48 / 32.50
+     - 42.4 / 44.5
+     - 0
+   * - the same with ``CFG_EC_LEAK.LEAK_SHIFT=20``
+     - 32.29 / 32.58
+     - 43.2 / 44.0
+     - 0
+
+Turning the step taps' learning off is the one setting that pays: it removes the margin dips and the suspect beats and brings the master to within 0.1 dB of the slave.
+What is left, about 1.4 dB at each end and 6 dB of echo return loss enhancement, no register reaches.
+
+Other reference loops
+~~~~~~~~~~~~~~~~~~~~~
+
+Loops 2, 3 and 4 were run at their own rates (``+loop=loop2 +rate=3``, ``+loop=loop3 +rate=5``, ``+loop=loop4 +rate=7``) with the reset beta table.
+The beta table generator (``make beta-table``) sweeps 4 MBd only and has no rate option, so no table was made for these rates.
+The table's entries for the attenuation indices of these loops (index 5 and up, 0.21977) are close to the receiver model's -c[-1] at its optimum (0.19 to 0.22).
+
+.. list-table::
+   :header-rows: 1
+
+   * - loop, rate
+     - model SNR, dB
+     - model link
+   * - loop 2, 2 MBd
+     - 27.84
+     - no data mode: the slave stays in phase 1 and phase 1 times out (cause 3) at both ends, again and again
+   * - loop 3, 1 MBd
+     - 27.55
+     - the same
+   * - loop 4, 0.5 MBd
+     - 28.89
+     - the same
+
+On these loops the noise in the band of the lower rate is so small that the slave's PGA climbs to code 63 in the quiet state.
+When the master starts in phase 1 the slave's ADC clips at full scale, the receive power after the gain undo reads 0, loss of signal stays set, and the slave never acquires.
+Loop 1 at 4 MBd with the noise off (``+noise=0``) fails in exactly this way, and so does the fast link harness with ``+noise=0`` (PGA code 63, ADC RMS 2,024 LSB, loss of signal set through phase 1), so the design has this fault and not only the model.
+With ``CFG_LOS.LEVEL=0`` on loop 2 the slave does acquire in phase 1 (monitor SNR 23.75 dB at symbol 60,500), but its PGA is back at code 63 in phase 2 and the link does not train either.
