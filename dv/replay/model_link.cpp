@@ -19,6 +19,7 @@
 #include "gdf_regs.h"
 #include "gdf_tlm_instance.h"
 #include "link_channel.h"
+#include "plusargs.h"
 #include "replay_regs.h"
 
 namespace modellink {
@@ -28,6 +29,7 @@ using replay::AfePorts;
 using replay::FrontEnd;
 using replay::kClocksPerSymbol;
 using replay::kStepsPerUi;
+using replay::plusarg;
 
 constexpr int kResetCycles = 16;
 constexpr uint64_t kColdStartSymbols = 300000;
@@ -928,13 +930,6 @@ int run(Link& link) {
 }
 
 // OPTIONS
-bool plusarg(const char* arg, const char* name, std::string& value) {
-  size_t length = std::strlen(name);
-  if (arg[0] != '+' || std::strncmp(arg + 1, name, length) != 0 || arg[1 + length] != '=') return false;
-  value = arg + 2 + length;
-  return true;
-}
-
 bool parse(int argc, char** argv, Options& options) {
   std::vector<std::pair<int, std::string>> items;  // end (2 for both) and REG[.FIELD]=VALUE
   for (int i = 1; i < argc; ++i) {

@@ -14,11 +14,12 @@
 
 #include "Vgdf_top.h"
 #include "Vgdf_top___024root.h"
+#include "afe_model.h"
 #include "gdf_regs.h"
 #include "gdf_tlm_check.h"
 #include "gdf_tlm_instance.h"
-#include "afe_model.h"
 #include "link_channel.h"
+#include "plusargs.h"
 #include "replay_regs.h"
 #include "verilated.h"
 #if VM_COVERAGE
@@ -668,13 +669,6 @@ int Replay::run() {
 }
 
 // OPTIONS
-bool plusarg(const char* arg, const char* name, std::string& value) {
-  size_t length = std::strlen(name);
-  if (arg[0] != '+' || std::strncmp(arg + 1, name, length) != 0 || arg[1 + length] != '=') return false;
-  value = arg + 2 + length;
-  return true;
-}
-
 Options parse(int argc, char** argv) {
   Options options;
   for (int i = 1; i < argc; ++i) {
