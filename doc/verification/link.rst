@@ -337,7 +337,8 @@ Step taps.
 In the default run every master step leaves the echo return loss enhancement at 18.7 dB, and it climbs back by about 0.5 dB every 250 symbols, so it is still 37.6 dB 10,000 symbols later.
 Over the 10,000 symbols after each step the coefficients end up moving by only -34 to -38 dB of their energy, while the step taps add -16 dB at the step (S / 16 as the compensation rounds it).
 The step taps therefore hold about 18 dB more than the step's real change, which the coefficients must then unlearn.
-We read this as the taps having learned the canceller's own convergence in the learning windows of the dither at the end of phase 3A, when the coefficients still move far more than a step moves them.
+The taps are still zero when the master enters phase 3A and hold -16.5 dB when it enters phase 3B, so they learned it in the windows of the dither at the end of phase 3A.
+We read this as the coefficients' own movement in those windows, with the far end on the line, being far larger than a step's real change, and the taps take a quarter of it.
 S shrank by about 1.5 dB a step over the five steps of the window, so the learning does converge, but far too slowly.
 With learning off (``CFG_EC_STEP_WINDOW.VALUE`` = 0) the taps stay at zero, a master step leaves 38.9 dB and the canceller is back above 43 dB within about 4,000 symbols.
 
@@ -352,7 +353,7 @@ The master's five steps are all later, and they remain with equal crystals (6) a
 They come from the slow drift of the master's equalizer-based detector in data mode, not from the slave's crystal or from echo.
 
 Echo return loss enhancement between steps stays at 41 to 44.5 dB whatever the step size (gear 3 shift 7, 8 or 9) or the leakage (shift 16 or 20), so neither the dead zone nor the leakage sets it.
-The run also prints the echo at the ADC over its rounding to an ADC word, which bounds what the measurement can show, and that is 55.5 dB at the master and 55.7 dB at the slave.
+The run also prints the echo at the ADC over its rounding to an ADC word, which bounds what the measurement can show, and that is 55.5 dB at the master and 55.7 to 55.9 dB at the slave.
 The echo response holds less than -190 dB of its energy past 30 symbols, so the span of 240 taps does not set it either, and the cause of this floor is still open.
 
 Register settings

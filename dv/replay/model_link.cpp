@@ -313,6 +313,7 @@ class Link {
   void bus_act(End& end);
   void poll();
   void trace(int index);
+  double step_tap_energy(const End& end) const;
   void open_step(End& end, bool later);
   void close_step(End& end);
 };
@@ -539,7 +540,8 @@ void Link::after_edge(End& end, int index) {
   }
   if (seq.mode.phase != end.last_phase && !end.rst_cycle) {
     end.last_phase = seq.mode.phase;
-    log(end.name + ": phase " + std::to_string(seq.mode.phase) + ", cause " + std::to_string(seq.cause));
+    log(end.name + ": phase " + std::to_string(seq.mode.phase) + ", cause " + std::to_string(seq.cause) +
+        ", step taps " + fixed(step_tap_energy(end)) + " dB of the coefficients' energy");
   }
 
   // front end rate, taken once the block has been silent
@@ -630,6 +632,19 @@ void Link::bus_act(End& end) {
 }
 
 // Status poll of both ends every 1,000 master symbols, with the SNR register inside the window.
+// Energy of what the step taps add at a step (S / 16) against that of the coefficients.
+double Link::step_tap_energy(const End& end) const {
+  const gdf_tlm::EcModel& ec = end.model.ec();
+  double held = 0.0, taps = 0.0;
+  for (int tap = 0; tap < gdf_tlm::kEcTaps; ++tap) {
+    const double step = std::floor((static_cast<double>(ec.step_tap(tap)) + 8.0) / 16.0);
+    held += step * step;
+    taps += static_cast<double>(ec.coef(tap)) * static_cast<double>(ec.coef(tap));
+  }
+  if (taps <= 0.0) return 0.0;
+  return held > 0.0 ? 10.0 * std::log10(held / taps) : -999.0;
+}
+
 // The movement the coefficients make after a step is what the step taps should have held. A step
 // adds S / 16 to C, rounded as the canceller does.
 void Link::open_step(End& end, bool later) {
