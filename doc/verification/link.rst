@@ -289,7 +289,7 @@ A test that never reaches data mode runs to its 300,000-symbol budget, so the re
 Loss budget of the slicer SNR
 -----------------------------
 
-The model link of the replay notes reproduces ``link_cold_start`` to the last printed digit, so we took the loss budget on it, on loop 1 at 4 MBd with seed 1 and the test's crystals.
+The model link (Replay of one end against the model, section Model link) reproduces ``link_cold_start`` to the last printed digit, so we took the loss budget on it, on loop 1 at 4 MBd with seed 1 and the test's crystals.
 Each row removes one cause, through a register setting, the crystals or the model link's ideal canceller (``+ideal_canceller=1``, where the equalizer takes the canceller's input less its exact echo part while the canceller runs on as before), and gives what the monitor's SNR gained over the 100,000-symbol window.
 The model's figure is 33.93 dB, and the design reads 30.12 dB at the master and 32.51 dB at the slave, so the master loses 3.81 dB and the slave 1.42 dB.
 
@@ -412,6 +412,10 @@ The targets are an SNR of at least 33.43 dB and an echo return loss enhancement 
    * - the same with ``CFG_EC_LEAK.LEAK_SHIFT=20``
      - 32.29 / 32.58
      - 43.2 / 44.0
+     - 0
+   * - the same with ``CFG_DITHER.STEPS=0`` at the master (data mode at 136,039 symbols)
+     - 32.48 / 32.60
+     - 43.0 / 43.7
      - 0
 
 Turning the step taps' learning off is the one setting that pays: it removes the margin dips and the suspect beats and brings the master to within 0.1 dB of the slave.

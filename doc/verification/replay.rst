@@ -139,7 +139,7 @@ With the receive-alone handover, the step taps and the held loop integrator, ``.
 The simulation times were taken on a machine loaded by the rest of the run.
 
 Model link
-==========
+----------
 
 The model link (``dv/replay/model_link.cpp``) joins two closed-loop models, a master and a slave, through the same front end, loop, hybrid and noise models, and runs no RTL.
 It follows the link testbench's order of events at every edge, so that it reproduces ``link_cold_start`` cycle for cycle:
@@ -149,7 +149,7 @@ It follows the link testbench's order of events at every edge, so that it reprod
 - the register bus runs the testbench's transfers (the ID read in the last reset cycle, the role write, its read back and the ``ACTIVE`` read) with one wait state, and a write reaches the model's configuration from the second access cycle,
 - the status poll reads ``STATUS`` at both ends every 1,000 master symbols and, in the window, ``MSE.SNR``, whose value is the model monitor's in the first access cycle.
 
-It measures what the link testbench measures, with the same definitions (see the link testbench notes), and also counts the margin flag's falls in data mode with the monitor's SNR at each fall, decision-error bursts, suspect beats received and clipped ADC samples.
+It measures what the link testbench measures, with the same definitions (Link testbench, section Measurements), and also counts the margin flag's falls in data mode with the monitor's SNR at each fall, decision-error bursts, suspect beats received and clipped ADC samples.
 It also prints an SNR of its own from the decision words, the mean square of the decided value (z less the slicer error) over that of the slicer error, in power and not rounded, and every figure again for each tenth of the window.
 For the canceller it prints the echo return loss enhancement in bins of 250 symbols after each own phase step, the echo at the ADC over its rounding to an ADC word (the bound of the measurement), and at each master step in the window how far the coefficients move over the next 10,000 symbols against what the step taps added (S / 16), both against the coefficients' energy.
 Every phase change in the log gives the step taps' energy in the same way.
