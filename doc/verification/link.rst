@@ -419,6 +419,7 @@ The targets are an SNR of at least 33.43 dB and an echo return loss enhancement 
      - 0
 
 Turning the step taps' learning off is the one setting that pays: it removes the margin dips and the suspect beats and brings the master to within 0.1 dB of the slave.
+With seed 2 the reset values gave 30.18 / 32.63 dB, 28.1 / 44.1 dB and 9,377 suspect beats, and learning off gave 32.51 / 32.50 dB, 43.0 / 43.9 dB and none.
 What is left, about 1.4 dB at each end and 6 dB of echo return loss enhancement, no register reaches.
 
 Other reference loops
