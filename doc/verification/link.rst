@@ -351,6 +351,7 @@ The same holds with the crystals 100 ppm apart (+50 and -50 ppm, as ``link_ppm_p
 With the reset values the master retrains on its margin (cause 5) at symbol 159,123, as the link test does at about 160,000, and with learning off the link holds data mode through the window with 32.56 / 32.58 dB, 43.2 / 43.8 dB and no suspect beat, the slave stepping -1,280 times as the crystals predict.
 With the crystals the other way round (-50 and +50 ppm, as ``link_ppm_minus``) the reset values retrain the master on its margin at symbol 165,445 (the test's 166,000), and learning off holds data mode with 32.43 / 32.66 dB, 43.2 / 44.3 dB and no suspect beat.
 So both retrains come from the step taps, and the slave's held frequency estimate (design review R23) did not cost the link its data mode in these runs.
+The 3 dB step of the far-end level at the master (``+level_step=master +traffic=40000``, as ``link_agc_step_master``) retrains the master on the burst cause (6) at symbol 164,833 with the reset values and at 164,913 with learning off, so that failure does not come from the step taps.
 Once the SNR meets its target (33.4 dB or more) the flag has about 9 dB of margin, and a step that leaves 38.9 dB of echo return loss enhancement costs the master about 0.3 dB for a few thousand symbols, so we expect no dip.
 
 The master's five steps are all later, and they remain with equal crystals (6) and with the ideal canceller (5).

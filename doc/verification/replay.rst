@@ -160,6 +160,7 @@ The front end rate follows the active rate once the end has sent eight zero DAC 
 An override names a register or a field of ``sw/gdf_regs.h`` with its value, for example ``+cfg=CFG_EC_MU.MU_SHIFT_3=7`` at both ends or ``+cfg_master=CFG_TLOOP.DEAD_BAND=0``, and several are separated by commas.
 Each is written after the role, before the link leaves phase 1.
 ``+beta=VALUE`` writes every entry of the beta table at both ends.
+``+level_step=master`` (or ``slave``) raises the far-end signal at that end by 3 dB for the first half of the window and sets it back for the second, as the AGC step tests do.
 
 Two switches exist in the model link alone and are never set in a bit-exact run.
 ``+echo_scale`` scales the hybrid's echo at both ends.

@@ -38,6 +38,7 @@ constexpr uint64_t kFirstPoll = 24000;  // master cycles
 constexpr uint64_t kSilentStrobes = 8;
 constexpr double kSnrWindowDb = 0.5;
 constexpr double kErleDb = 50.0;
+constexpr double kLevelStep = 1.4125;  // 3 dB
 constexpr uint64_t kStepFollow = 10000;  // symbols after an own phase step over which the taps' movement is taken
 
 // OPTIONS
@@ -64,6 +65,7 @@ struct Options {
   double echo_scale = 1.0;  // model only: scales the hybrid's echo
   bool ideal_canceller[2] = {false, false};  // model only: the equalizer takes the input less its exact echo
   uint64_t trace = 0;
+  int level_step = -1;  // end whose far-end level steps 3 dB up and back in the window, as agc_step
   std::vector<Override> overrides[2];  // master, slave
 };
 
@@ -253,6 +255,8 @@ class End {
   uint64_t steps_seen = 0;
   uint64_t since_step = ~0ull;
 
+  double far_gain = 1.0;  // scales the far-end signal at this end's input
+
   // margin and monitor
   bool margin_ok = false;
   bool burst_active = false;
@@ -363,7 +367,7 @@ double Link::received(int index, double t, double& echo) {
   End& far = *ends[1 - index];
   echo = own.afe.dac.convolve(pulse(own.afe.rate(), true), t, 1.0);
   if (options.echo_scale != 1.0) echo *= options.echo_scale;
-  return far.afe.dac.convolve(pulse(far.afe.rate(), false), t, 1.0) + echo + own.afe.noise();
+  return far.afe.dac.convolve(pulse(far.afe.rate(), false), t, own.far_gain) + echo + own.afe.noise();
 }
 
 void Link::step() {
@@ -856,6 +860,7 @@ int run(Link& link) {
       later[i] = link.ends[i]->afe.steps_later;
       earlier[i] = link.ends[i]->afe.steps_earlier;
     }
+    if (options.level_step >= 0) link.ends[options.level_step]->far_gain = block < blocks / 2 ? kLevelStep : 1.0;
     link.run_cycles(0, options.traffic / blocks * static_cast<uint64_t>(clocks));
     for (int i = 0; i < 2; ++i) {
       const End& end = *link.ends[i];
@@ -963,6 +968,7 @@ bool parse(int argc, char** argv, Options& options) {
     if (plusarg(argv[i], "noise", value)) options.noise = value != "0";
     if (plusarg(argv[i], "echo_scale", value)) options.echo_scale = std::stod(value);
     if (plusarg(argv[i], "trace", value)) options.trace = std::stoull(value);
+    if (plusarg(argv[i], "level_step", value)) options.level_step = value == "master" ? 0 : value == "slave" ? 1 : -1;
     if (plusarg(argv[i], "ideal_canceller", value)) {
       options.ideal_canceller[0] = value == "1" || value == "master";
       options.ideal_canceller[1] = value == "1" || value == "slave";
