@@ -333,6 +333,9 @@ The model's figure is 33.93 dB, and the design reads 30.12 dB at the master and 
      - 1.04
      - the remainder of ``+ideal_canceller=1`` against the model
 
+The last row is a steady loss, since 100,000 symbols of settling instead of 10,000 (``+settle=100000``) gave 32.70 / 32.71 dB with the ideal canceller and 32.53 / 32.40 dB with the step taps' learning off.
+With the ideal canceller a normalization target of 512 gave no data mode at all, and 4096 lost 1.2 and 1.4 dB, so the equalizer's words leave little room either way.
+
 Step taps.
 In the default run every master step leaves the echo return loss enhancement at 18.7 dB, and it climbs back by about 0.5 dB every 250 symbols, so it is still 37.6 dB 10,000 symbols later.
 Over the 10,000 symbols after each step the coefficients end up moving by only -34 to -38 dB of their energy, while the step taps add -16 dB at the step (S / 16 as the compensation rounds it).
@@ -398,6 +401,14 @@ The targets are an SNR of at least 33.43 dB and an echo return loss enhancement 
      - both ends retrain within the window
      -
      -
+   * - ``CFG_EC_STEP.LEARN_SHIFT=5`` (step taps at -33 dB, a step leaves 32.2 dB)
+     - 32.20 / 32.48
+     - 40.0 / 43.8
+     - 0
+   * - ``CFG_EC_STEP.LEARN_SHIFT=8`` (step taps at -51 dB, a step leaves 38.4 dB)
+     - 32.44 / 32.53
+     - 43.1 / 43.8
+     - 0
    * - ``CFG_DITHER.STEPS=32`` at the master
      - no data mode within 300,000 symbols
      -
@@ -424,6 +435,7 @@ The targets are an SNR of at least 33.43 dB and an echo return loss enhancement 
      - 0
 
 Turning the step taps' learning off is the one setting that pays: it removes the margin dips and the suspect beats and brings the master to within 0.1 dB of the slave.
+A larger learning shift only scales the wrong taps down, and no shift makes a step leave more than the 38.9 dB of taps at zero, so what the taps learn in the link does not match a step's change at all.
 With seed 2 the reset values gave 30.18 / 32.63 dB, 28.1 / 44.1 dB and 9,377 suspect beats, and learning off gave 32.51 / 32.50 dB, 43.0 / 43.9 dB and none.
 What is left, about 1.4 dB at each end and 6 dB of echo return loss enhancement, no register reaches.
 
