@@ -139,7 +139,7 @@ With the receive-alone handover, the step taps and the held loop integrator, ``.
 The simulation times were taken on a machine loaded by the rest of the run.
 
 Model link
-==========
+----------
 
 The model link (``dv/replay/model_link.cpp``) joins two closed-loop models, a master and a slave, through the same front end, loop, hybrid and noise models, and runs no RTL.
 It follows the link testbench's order of events at every edge, so that it reproduces ``link_cold_start`` cycle for cycle:
@@ -149,14 +149,23 @@ It follows the link testbench's order of events at every edge, so that it reprod
 - the register bus runs the testbench's transfers (the ID read in the last reset cycle, the role write, its read back and the ``ACTIVE`` read) with one wait state, and a write reaches the model's configuration from the second access cycle,
 - the status poll reads ``STATUS`` at both ends every 1,000 master symbols and, in the window, ``MSE.SNR``, whose value is the model monitor's in the first access cycle.
 
-It measures what the link testbench measures, with the same definitions (see the link testbench notes), and also counts the margin flag's falls in data mode with the monitor's SNR at each fall, decision-error bursts, suspect beats received and clipped ADC samples.
+It measures what the link testbench measures, with the same definitions (Link testbench, section Measurements), and also counts the margin flag's falls in data mode with the monitor's SNR at each fall, decision-error bursts, suspect beats received and clipped ADC samples.
+It also prints an SNR of its own from the decision words, the mean square of the decided value (z less the slicer error) over that of the slicer error, in power and not rounded, and every figure again for each tenth of the window.
+For the canceller it prints the echo return loss enhancement in bins of 250 symbols after each own phase step, the echo at the ADC over its rounding to an ADC word (the bound of the measurement), and at each master step in the window how far the coefficients move over the next 10,000 symbols against what the step taps added (S / 16), both against the coefficients' energy.
+Every phase change in the log gives the step taps' energy in the same way.
 The front end rate follows the active rate once the end has sent eight zero DAC words, which stands in for ``o_afe_rate`` and is not checked against the design.
 
 ``make model-link`` builds it with the C++ compiler alone and runs the cold start on loop 1 at 4 MBd.
 ``MODEL_LINK_ARGS`` passes plusargs: ``+loop``, ``+rate`` (a rate step, written and applied before training), ``+seed``, ``+ppm_master``, ``+ppm_slave``, ``+budget``, ``+settle``, ``+traffic``, ``+noise=0``, ``+trace=N`` and register overrides.
 An override names a register or a field of ``sw/gdf_regs.h`` with its value, for example ``+cfg=CFG_EC_MU.MU_SHIFT_3=7`` at both ends or ``+cfg_master=CFG_TLOOP.DEAD_BAND=0``, and several are separated by commas.
 Each is written after the role, before the link leaves phase 1.
-``+echo_scale`` scales the hybrid's echo at both ends, which the link testbench cannot do.
+``+beta=VALUE`` writes every entry of the beta table at both ends.
+``+level_step=master`` (or ``slave``) raises the far-end signal at that end by 3 dB for the first half of the window and sets it back for the second, as the AGC step tests do.
+
+Two switches exist in the model link alone and are never set in a bit-exact run.
+``+echo_scale`` scales the hybrid's echo at both ends.
+``+ideal_canceller=1`` (or ``master`` or ``slave``) hands the equalizer the canceller's input less its exact echo part instead of the residual, through the instance model's ``equalizer_input`` hook, while the canceller, the AGC and the monitor go on with the real residual.
+The echo part is the echo alone rounded to an ADC word and run through its own copy of the front end model, so the ideal canceller leaves that rounding.
 
 With seed 1 and the link testbench's settings, the model link and the fast link harness (``link-fast-build``, ``+test=link_cold_start``) gave the same figures to the last printed digit and the same count of clock cycles, 12,613,754:
 

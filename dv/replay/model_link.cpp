@@ -19,6 +19,7 @@
 #include "gdf_regs.h"
 #include "gdf_tlm_instance.h"
 #include "link_channel.h"
+#include "plusargs.h"
 #include "replay_regs.h"
 
 namespace modellink {
@@ -28,6 +29,7 @@ using replay::AfePorts;
 using replay::FrontEnd;
 using replay::kClocksPerSymbol;
 using replay::kStepsPerUi;
+using replay::plusarg;
 
 constexpr int kResetCycles = 16;
 constexpr uint64_t kColdStartSymbols = 300000;
@@ -36,6 +38,8 @@ constexpr uint64_t kFirstPoll = 24000;  // master cycles
 constexpr uint64_t kSilentStrobes = 8;
 constexpr double kSnrWindowDb = 0.5;
 constexpr double kErleDb = 50.0;
+constexpr double kLevelStep = 1.4125;  // 3 dB
+constexpr uint64_t kStepFollow = 10000;  // symbols after an own phase step over which the taps' movement is taken
 
 // OPTIONS
 struct Override {
@@ -61,6 +65,7 @@ struct Options {
   double echo_scale = 1.0;  // model only: scales the hybrid's echo
   bool ideal_canceller[2] = {false, false};  // model only: the equalizer takes the input less its exact echo
   uint64_t trace = 0;
+  int level_step = -1;  // end whose far-end level steps 3 dB up and back in the window, as agc_step
   std::vector<Override> overrides[2];  // master, slave
 };
 
@@ -74,6 +79,11 @@ class RegisterNames {
       if (word != "#define" || !(in >> name >> value)) continue;
       if (name.rfind("GDF_", 0) != 0 || value.empty() || !std::isdigit(static_cast<unsigned char>(value[0]))) continue;
       defines_[name.substr(4)] = std::stoul(value, nullptr, 0);
+    }
+    for (uint32_t n = 0; n < GDF_CFG_BETA_COUNT; ++n) {
+      defines_["CFG_BETA_" + std::to_string(n) + "_OFFSET"] = GDF_CFG_BETA_OFFSET(n);
+      auto reset = defines_.find("CFG_BETA_RESET_" + std::to_string(n));
+      if (reset != defines_.end()) defines_["CFG_BETA_" + std::to_string(n) + "_RESET"] = reset->second;
     }
     for (const auto& define : defines_) {
       const std::string& key = define.first;
@@ -137,9 +147,14 @@ struct Measure {
   uint64_t phase_samples = 0;
   double snr_sum = 0.0;
   uint64_t snr_count = 0;
+  double decided_square = 0.0, error_square = 0.0;  // decision words, for an SNR of our own
+  double adc_echo_square = 0.0, adc_rounding_square = 0.0;  // echo at the ADC and its rounding to a word
   uint64_t rx_beats = 0, suspect = 0;
   uint64_t margin_dips = 0, margin_low_cycles = 0, burst_starts = 0;
   std::map<int, uint64_t> dip_snr;  // monitor SNR in quarter dB at each dip
+  static constexpr int kStepBins = 40;
+  static constexpr uint64_t kStepBin = 250;  // residual samples a bin after an own phase step
+  double step_echo[kStepBins] = {}, step_residual[kStepBins] = {};
   int64_t steps_start = 0;
 
   double erle_db() const {
@@ -154,7 +169,14 @@ struct Measure {
     return std::sqrt(std::max(0.0, phase_square / static_cast<double>(phase_samples) - mean * mean));
   }
   double snr() const { return snr_count ? snr_sum / static_cast<double>(snr_count) : 0.0; }
+  double decision_snr() const { return error_square > 0.0 ? 10.0 * std::log10(decided_square / error_square) : 0.0; }
 };
+
+std::string fixed(double value) {
+  char text[32];
+  std::snprintf(text, sizeof(text), "%.1f", value);
+  return text;
+}
 
 // ONE END
 struct ApbOp {
@@ -223,6 +245,18 @@ class End {
   double frame_start = 0.0;
   bool have_frame = false;
 
+  // canceller taps at the last own phase step, against their movement over the next 10,000 symbols
+  std::vector<int64_t> coef_at_step, step_taps_at_step;
+  int step_direction = 0;
+  uint64_t step_symbol = 0;
+  bool step_open = false;
+
+  // residual samples since the last own phase step
+  uint64_t steps_seen = 0;
+  uint64_t since_step = ~0ull;
+
+  double far_gain = 1.0;  // scales the far-end signal at this end's input
+
   // margin and monitor
   bool margin_ok = false;
   bool burst_active = false;
@@ -283,6 +317,9 @@ class Link {
   void bus_act(End& end);
   void poll();
   void trace(int index);
+  double step_tap_energy(const End& end) const;
+  void open_step(End& end, bool later);
+  void close_step(End& end);
 };
 
 Link::Link(const Options& link_options) : options(link_options), names(link_options.header) {
@@ -330,7 +367,7 @@ double Link::received(int index, double t, double& echo) {
   End& far = *ends[1 - index];
   echo = own.afe.dac.convolve(pulse(own.afe.rate(), true), t, 1.0);
   if (options.echo_scale != 1.0) echo *= options.echo_scale;
-  return far.afe.dac.convolve(pulse(far.afe.rate(), false), t, 1.0) + echo + own.afe.noise();
+  return far.afe.dac.convolve(pulse(far.afe.rate(), false), t, own.far_gain) + echo + own.afe.noise();
 }
 
 void Link::step() {
@@ -360,7 +397,11 @@ void Link::before_edge(End& end, int index) {
   ports.dac = out.dac;
   ports.phase_req = out.phase_req;
   ports.phase_dir = out.phase_dir;
+  const int64_t later_before = end.afe.steps_later;
+  const uint64_t steps_before = end.afe.steps;
   end.afe.take_strobes(ports, end.rst_cycle);
+  if (index == 0 && end.afe.steps != steps_before && measuring && end.link_up) open_step(end, end.afe.steps_later != later_before);
+  if (end.step_open && symbols(index) >= end.step_symbol + kStepFollow) close_step(end);
 
   // register bus, one wait state
   if (transfers && end.bus == End::Bus::kAccess && end.access_cycles == 2) {
@@ -382,6 +423,13 @@ void Link::before_edge(End& end, int index) {
       ++end.measure.rx_beats;
       if (port.rx_tuser & 1) ++end.measure.suspect;
     }
+  }
+
+  // slicer error against the decided value, from the decision words
+  if (measuring && end.link_up && out.dec_valid && out.decision.data_const) {
+    const double decided = static_cast<double>(out.decision.z - out.decision.err);
+    end.measure.decided_square += decided * decided;
+    end.measure.error_square += static_cast<double>(out.decision.err) * static_cast<double>(out.decision.err);
   }
 
   // margin flag and bursts in data mode
@@ -410,6 +458,11 @@ void Link::observe(End& end, int index) {
     }
     ++end.dac_strobes;
   }
+  if (strobes.adc_valid && measuring && end.link_up) {
+    const double rounding = strobes.adc_echo - strobes.adc_echo_exact;
+    end.measure.adc_echo_square += strobes.adc_echo_exact * strobes.adc_echo_exact;
+    end.measure.adc_rounding_square += rounding * rounding;
+  }
   if (strobes.adc_valid) {
     gdf_tlm::RxfeOut echo = end.echo_front.sample(strobes.adc_echo, end.out.pga_code, end.front_cfg);
     if (echo.valid) {
@@ -435,13 +488,23 @@ void Link::observe(End& end, int index) {
   if (end.out.res_valid && !end.ec_inputs.empty()) {
     auto input = end.ec_inputs.front();
     end.ec_inputs.pop_front();
+    if (end.afe.steps != end.steps_seen) {
+      end.steps_seen = end.afe.steps;
+      end.since_step = 0;
+    }
     if (measuring && end.link_up) {
       const double echo = static_cast<double>(input.second);
       const double left = echo - static_cast<double>(input.first - end.out.residual);
       end.measure.echo_square += echo * echo;
       end.measure.residual_square += left * left;
       ++end.measure.echo_samples;
+      const uint64_t bin = end.since_step / Measure::kStepBin;
+      if (bin < static_cast<uint64_t>(Measure::kStepBins)) {
+        end.measure.step_echo[bin] += echo * echo;
+        end.measure.step_residual[bin] += left * left;
+      }
     }
+    if (end.since_step != ~0ull) ++end.since_step;
   }
 }
 
@@ -481,7 +544,8 @@ void Link::after_edge(End& end, int index) {
   }
   if (seq.mode.phase != end.last_phase && !end.rst_cycle) {
     end.last_phase = seq.mode.phase;
-    log(end.name + ": phase " + std::to_string(seq.mode.phase) + ", cause " + std::to_string(seq.cause));
+    log(end.name + ": phase " + std::to_string(seq.mode.phase) + ", cause " + std::to_string(seq.cause) +
+        ", step taps " + fixed(step_tap_energy(end)) + " dB of the coefficients' energy");
   }
 
   // front end rate, taken once the block has been silent
@@ -572,6 +636,57 @@ void Link::bus_act(End& end) {
 }
 
 // Status poll of both ends every 1,000 master symbols, with the SNR register inside the window.
+// Energy of what the step taps add at a step (S / 16) against that of the coefficients.
+double Link::step_tap_energy(const End& end) const {
+  const gdf_tlm::EcModel& ec = end.model.ec();
+  double held = 0.0, taps = 0.0;
+  for (int tap = 0; tap < gdf_tlm::kEcTaps; ++tap) {
+    const double step = std::floor((static_cast<double>(ec.step_tap(tap)) + 8.0) / 16.0);
+    held += step * step;
+    taps += static_cast<double>(ec.coef(tap)) * static_cast<double>(ec.coef(tap));
+  }
+  if (taps <= 0.0) return 0.0;
+  return held > 0.0 ? 10.0 * std::log10(held / taps) : -999.0;
+}
+
+// The movement the coefficients make after a step is what the step taps should have held. A step
+// adds S / 16 to C, rounded as the canceller does.
+void Link::open_step(End& end, bool later) {
+  if (end.step_open) close_step(end);
+  const gdf_tlm::EcModel& ec = end.model.ec();
+  end.coef_at_step.resize(gdf_tlm::kEcTaps);
+  end.step_taps_at_step.resize(gdf_tlm::kEcTaps);
+  for (int tap = 0; tap < gdf_tlm::kEcTaps; ++tap) {
+    end.coef_at_step[tap] = ec.coef(tap);
+    end.step_taps_at_step[tap] = ec.step_tap(tap);
+  }
+  end.step_direction = later ? 1 : -1;
+  end.step_symbol = symbols(&end == ends[0].get() ? 0 : 1);
+  end.step_open = true;
+}
+
+void Link::close_step(End& end) {
+  end.step_open = false;
+  const gdf_tlm::EcModel& ec = end.model.ec();
+  double moved = 0.0, held = 0.0, left = 0.0, taps = 0.0;
+  for (int tap = 0; tap < gdf_tlm::kEcTaps; ++tap) {
+    const double delta = static_cast<double>(ec.coef(tap) - end.coef_at_step[tap]);
+    const double step = end.step_direction * std::floor((static_cast<double>(end.step_taps_at_step[tap]) + 8.0) / 16.0);
+    moved += delta * delta;
+    held += step * step;
+    left += (delta - step) * (delta - step);
+    taps += static_cast<double>(end.coef_at_step[tap]) * static_cast<double>(end.coef_at_step[tap]);
+  }
+  char text[240];
+  std::snprintf(text, sizeof(text),
+                "%s: step %s, coefficients moved %.1f dB of their energy over %llu symbols, step taps held %.1f dB, "
+                "movement less step taps %.1f dB",
+                end.name.c_str(), end.step_direction > 0 ? "later" : "earlier", 10.0 * std::log10(moved / taps),
+                static_cast<unsigned long long>(kStepFollow), 10.0 * std::log10(held / taps),
+                10.0 * std::log10(left / taps));
+  log(text);
+}
+
 void Link::poll() {
   End& master = *ends[0];
   if (options.trace > 0 && master.afe.cycle >= next_trace_) {
@@ -745,6 +860,7 @@ int run(Link& link) {
       later[i] = link.ends[i]->afe.steps_later;
       earlier[i] = link.ends[i]->afe.steps_earlier;
     }
+    if (options.level_step >= 0) link.ends[options.level_step]->far_gain = block < blocks / 2 ? kLevelStep : 1.0;
     link.run_cycles(0, options.traffic / blocks * static_cast<uint64_t>(clocks));
     for (int i = 0; i < 2; ++i) {
       const End& end = *link.ends[i];
@@ -754,9 +870,11 @@ int run(Link& link) {
       part.echo_samples -= before[i].echo_samples;
       part.snr_sum -= before[i].snr_sum;
       part.snr_count -= before[i].snr_count;
-      std::printf("block %llu: %s SNR %.2f dB, echo return loss enhancement %.1f dB, %lld steps later and %lld "
+      part.decided_square -= before[i].decided_square;
+      part.error_square -= before[i].error_square;
+      std::printf("block %llu: %s SNR %.2f dB (%.2f dB from the decisions), echo return loss enhancement %.1f dB, %lld steps later and %lld "
                   "earlier, %llu margin dips, %llu suspect beats\n",
-                  static_cast<unsigned long long>(block), end.name.c_str(), part.snr(), part.erle_db(),
+                  static_cast<unsigned long long>(block), end.name.c_str(), part.snr(), part.decision_snr(), part.erle_db(),
                   static_cast<long long>(end.afe.steps_later - later[i]),
                   static_cast<long long>(end.afe.steps_earlier - earlier[i]),
                   static_cast<unsigned long long>(part.margin_dips - before[i].margin_dips),
@@ -776,8 +894,13 @@ int run(Link& link) {
     const Measure& m = end.measure;
     std::printf("result: %s slicer SNR %.2f dB over %llu readings, model %.2f dB, requirement within %.1f dB\n",
                 end.name.c_str(), m.snr(), static_cast<unsigned long long>(m.snr_count), model, kSnrWindowDb);
+    std::printf("result: %s SNR of the decision words %.2f dB (decided value over slicer error, not rounded)\n",
+                end.name.c_str(), m.decision_snr());
     std::printf("result: %s echo return loss enhancement %.1f dB over %llu symbols, requirement at least %.0f dB\n",
                 end.name.c_str(), m.erle_db(), static_cast<unsigned long long>(m.echo_samples), kErleDb);
+    if (m.adc_rounding_square > 0.0)
+      std::printf("result: %s echo at the ADC over its rounding to an ADC word %.1f dB\n", end.name.c_str(),
+                  10.0 * std::log10(m.adc_echo_square / m.adc_rounding_square));
     if (m.phase_samples > 0)
       std::printf("result: %s sampling phase %+.2f/128 UI from the model's optimum, RMS jitter %.2f/128 UI over %llu "
                   "symbols\n",
@@ -795,6 +918,14 @@ int run(Link& link) {
       std::ostringstream text;
       text << "result: " << end.name << " monitor SNR at the margin dips:";
       for (const auto& item : m.dip_snr) text << " " << 0.25 * item.first << " dB x" << item.second;
+      std::printf("%s\n", text.str().c_str());
+    }
+    if (m.step_echo[0] > 0.0) {
+      std::ostringstream text;
+      text << "result: " << end.name << " echo return loss enhancement after an own phase step, dB for each "
+           << Measure::kStepBin << " symbols:";
+      for (int bin = 0; bin < Measure::kStepBins && m.step_residual[bin] > 0.0; ++bin)
+        text << " " << fixed(10.0 * std::log10(m.step_echo[bin] / m.step_residual[bin]));
       std::printf("%s\n", text.str().c_str());
     }
     check(m.snr_count > 0, end.name + ": slicer SNR read in the window");
@@ -819,13 +950,6 @@ int run(Link& link) {
 }
 
 // OPTIONS
-bool plusarg(const char* arg, const char* name, std::string& value) {
-  size_t length = std::strlen(name);
-  if (arg[0] != '+' || std::strncmp(arg + 1, name, length) != 0 || arg[1 + length] != '=') return false;
-  value = arg + 2 + length;
-  return true;
-}
-
 bool parse(int argc, char** argv, Options& options) {
   std::vector<std::pair<int, std::string>> items;  // end (2 for both) and REG[.FIELD]=VALUE
   for (int i = 1; i < argc; ++i) {
@@ -844,10 +968,13 @@ bool parse(int argc, char** argv, Options& options) {
     if (plusarg(argv[i], "noise", value)) options.noise = value != "0";
     if (plusarg(argv[i], "echo_scale", value)) options.echo_scale = std::stod(value);
     if (plusarg(argv[i], "trace", value)) options.trace = std::stoull(value);
+    if (plusarg(argv[i], "level_step", value)) options.level_step = value == "master" ? 0 : value == "slave" ? 1 : -1;
     if (plusarg(argv[i], "ideal_canceller", value)) {
       options.ideal_canceller[0] = value == "1" || value == "master";
       options.ideal_canceller[1] = value == "1" || value == "slave";
     }
+    if (plusarg(argv[i], "beta", value))
+      for (uint32_t n = 0; n < GDF_CFG_BETA_COUNT; ++n) items.push_back({2, "CFG_BETA_" + std::to_string(n) + "=" + value});
     const char* targets[3] = {"cfg_master", "cfg_slave", "cfg"};
     for (int end = 0; end < 3; ++end)
       if (plusarg(argv[i], targets[end], value)) {
