@@ -341,7 +341,7 @@ A unit that no passing test reaches counts as 0% and fails.
 Exclusions are rows of ``dv/coverage/exclusions.tsv`` with the file, a line or line range, the kind (line, branch or both) and the reason.
 A row without a reason stops the report, and a row that matches no point is named in the output.
 The same file lists covergroup bins by name (``group.point.bin``) with the kind ``bin`` for a bin left out and ``waiting`` for a bin whose design logic is on another branch.
-No line, branch or bin is excluded so far, and every row is a waiting bin.
+No line, branch or bin is excluded so far, and no bin waits.
 
 Cover points
 ~~~~~~~~~~~~
@@ -370,8 +370,8 @@ The cover modules read the unit's ports and, for the FIFO levels, the stream's o
      - ``dither``, ``step_taps``, ``atten_from_g``
      - the phases in which ``mode.tloop_dither`` (3A), ``mode.ec_step_en`` (3A, 3B, 4) and ``mode.atten_from_g`` (1 to 4) are set
    * - ``cg_steps``
-     - ``role_by_direction``, ``dither``
-     - each acknowledged phase step by role and direction, and by direction while ``mode.tloop_dither`` is set
+     - ``role_by_direction``, ``dither``, ``dither_done``
+     - each acknowledged phase step by role and direction, and by direction while ``mode.tloop_dither`` is set, and ``o_dither_done`` high while ``mode.tloop_dither`` is set
    * - ``cg_realign``
      - ``direction``
      - up and down realigns
@@ -382,16 +382,13 @@ The cover modules read the unit's ports and, for the FIFO levels, the stream's o
      - ``burst``, ``limit``
      - the start and the end of a decision-error burst, and a burst past its limit
    * - ``cg_step_taps``
-     - ``compensate``, ``learn``, ``next_step``, ``realign``, ``snapshot``
-     - a master step with ``mode.ec_step_en`` in 3A, 3B and 4, a receive symbol inside the learning window (``cfg.ec.step_learn_window`` symbols after a step), a step inside and one after the window of the last, a realign with the step taps on, and a snapshot read of the step taps (addresses 240 to 479)
+     - ``compensate``, ``learn``, ``direction``, ``next_step``, ``realign``, ``snapshot``, ``saturation``
+     - a master step with ``mode.ec_step_en`` in 3A, 3B and 4, a receive symbol inside the learning window (``cfg.ec.step_learn_window`` symbols after a step), a step at the canceller's ``i_step_done`` in each direction of ``i_step_dir`` with ``mode.ec_step_en`` set, a step inside and one after the window of the last, a realign with the step taps on, a snapshot read of the step taps (addresses 240 to 479), and a step-tap saturation (``o_sat_step``)
 
 Verilator runs covergroups with plain crosses, but its ``get_coverage()`` returns 0, so ``report.py`` reads the bins from the merged coverage file.
 It prints one row a cover point and writes every bin with its count, and the missed and waiting bins, to ``build/coverage/cover_points.txt``.
 The coverage target passes only when every bin that is not excluded was hit.
 A waiting bin counts as not hit, and a covergroup that no passing test reached fails the target by name.
-
-Four waiting bins have no code yet, because their nets do not exist: the two step directions at the canceller (``i_step_dir``), the step-tap saturation and the timing loop's ``o_dither_done``.
-They are added to the cover modules with those ports.
 
 Cover point results
 ~~~~~~~~~~~~~~~~~~~

@@ -18,7 +18,8 @@ bind gdf_tloop gdf_cover_tloop u_cover (
     .i_phase_dir  (o_phase_dir),
     .i_phase_ack  (i_phase_ack),
     .i_realign    (o_realign),
-    .i_realign_dir(o_realign_dir)
+    .i_realign_dir(o_realign_dir),
+    .i_dither_done(o_dither_done)
 );
 
 bind gdf_stream gdf_cover_stream u_cover (
@@ -47,8 +48,10 @@ bind gdf_ec gdf_cover_ec u_cover (
     .i_mode       (i_mode),
     .i_rx_valid   (i_rx_valid),
     .i_step_done  (i_step_done),
+    .i_step_dir   (i_step_dir),
     .i_realign    (i_realign),
     .i_realign_dir(i_realign_dir),
     .i_snap_rd    (i_snap_rd),
-    .i_snap_addr  (i_snap_addr)
+    .i_snap_addr  (i_snap_addr),
+    .i_sat_step   (o_sat_step)
 );

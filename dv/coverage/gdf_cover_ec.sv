@@ -8,10 +8,12 @@ module gdf_cover_ec
     input mode_t                   i_mode,
     input logic                    i_rx_valid,
     input logic                    i_step_done,
+    input logic                    i_step_dir,
     input logic                    i_realign,
     input logic                    i_realign_dir,
     input logic                    i_snap_rd,
-    input logic  [SNAP_ADDR_W-1:0] i_snap_addr
+    input logic  [SNAP_ADDR_W-1:0] i_snap_addr,
+    input logic                    i_sat_step
 );
 
   localparam int WINDOW_W = $bits(i_cfg.ec.step_learn_window);
@@ -44,6 +46,9 @@ module gdf_cover_ec
     learn: coverpoint i_mode.phase iff (i_rst_n && i_mode.ec_step_en && i_rx_valid && in_window) {
       bins phase_3a = {PHASE_3A}; bins phase_3b = {PHASE_3B}; bins phase_4 = {PHASE_4};
     }
+    direction: coverpoint i_step_dir iff (i_rst_n && i_mode.ec_step_en && i_step_done) {
+      bins earlier = {1'b0}; bins later = {1'b1};
+    }
     next_step: coverpoint in_window iff (i_rst_n && i_mode.ec_step_en && i_step_done) {
       bins inside_window = {1'b1}; bins after_window = {1'b0};
     }
@@ -53,6 +58,7 @@ module gdf_cover_ec
     snapshot: coverpoint i_snap_addr iff (i_rst_n && i_snap_rd) {
       bins coefficients = {[0 : EC_TAPS - 1]}; bins step_taps = {[EC_TAPS : 2 * EC_TAPS - 1]};
     }
+    saturation: coverpoint i_sat_step iff (i_rst_n) {bins seen = {1'b1};}
   endgroup
 
   cg_step_taps step_taps = new();

@@ -9,7 +9,8 @@ module gdf_cover_tloop
     input logic  i_phase_dir,
     input logic  i_phase_ack,
     input logic  i_realign,
-    input logic  i_realign_dir
+    input logic  i_realign_dir,
+    input logic  i_dither_done
 );
 
   logic step_taken;
@@ -25,6 +26,7 @@ module gdf_cover_tloop
     dither: coverpoint i_phase_dir iff (step_taken && i_mode.tloop_dither) {
       bins earlier = {1'b0}; bins later = {1'b1};
     }
+    dither_done: coverpoint i_dither_done iff (i_rst_n && i_mode.tloop_dither) {bins seen = {1'b1};}
   endgroup
 
   // REALIGNS
