@@ -8,6 +8,11 @@ COVERAGE_DIR     = $(BUILD)/coverage
 COVERAGE_TARGET  = 90
 COVERAGE_EXCLUDE = dv/coverage/exclusions.tsv
 
+# Tests outside make test whose passing runs are merged too, for example the
+# constellation tests of make link-extended:
+#   make coverage-report COVERAGE_EXTRA="$(LINK_EXTENDED)"
+COVERAGE_EXTRA  ?=
+
 .PHONY: coverage coverage-report
 
 coverage:
@@ -16,6 +21,6 @@ coverage:
 
 coverage-report:
 	@mkdir -p $(COVERAGE_DIR) $(CHECKS)
-	@python3 dv/coverage/report.py --tests "$(TESTS)" --build $(TEST_BUILD) --list $(RTL_LIST) \
+	@python3 dv/coverage/report.py --tests "$(TESTS)" --extra "$(COVERAGE_EXTRA)" --build $(TEST_BUILD) --list $(RTL_LIST) \
 	  --exclude $(COVERAGE_EXCLUDE) --cover-files "$(COVER_FILES)" --out $(COVERAGE_DIR) --target $(COVERAGE_TARGET) \
 	  --check $(CHECKS)/coverage

@@ -208,6 +208,7 @@ def percent(hit, total):
 def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("--tests", required=True, help="test names, space separated")
+    parser.add_argument("--extra", default="", help="tests outside make test, merged when their own status is pass")
     parser.add_argument("--build", required=True, help="test build folder")
     parser.add_argument("--list", required=True, help="file list of the shipped build")
     parser.add_argument("--exclude", required=True)
@@ -225,8 +226,10 @@ def main():
     # PASSING TESTS
     inputs = []
     skipped = []
-    for test in args.tests.split():
-        result = os.path.join(args.build, "results", test)
+    # A test outside make test has only the status file of its own run.
+    runs = [(test, os.path.join(args.build, "results", test)) for test in args.tests.split()]
+    runs += [(test, os.path.join(args.build, test, "status")) for test in args.extra.split()]
+    for test, result in runs:
         data = os.path.join(args.build, test, "coverage.dat")
         status = open(result, encoding="utf-8").read().strip() if os.path.exists(result) else "did not run"
         if status != "pass":
