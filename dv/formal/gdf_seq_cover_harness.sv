@@ -9,7 +9,9 @@ module gdf_seq_cover_harness
 
     input logic i_rx_bit,
     input logic i_los,
-    input logic i_tx_data_active
+    input logic i_tx_data_active,
+    input logic i_beta_settled,
+    input logic i_dither_done
 );
 
   localparam logic [TIMER_W-1:0] SHORT = TIMER_W'(1);
@@ -89,6 +91,8 @@ module gdf_seq_cover_harness
       .i_realign_overrun (1'b0),
       .i_tx_data_active  (i_tx_data_active),
       .i_tx_drained      (1'b0),
+      .i_beta_settled    (i_beta_settled),
+      .i_dither_done     (i_dither_done),
       .i_retrain_cmd     (1'b0),
       .i_apply           (1'b0),
       .i_const_apply     (1'b0),
