@@ -615,6 +615,10 @@ void Replay::edge_design() {
   ports.phase_req = top.o_phase_req;
   ports.phase_dir = top.o_phase_dir;
   ports.loop_timed = top.o_tx_loop_timed;
+  // Before the first clock edge the outputs still hold the random start state, which differs
+  // between the RTL and a netlist. The front end keeps its own reset state for that cycle, so
+  // both take the same path.
+  if (afe.cycle == 0) ports = AfePorts();
   afe.take(ports, in_reset);
   if (!in_reset) {
     if (top.i_tx_tvalid && top.o_tx_tready) tx_has_beat_ = false;
