@@ -24,7 +24,7 @@ Results go to ``build/formal``, with the solver's log and any trace of each proo
 Every proof but ``seq_pair`` uses the engine ``smtbmc yices`` in prove mode, that is, a base case and k-induction to the depth in the file.
 Each of them closes by induction, so it holds for every reachable state and not only up to the depth.
 ``seq_pair`` is a bounded check (``abc bmc3``), described with its property below, and it takes most of the target's time.
-The covers of data mode described below take 2 and 9 minutes more, the slave's with a time limit of 1,800 s.
+The covers of data mode described below take about 6 minutes each on a loaded machine, the slave's with a time limit of 1,800 s.
 
 
 .. list-table::
@@ -91,10 +91,11 @@ Two cover runs (``seq_cover`` and ``tloop_cover``, mode cover, depth 24) show th
 Three more cover runs reach the end of activation and the first received beat, each from reset in its own harness.
 Their environments are narrower than those of the proofs, but every trace they allow is also allowed by the proof harness of the same unit, so a reached cover shows that the proof's rules do not shut out data mode or the receive stream.
 
-* ``seq_cover_master`` and ``seq_cover_slave`` (``gdf_seq_cover_harness.sv``) run the sequencer in one role with fixed short timers (every stage one tick, every limit out of reach), a receive tick every other cycle, a decoded bit in every cycle, both flags high, and the loss-of-signal input, the transmitter's data flag and the bits free.
+* ``seq_cover_master`` and ``seq_cover_slave`` (``gdf_seq_cover_harness.sv``) run the sequencer in one role with fixed short timers (every stage one tick, every limit out of reach), a receive tick every other cycle, a decoded bit in every cycle, both flags high, and the loss-of-signal input, the transmitter's data flag, the beta-settled and dither-done inputs and the bits free.
   The cover is the entry to data mode, phase 4 with ``o_data_up_evt``, before any retrain.
   No setting shortens the two 32-bit pattern runs and the marker that the path needs, so the trace is over 100 cycles long.
   The solver checks the cover only from step 100 for the master and 106 for the slave (``skip``), because each earlier step is a deep query with no trace, and with checks from step 80 the two runs took 4 and 14 minutes on a loaded machine.
+  The shortest traces are 107 and 113 steps, two more than before the receive-alone handover and the master's dither stage, so both skips still lie below them.
 * ``stream_rx_cover`` (``gdf_stream_rx_cover_harness.sv``) runs ``gdf_stream_rx`` in data mode with a decision every other cycle, PAM-4, and the levels, suspect flag and ready free.
   The cover is the first beat offered with its first mark (``tuser[1]``).
   The beat leaves the 64-decision delay line only after 64 decisions, which bounds the trace from below at 130 cycles.
@@ -108,16 +109,18 @@ Their environments are narrower than those of the proofs, but every trace they a
      - run time
    * - master enters phase 4
      - 150
-     - 105
-     - 105 s
+     - 107
+     - 6 minutes
    * - slave enters phase 4
      - 200
-     - 111
-     - 9 minutes
+     - 113
+     - 6 minutes
    * - first received beat offered
      - 160
      - 136
-     - 14 s
+     - 26 s
+
+These figures are from ``make formal-seq_cover_master``, ``formal-seq_cover_slave`` and ``formal-stream_rx_cover`` on the design with the step taps and the receive-alone handover, on the shared machine at a load of about 20.
 
 Environment
 -----------

@@ -1,7 +1,7 @@
 [options]
 mode cover
 depth 200
-# Steps below the shortest trace (105 master, 111 slave) are not checked, because each is a
+# Steps below the shortest trace (107 master, 113 slave) are not checked, because each is a
 # deep unsatisfiable query.
 skip 106
 
