@@ -34,6 +34,7 @@ TESTS += link_ppm_minus
 TESTS += link_pam4
 TESTS += link_agc_step_master
 TESTS += link_agc_step_slave
+TESTS += link_margin
 include dv/link/link.mk
 
 TESTS += ec_rates

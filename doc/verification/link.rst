@@ -198,6 +198,8 @@ Every test starts with an ID read whose access phase falls in the first cycle af
      - one impulse burst of the noise model's length and level hits the slave's input in data mode, the link recovers or retrains and returns to data mode, every corrupted beat is marked suspect and no more beats are lost than were marked, ``IRQ_STATUS.BURST_START`` is set, and the slave's SNR afterwards is within 1 dB of its value before
    * - link_agc_step_master, link_agc_step_slave
      - the far-end signal at that end steps 3 dB up for 20,000 symbols of data and back down for 20,000 more, the PGA code moves down after the step, and neither end retrains or passes a wrong unmarked beat
+   * - link_margin
+     - in data mode the slave's ``CFG_MON1.MARGIN_MSE`` is set to half its slicer MSE, so its margin flag drops, the slave leaves data mode no earlier than ``CFG_MARGIN_TIME`` symbols later with ``STATUS.CAUSE`` 5 (margin) and ``IRQ_STATUS.RETRAIN`` set, the threshold is restored, the master leaves data mode, and both return to data mode within 300,000 symbols with data passing in a second session
    * - link_ppm_plus, link_ppm_minus
      - as link_cold_start with the crystals at +50 and -50 ppm, and the other way round
 

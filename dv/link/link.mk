@@ -9,6 +9,7 @@ LINK_TESTS += link_reset_soft_master link_reset_soft_slave link_rx_backpressure
 LINK_TESTS += link_rate_change link_crossed_pair link_impulse_burst link_ppm_plus link_ppm_minus
 LINK_TESTS += link_crossed_pam8 link_crossed_pam16 link_crossed_pam32
 LINK_TESTS += link_pam4 link_pam8 link_pam16 link_pam32 link_agc_step_master link_agc_step_slave
+LINK_TESTS += link_margin
 
 LINK_DIR      = $(TEST_BUILD)/link
 LINK_MODEL    = $(LINK_DIR)/model

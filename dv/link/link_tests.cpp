@@ -780,6 +780,69 @@ bool agc_step(LinkTest& test, int index) {
 bool link_agc_step_master(LinkTest& test) { return agc_step(test, 0); }
 bool link_agc_step_slave(LinkTest& test) { return agc_step(test, 1); }
 
+// Sets the slave's margin threshold below its slicer MSE in data mode, so that its margin flag
+// drops. The slave must retrain with the margin cause once CFG_MARGIN_TIME has run out, and both
+// ends must return to data mode after the threshold is restored.
+bool link_margin(LinkTest& test) {
+  Bench& bench = test.bench;
+  if (!test.bring_up() || !test.traffic(3000)) return false;
+  constexpr uint32_t kCauseMargin = 5;
+  const regs::Field threshold{GDF_CFG_MON1_OFFSET, GDF_CFG_MON1_MARGIN_MSE_SHIFT, GDF_CFG_MON1_MARGIN_MSE_MASK};
+  const regs::Field margin_time{GDF_CFG_MARGIN_TIME_OFFSET, GDF_CFG_MARGIN_TIME_VALUE_SHIFT,
+                                GDF_CFG_MARGIN_TIME_VALUE_MASK};
+  const int index = 1;
+  const int far = 0;
+  const uint64_t clocks = static_cast<uint64_t>(test.clocks(index));
+
+  // Threshold at half the MSE
+  bench.write(index, regs::kIrqStatusAddr, 0xffffffffu);
+  uint32_t config = bench.read(index, threshold.addr);
+  uint32_t limit = margin_time.get(bench.read(index, margin_time.addr));
+  uint32_t mse = regs::kMse.get(bench.read(index, regs::kMse.addr));
+  std::printf("%s: MSE %u against a margin threshold of %u\n", test.name(index).c_str(), mse, threshold.get(config));
+  test.checks.expect(mse >= 4, test.name(index) + ": MSE large enough to halve");
+  uint64_t falls[2] = {bench.ends[0]->stats.link_up_falls, bench.ends[1]->stats.link_up_falls};
+  uint64_t start = bench.ends[index]->cycle;
+  bench.write(index, threshold.addr, threshold.put(config, mse / 2));
+  test.checks.expect(regs::kMarginOk.get(bench.read(index, regs::kMarginOk.addr)) == 0,
+                     test.name(index) + ": margin flag low under the lowered threshold");
+
+  // Retrain on the margin cause
+  bench.run_until([&] { return bench.ends[index]->stats.link_up_falls > falls[index]; }, index,
+                  (limit + 4000ull) * clocks, test.name(index) + " leaving data mode");
+  uint64_t symbols = (bench.ends[index]->cycle - start) / clocks;
+  uint32_t status = bench.read(index, regs::kCause.addr);
+  uint32_t irq = bench.read(index, regs::kIrqStatusAddr);
+  std::printf("result: %s left data mode %llu symbols after the threshold moved, margin time %u, cause %u\n",
+              test.name(index).c_str(), static_cast<unsigned long long>(symbols), limit, regs::kCause.get(status));
+  test.checks.expect(bench.ends[index]->stats.link_up_falls > falls[index], test.name(index) + ": leaves data mode");
+  test.checks.expect(symbols >= limit, test.name(index) + ": not before the margin time has run out");
+  test.checks.expect(regs::kCause.get(status) == kCauseMargin,
+                     test.name(index) + ": STATUS.CAUSE is the margin cause (5), read " +
+                         std::to_string(regs::kCause.get(status)));
+  test.checks.expect((irq & GDF_IRQ_STATUS_RETRAIN_MASK) != 0, test.name(index) + ": IRQ_STATUS.RETRAIN set");
+  bench.write(index, threshold.addr, config);
+
+  // Both ends back in data mode
+  bench.run_until([&] { return bench.ends[far]->stats.link_up_falls > falls[far]; }, index,
+                  20000ull * clocks, test.name(far) + " leaving data mode");
+  test.checks.expect(bench.ends[far]->stats.link_up_falls > falls[far], test.name(far) + ": leaves data mode");
+  bool up = test.wait_link_up(kColdStartSymbols, bench.ends[index]->rate);
+  symbols = (bench.ends[index]->cycle - start) / clocks;
+  std::printf("result: data mode again %llu symbols after the threshold moved, requirement at most 300,000 after "
+              "the retrain\n",
+              static_cast<unsigned long long>(symbols));
+  test.checks.expect(up, "both ends return to data mode within 300,000 symbols");
+  if (!up || !test.traffic(2000)) return false;
+  test.start_measure();
+  if (!test.traffic(5000)) return false;
+  test.stop_measure();
+  test.check_session(2);
+  test.report(false);
+  test.report_streams();
+  return true;
+}
+
 // Crystals 100 ppm apart; the main program sets the signs.
 bool link_ppm(LinkTest& test) { return link_cold_start(test); }
 
@@ -901,6 +964,7 @@ int main(int argc, char** argv) {
       {"link_pam32", link_constellation},
       {"link_agc_step_master", link_agc_step_master},
       {"link_agc_step_slave", link_agc_step_slave},
+      {"link_margin", link_margin},
       {"link_track", link_track},
       {"link_track_mm", link_track},
       {"link_speed", link_speed},
