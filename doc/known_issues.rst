@@ -52,6 +52,5 @@ Design weaknesses
 Not built or not run
 --------------------
 
-* The netlist replay ran on the netlist before the step taps and the receive-alone handover.
 * No layout of the whole block, no equivalence check of the whole block, no LVS and no full sign-off DRC (see the physical design notes). The monitor's layout was taken with one snapshot macro, and it now has two.
 * The reference loops 2 to 4 at their own rates, their SNR, echo and phase targets, and the constellation tests of ``make link-extended`` were not run on this design.

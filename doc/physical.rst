@@ -309,9 +309,13 @@ Gate-level replay
 ``make gate-replay`` runs the netlist of ``make synth`` as the slave end of the replay testbench described in "Replay of one end against the model", against the closed-loop model far end on reference loop 1 at 4 MBd.
 The harness is built for the netlist with the kit's cell models and leaves out the comparison of nets inside the block, which a flat netlist does not have.
 Its twin model still runs on exactly the netlist's inputs and is compared in every cycle outside reset at the ports: each DAC word, the PGA code, phase requests and their direction, transmit ready, every received beat with its data and marks, the link-up flag, the loop-timed flag and the front end rate.
-Every 8,192 symbols, and once at the end, all 360 snapshot words are read over APB and compared with the twin's coefficients.
+Every 8,192 symbols, and once at the end, all 600 snapshot words are read over APB and compared with the twin's coefficients.
 Registers start from random values, and the run goes from cold start into data mode and through 3,000 data symbols.
 It passes only when the harness passes and at least one beat was received.
+
+The harness's front end model ignores the block's outputs in the cycle before the first clock edge, because they still hold the random start state there, and that state differs between the RTL and a netlist.
+It keeps its own reset state (PGA code 0, crystal-timed DAC, no request) for that cycle.
+Before this, the netlist's random start showed the loop-timed flag high and a PGA code of 44 in that cycle, the model moved its DAC grid and queued two gain changes, and the netlist replay took a different path from the RTL replay from about symbol 70,000 on, while each stayed equal to its own twin.
 
 .. list-table::
    :header-rows: 1
@@ -324,22 +328,17 @@ It passes only when the harness passes and at least one beat was received.
      - checks
      - run time
      - result
-   * - commit a7a5f03, 143,694 cells
-     - 214,573
-     - 217,650
-     - 3,013
-     - 27
-     - 37,509,209
-     - 500 to 750 s, and about a minute to build
+   * - commit 51aa86d (step taps, receive-alone handover), 183,715 cells
+     - 149,971
+     - 153,098
+     - 3,096
+     - 19
+     - 26,377,997
+     - 1,382 s at a load of 20 to 29, and about 4 minutes to build
      - pass
 
-On that tree the slave's first training times out in phase 2 and the second reaches data mode, in the netlist and in the twin alike.
-The RTL in ``make test-replay_slave`` reaches data mode on its first training, at symbol 103,277.
-The two runs log the same phase, step and snapshot counts up to symbol 70,000 and then part, while each stays equal to its own twin at every cycle.
-The harness's front end model acts on the block's outputs from the first cycle, before the first clock edge of reset has set them.
-In that cycle the netlist's random start showed the loop-timed flag high and a PGA code of 44, so the model moved its DAC grid and queued two gain changes, while the RTL's showed the flag low.
-From the second cycle on, the outputs of the two runs were equal during reset, and the APB transfers of the two runs kept the same cycles up to symbol 75,000, but the coefficients read by the fifth snapshot already differed.
-The RTL harness built by the project simulator follows the Verilator run, so the compiler is not the cause.
+The slave reaches data mode on its first training, with phase 2 from about symbol 70,000, 3A from about 110,000 and 3B from about 130,000.
+
 The run is too long for the per-landing CI, so it is a target of its own, like ``make gate-reset``, and both need ``make synth`` first.
 
 Not run

@@ -47,7 +47,7 @@ These failures and every missed target are listed in `doc/known_issues.rst`, and
 | mean sampling phase against the model's optimum, loop 1, 100,000 symbols | within 2/128 UI over 500,000 symbols | master -6.6/128 UI, slave -5.1/128 UI, RMS jitter 1.2 and 0.4/128 UI | `make test-link_cold_start`, and `make link-targets` for the 500,000-symbol run |
 | phase steps in data mode, 100,000 symbols | | master 5 net, slave -639 against -640 from the crystals | `make test-link_cold_start` |
 | RTL against the bit-exact model, one end against a model far end | symbol for symbol | see `doc/verification/replay.rst` | `make test-replay_slave test-replay_master` |
-| synthesized netlist against the bit-exact model, slave end | equal at every port | equal at every cycle from cold start through data mode (symbol 214,573) and 3,013 received beats, on the netlist before the step taps | `make gate-replay` |
+| synthesized netlist against the bit-exact model, slave end | equal at every port | equal at every cycle from cold start through data mode (symbol 149,971) and 3,096 received beats, on the netlist with the step taps | `make gate-replay` |
 | whole block synthesis, slow corner | 96 MHz | 183,715 cells with the step taps; the layout estimate misses the clock by 1.19 ns on the canceller lanes' product path, while the layout of the canceller alone meets it (see `doc/physical.rst`) | `make synth` |
 | unit layouts, slow and fast corners | no negative slack, no DRC | every unit met (see `doc/physical.rst`); the canceller with its step taps met with 1.137 ns of setup slack at the slow corner | `make pnr UNIT=...` |
 | register file line and branch coverage, register tests alone | 90% | 100% of 241 lines and 53 branches | `make coverage-report` after the `regs_*` tests |
@@ -75,7 +75,7 @@ It runs lint, elaboration, every unit and link test, the formal proofs, the cove
 | `make synth`, `make synth-unit UNIT=gdf_ec` | synthesis at the slow corner |
 | `make beta-table` | the beta table's reset values from the bit-exact front end, AGC and equalizer over a cable sweep, outside CI (about 15 minutes) |
 | `make pnr UNIT=gdf_ec`, `make equiv UNIT=gdf_ec`, `make gate-reset` | layout of one unit, its equivalence proof, and the netlist leaving reset from unknown values |
-| `make gate-replay` | the netlist of `make synth` as one end against the model far end, into data mode (about 15 minutes, outside `make ci`) |
+| `make gate-replay` | the netlist of `make synth` as one end against the model far end, into data mode (about 25 minutes on a loaded machine, outside `make ci`) |
 
 The whole block is past 40,000 cells, so layout runs unit by unit from the one configuration in `syn/config.mk` and the one constraint file `syn/gdf.sdc`.
 The tools behind each step, their versions and their commands are in `tools/README.rst`.
