@@ -114,6 +114,8 @@ void Scoreboard::open() {
     before_reset_ = 0;
   }
   if (!sender_reset_) limit = kInFlight + (receiver_closed_ ? static_cast<size_t>(accepted_ - closed_at_) : 0);
+  // A suspect run that the closing cut short was never matched, and each of its beats stood for one sent symbol.
+  if (!sender_reset_ && in_suspect_) limit += static_cast<size_t>(suspect_run_);
   sender_reset_ = false;
   receiver_closed_ = false;
   sender_closed_ = false;
