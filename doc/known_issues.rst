@@ -47,7 +47,6 @@ Design weaknesses
 * An odd ``CFG_DITHER.STEPS`` leaves the master one step from where the dither started, and nothing enforces an even count.
 * Between the master going silent and the slave's loss-of-signal flag the slave's equalizer adapts on noise.
 * The check that two ready ends both switch (formal ``seq_pair``) is bounded to 48 cycles with a stand-in detector, and it assumes that no detector reports the ready word or the marker before phase 3B unless the far end sends it.
-* The netlist replay (``make gate-replay``) took a different path from the RTL replay, because the harness's front end model reads the block's outputs before the first reset edge.
 
 Not built or not run
 --------------------

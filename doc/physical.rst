@@ -338,6 +338,8 @@ Before this, the netlist's random start showed the loop-timed flag high and a PG
      - pass
 
 The slave reaches data mode on its first training, with phase 2 from about symbol 70,000, 3A from about 110,000 and 3B from about 130,000.
+``make test-replay_slave`` on the RTL of the same commit took the same path: data mode at symbol 149,971, and the same 3,674,184 cycles, 3,036 phase steps, 3,096 received beats and 19 snapshots, with equal progress lines every 10,000 symbols.
+It ran in 259 s.
 
 The run is too long for the per-landing CI, so it is a target of its own, like ``make gate-reset``, and both need ``make synth`` first.
 
