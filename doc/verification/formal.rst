@@ -332,6 +332,7 @@ Coverage
 Every test is built with Verilator's line and branch coverage (``--coverage-line``, whose branch points Verilator 5 writes as a separate branch kind) and user coverage.
 ``make coverage`` runs ``make test`` and then ``make coverage-report``, which merges the coverage files of the tests that passed with ``verilator_coverage`` and writes the per-unit table, the merged file, an lcov file and annotated sources to ``build/coverage``.
 A test that failed or did not run is left out and named.
+``COVERAGE_EXTRA`` names tests outside ``make test``, such as those of ``make link-extended``, which are merged when the status of their own last run is pass.
 A test that passed without a coverage file fails the target.
 
 Each unit's lines and branches are counted over its folder in ``rtl/``, for every file of the shipped list and any other design file that a test ran.
@@ -396,39 +397,85 @@ A waiting bin counts as not hit, and a covergroup that no passing test reached f
 Cover point results
 ~~~~~~~~~~~~~~~~~~~
 
-Measured by ``make coverage-report`` over seven tests that pass at commit ddae833 (``tlm_seq``, ``tlm_stream``, ``tlm_tloop``, ``tlm_mon``, ``ec_realign``, ``replay_slave`` and ``replay_master``), not over the whole suite.
-54 of the 96 bins that do not wait were hit, and 23 more wait for their design logic.
+Measured by ``make coverage-report`` with ``COVERAGE_EXTRA`` naming ten tests that pass on the design with the step taps and the receive-alone handover (``tlm_tloop``, ``tlm_seq``, ``tlm_seq_ready``, ``tlm_stream``, ``tlm_mon``, ``ec_bounds``, ``ec_random``, ``ec_realign``, ``replay_slave`` and ``link_rate_change``), not over the whole suite.
+78 of the 119 bins were hit, and no bin waits.
+``link_margin`` ran too but failed, so it was left out.
 
 .. list-table::
    :header-rows: 1
 
    * - cover point
      - bins hit
-     - missed or waiting
+     - missed
    * - ``role_by_phase``
      - 12 of 12
      -
    * - retrain ``cause``
      - 6 of 7
-     - margin, which no passing test reaches (the link tests that retrain on margin fail)
-   * - ``constellation_by_rate``
-     - 1 of 32
-     - every rate step but 0 and every constellation but PAM-4, because the loop model is built for rate steps 0 and 1 only and every test runs the reset constellation
-   * - step and realign directions, by role
-     - 8 of 8
-     - the two dither directions wait
+     - margin, which ``link_margin`` reaches, but that test fails (see the known issues)
+   * - ``rate``, ``constellation`` and ``constellation_by_rate`` at the entry to data mode
+     - 2 of 8, 1 of 4 and 2 of 32
+     - every bin but PAM-4 at 4 and 3 MBd (below)
+   * - step directions by role, dither steps and dither done
+     - 11 of 11
+     -
+   * - realign ``direction``
+     - 1 of 2
+     - down, which none of these ten tests reaches
    * - FIFO levels, underrun and overflow
      - 8 of 8
      -
    * - burst start, end and limit
      - 3 of 3
      -
-   * - ``atten_from_g``
-     - 3 of 3
-     - phases 1 and 2 wait
-   * - step taps and dither
-     - 1 of 1 (snapshot of the coefficients)
-     - 21 bins wait
+   * - tracking mode fields
+     - 9 of 9
+     -
+   * - step taps
+     - 15 of 15
+     -
+
+The step directions at the canceller come from ``ec_random`` and ``ec_bounds``, the step-tap saturation from ``ec_bounds``, which drives one tap to its limit with a learning shift of 0, and the dither done from ``tlm_tloop``.
+
+Constellation by rate.
+A bin counts only when the link entered data mode in that constellation at that rate, because the covergroup samples the active configuration at ``o_data_up_evt``.
+Every link test of CI enters data mode in PAM-4 at 4 MBd, and ``link_rate_change`` enters it in PAM-4 at 3 MBd after its apply, so CI reaches two of the 32 bins.
+``make link-extended`` runs PAM-8, PAM-16 and PAM-32 at 4 MBd, straight and on a crossed pair, outside CI, and ``make coverage-report COVERAGE_EXTRA="$(LINK_EXTENDED)"`` merges the ones that passed.
+``link_pam8`` reached data mode in PAM-8 at symbol 155,738 on this design, but the master's margin flag was low in data mode and the link retrained on the burst cause about 20,000 symbols later, so the test fails and its bin is not merged.
+The other 27 bins have no test.
+The link build writes loop model files for rate steps 0 and 1 only, the harness starts every test at 4 MBd, and each bin needs a cold start of its own at its rate.
+The receiver model also leaves the reference loops too little SNR for PAM-16 and PAM-32, which therefore need the short loop.
+
+.. list-table::
+   :header-rows: 1
+
+   * - bins
+     - test
+     - where
+     - cost of the run
+   * - 4 MBd, PAM-4
+     - every link test
+     - CI
+     - the cold start of any link test, about 5 minutes
+   * - 3 MBd, PAM-4
+     - ``link_rate_change``
+     - CI
+     - 12.2 minutes (17.3 million cycles of both ends)
+   * - 4 MBd, PAM-8
+     - ``link_pam8``
+     - ``make link-extended``
+     - 5.5 minutes to data mode and the retrain that ended it (10.4 million cycles of both ends)
+   * - 4 MBd, PAM-16 and PAM-32
+     - ``link_pam16``, ``link_pam32``
+     - ``make link-extended``
+     - not run in this round
+   * - rate step r from 1 to 7, other constellations
+     - none
+     - none
+     - a cold start of about 153,000 symbols of N clocks at both ends, about 0.17 N minutes at 30,000 cycles a second, from 4 minutes at 4 MBd to 33 minutes at 0.5 MBd, plus the data window
+
+The 24 bins of rate steps 2 to 7 alone would add about six and a half hours of cold starts, far beyond the half hour that CI aims at.
+They are listed in the known issues, and none of them is excluded.
 
 Line and branch results
 ~~~~~~~~~~~~~~~~~~~~~~~
