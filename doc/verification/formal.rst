@@ -397,9 +397,9 @@ A waiting bin counts as not hit, and a covergroup that no passing test reached f
 Cover point results
 ~~~~~~~~~~~~~~~~~~~
 
-Measured by ``make coverage-report`` with ``COVERAGE_EXTRA`` naming ten tests that pass on the design with the step taps and the receive-alone handover (``tlm_tloop``, ``tlm_seq``, ``tlm_seq_ready``, ``tlm_stream``, ``tlm_mon``, ``ec_bounds``, ``ec_random``, ``ec_realign``, ``replay_slave`` and ``link_rate_change``), not over the whole suite.
+Measured by ``make coverage-report`` with ``COVERAGE_EXTRA`` naming twelve tests that pass on the design with the step taps and the receive-alone handover (``tlm_tloop``, ``tlm_seq``, ``tlm_seq_ready``, ``tlm_stream``, ``tlm_mon``, ``ec_bounds``, ``ec_random``, ``ec_realign``, ``replay_slave``, ``replay_master``, ``replay_reset`` and ``link_rate_change``), not over the whole suite.
 78 of the 119 bins were hit, and no bin waits.
-``link_margin`` ran too but failed, so it was left out.
+``link_margin`` and ``link_pam8`` ran too but failed, so they were left out.
 
 .. list-table::
    :header-rows: 1
@@ -421,7 +421,7 @@ Measured by ``make coverage-report`` with ``COVERAGE_EXTRA`` naming ten tests th
      -
    * - realign ``direction``
      - 1 of 2
-     - down, which none of these ten tests reaches
+     - down, which none of these twelve tests reaches
    * - FIFO levels, underrun and overflow
      - 8 of 8
      -
