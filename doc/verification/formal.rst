@@ -472,7 +472,7 @@ The receiver model also leaves the reference loops too little SNR for PAM-16 and
    * - rate step r from 1 to 7, other constellations
      - none
      - none
-     - a cold start of about 153,000 symbols of N clocks at both ends, about 0.17 N minutes at 30,000 cycles a second, from 4 minutes at 4 MBd to 33 minutes at 0.5 MBd, plus the data window
+     - a cold start of about 153,000 symbols of N clocks at both ends, about 0.17 N minutes at 30,000 cycles a second, from 5 minutes at 3 MBd to 33 minutes at 0.5 MBd, plus the data window
 
 The 24 bins of rate steps 2 to 7 alone would add about six and a half hours of cold starts, far beyond the half hour that CI aims at.
 They are listed in the known issues, and none of them is excluded.
