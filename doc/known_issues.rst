@@ -17,7 +17,7 @@ Failing checks
 * ``test-link_reset_soft_master`` fails. After the soft reset of the master in data mode both ends retrain, but the master's second phase 2 times out (cause 3) at about 302,000 symbols and again later, so data mode does not return within the test.
 * ``test-link_agc_step_master`` fails. The 3 dB step of the far-end level in data mode retrains the master with the burst cause (6) at about 165,000 symbols, because the larger slicer errors read as a decision-error burst and the burst freeze holds g at its old value.
 * ``test-link_agc_step_slave`` fails in the same way at the slave.
-* ``test-link_margin`` fails on its traffic check after the retrain. The slave retrains with the margin cause (5) 4,000 symbols (``CFG_MARGIN_TIME``) after its margin threshold is set to half its MSE, the master follows on loss of signal, and both return to data mode 158,561 symbols after the threshold moved. The master's second training, however, ends with a slicer SNR of 22.95 dB and an echo return loss enhancement of 20.2 dB over the first 5,000 symbols of data, below the 24 dB that its margin threshold stands for, so it marks most of the slave's beats suspect and only 1,338 arrive unmarked and in order. Its first training in the same run reached data mode at symbol 152,792, as in ``test-link_cold_start``. The coverage report leaves the failing test out, so the margin cause bin that it reaches still counts as missed.
+* ``test-link_margin`` fails on its traffic check after the retrain. The slave retrains with the margin cause (5) 4,000 symbols (``CFG_MARGIN_TIME``) after its margin threshold is set to half its MSE, the master follows on loss of signal, and both return to data mode 158,561 symbols after the threshold moved. The master's second training, however, ends with a slicer SNR of 22.95 dB and an echo return loss enhancement of 20.2 dB over the first 5,000 symbols of data, below the 24 dB that its margin threshold stands for, so it marks most of the slave's beats suspect and only 1,338 arrive unmarked and in order. Its first training in the same run reached data mode at symbol 152,792, as in ``test-link_cold_start``, and after the slave's hard reset in ``test-link_reset_hard_slave`` its second training gives 30.20 dB and 31.6 dB over the same window, so the loss belongs to this path and was not traced further. The coverage report leaves the failing test out, so the margin cause bin that it reaches still counts as missed.
 * ``mutant-m31`` survives (``gdf_agc_norm.sv``, reset value of ``s1_valid_r``). The one spurious sample it makes after a reset carries a zero magnitude into a power average that is zero after reset, so it looks equivalent, but no proof was written.
 * ``coverage`` fails on the test plan's cover points alone. Every unit is at 96.6% or more of its lines and branches (99.3% and 98.9% in all over 52 passing tests), but no passing CI test reaches 30 of the 32 bins of constellation by rate, with 6 of the 8 rate bins and 3 of the 4 constellation bins (see the item on constellations below), or the margin retrain cause, which only the failing ``link_margin`` reaches.
 
