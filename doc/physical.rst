@@ -334,7 +334,7 @@ Before this, the netlist's random start showed the loop-timed flag high and a PG
      - 3,096
      - 19
      - 26,377,997
-     - 1,382 s at a load of 20 to 29, and about 4 minutes to build
+     - 1,382 s at a load of 20 to 29, and about 3.5 minutes to build the harness and the loop model
      - pass
 
 The slave reaches data mode on its first training, with phase 2 from about symbol 70,000, 3A from about 110,000 and 3B from about 130,000.
