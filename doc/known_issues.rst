@@ -17,8 +17,9 @@ Failing checks
 * ``test-link_reset_soft_master`` fails. After the soft reset of the master in data mode both ends retrain, but the master's second phase 2 times out (cause 3) at about 302,000 symbols and again later, so data mode does not return within the test.
 * ``test-link_agc_step_master`` fails. The 3 dB step of the far-end level in data mode retrains the master with the burst cause (6) at about 165,000 symbols, because the larger slicer errors read as a decision-error burst and the burst freeze holds g at its old value.
 * ``test-link_agc_step_slave`` fails in the same way at the slave.
+* ``test-link_margin`` fails on its traffic check after the retrain. The slave retrains with the margin cause (5) 4,000 symbols (``CFG_MARGIN_TIME``) after its margin threshold is set to half its MSE, the master follows on loss of signal, and both return to data mode 158,561 symbols after the threshold moved. The master's second training, however, ends with a slicer SNR of 22.95 dB and an echo return loss enhancement of 20.2 dB over the first 5,000 symbols of data, below the 24 dB that its margin threshold stands for, so it marks most of the slave's beats suspect and only 1,338 arrive unmarked and in order. Its first training in the same run reached data mode at symbol 152,792, as in ``test-link_cold_start``, and after the slave's hard reset in ``test-link_reset_hard_slave`` its second training gives 30.20 dB and 31.6 dB over the same window, so the loss belongs to this path and was not traced further. The coverage report leaves the failing test out, so the margin cause bin that it reaches still counts as missed.
 * ``mutant-m31`` survives (``gdf_agc_norm.sv``, reset value of ``s1_valid_r``). The one spurious sample it makes after a reset carries a zero magnitude into a power average that is zero after reset, so it looks equivalent, but no proof was written.
-* ``coverage`` fails on the test plan's cover points alone. Every unit is at 96.6% or more of its lines and branches (99.3% and 98.9% in all over 52 passing tests), but the cover points miss bins that no passing test reaches (31 of the 32 bins of constellation by rate, because every CI test runs PAM-4 at 4 MBd, and the margin retrain cause), and four step-tap and dither bins wait in ``dv/coverage/exclusions.tsv`` for cover code on nets that now exist (``i_step_dir`` in both directions, ``o_dither_done`` and the step-tap saturation).
+* ``coverage`` fails on the test plan's cover points alone. Every unit is at 96.6% or more of its lines and branches (99.3% and 98.9% in all over 52 passing tests), but no passing CI test reaches 30 of the 32 bins of constellation by rate, with 6 of the 8 rate bins and 3 of the 4 constellation bins (see the item on constellations below), or the margin retrain cause, which only the failing ``link_margin`` reaches.
 
 Missed targets
 --------------
@@ -51,11 +52,10 @@ Design weaknesses
 * An odd ``CFG_DITHER.STEPS`` leaves the master one step from where the dither started, and nothing enforces an even count.
 * Between the master going silent and the slave's loss-of-signal flag the slave's equalizer adapts on noise.
 * The check that two ready ends both switch (formal ``seq_pair``) is bounded to 48 cycles with a stand-in detector, and it assumes that no detector reports the ready word or the marker before phase 3B unless the far end sends it.
-* The netlist replay (``make gate-replay``) took a different path from the RTL replay, because the harness's front end model reads the block's outputs before the first reset edge.
 
 Not built or not run
 --------------------
 
-* The netlist replay ran on the netlist before the step taps and the receive-alone handover.
 * No layout of the whole block, no equivalence check of the whole block, no LVS and no full sign-off DRC (see the physical design notes). The monitor's layout was taken with one snapshot macro, and it now has two.
 * ``make link-loop3`` and ``make link-loop4`` were not run to their ends, and the constellation tests of ``make link-extended`` were not run on this design.
+* Constellation by rate: CI enters data mode in PAM-4 at 4 and 3 MBd only. ``make link-extended`` reaches PAM-8, PAM-16 and PAM-32 at 4 MBd outside CI, and of its tests only ``link_pam8`` was run on this design. It reached data mode in PAM-8 at symbol 155,738, but the master's margin flag was low there and the link retrained on the burst cause (6) about 20,000 symbols later, so the test failed and its bin is not merged. The 27 bins of rate steps 2 to 7 and of PAM-8 to PAM-32 at 3 MBd have no test, because the link build makes loop model files for rate steps 0 and 1 only, the harness starts every test at 4 MBd, and each bin needs a cold start of its own, about 0.17 N minutes for N clocks a symbol, or six and a half hours for rate steps 2 to 7.

@@ -24,7 +24,7 @@ Results go to ``build/formal``, with the solver's log and any trace of each proo
 Every proof but ``seq_pair`` uses the engine ``smtbmc yices`` in prove mode, that is, a base case and k-induction to the depth in the file.
 Each of them closes by induction, so it holds for every reachable state and not only up to the depth.
 ``seq_pair`` is a bounded check (``abc bmc3``), described with its property below, and it takes most of the target's time.
-The covers of data mode described below take 2 and 9 minutes more, the slave's with a time limit of 1,800 s.
+The covers of data mode described below take about 6 minutes each on a loaded machine, the slave's with a time limit of 1,800 s.
 
 
 .. list-table::
@@ -91,10 +91,11 @@ Two cover runs (``seq_cover`` and ``tloop_cover``, mode cover, depth 24) show th
 Three more cover runs reach the end of activation and the first received beat, each from reset in its own harness.
 Their environments are narrower than those of the proofs, but every trace they allow is also allowed by the proof harness of the same unit, so a reached cover shows that the proof's rules do not shut out data mode or the receive stream.
 
-* ``seq_cover_master`` and ``seq_cover_slave`` (``gdf_seq_cover_harness.sv``) run the sequencer in one role with fixed short timers (every stage one tick, every limit out of reach), a receive tick every other cycle, a decoded bit in every cycle, both flags high, and the loss-of-signal input, the transmitter's data flag and the bits free.
+* ``seq_cover_master`` and ``seq_cover_slave`` (``gdf_seq_cover_harness.sv``) run the sequencer in one role with fixed short timers (every stage one tick, every limit out of reach), a receive tick every other cycle, a decoded bit in every cycle, both flags high, and the loss-of-signal input, the transmitter's data flag, the beta-settled and dither-done inputs and the bits free.
   The cover is the entry to data mode, phase 4 with ``o_data_up_evt``, before any retrain.
   No setting shortens the two 32-bit pattern runs and the marker that the path needs, so the trace is over 100 cycles long.
   The solver checks the cover only from step 100 for the master and 106 for the slave (``skip``), because each earlier step is a deep query with no trace, and with checks from step 80 the two runs took 4 and 14 minutes on a loaded machine.
+  The shortest traces are 107 and 113 steps, two more than before the receive-alone handover and the master's dither stage, so both skips still lie below them.
 * ``stream_rx_cover`` (``gdf_stream_rx_cover_harness.sv``) runs ``gdf_stream_rx`` in data mode with a decision every other cycle, PAM-4, and the levels, suspect flag and ready free.
   The cover is the first beat offered with its first mark (``tuser[1]``).
   The beat leaves the 64-decision delay line only after 64 decisions, which bounds the trace from below at 130 cycles.
@@ -108,16 +109,18 @@ Their environments are narrower than those of the proofs, but every trace they a
      - run time
    * - master enters phase 4
      - 150
-     - 105
-     - 105 s
+     - 107
+     - 6 minutes
    * - slave enters phase 4
      - 200
-     - 111
-     - 9 minutes
+     - 113
+     - 6 minutes
    * - first received beat offered
      - 160
      - 136
-     - 14 s
+     - 26 s
+
+These figures are from ``make formal-seq_cover_master``, ``formal-seq_cover_slave`` and ``formal-stream_rx_cover`` on the design with the step taps and the receive-alone handover, on the shared machine at a load of about 20.
 
 Environment
 -----------
@@ -329,6 +332,7 @@ Coverage
 Every test is built with Verilator's line and branch coverage (``--coverage-line``, whose branch points Verilator 5 writes as a separate branch kind) and user coverage.
 ``make coverage`` runs ``make test`` and then ``make coverage-report``, which merges the coverage files of the tests that passed with ``verilator_coverage`` and writes the per-unit table, the merged file, an lcov file and annotated sources to ``build/coverage``.
 A test that failed or did not run is left out and named.
+``COVERAGE_EXTRA`` names tests outside ``make test``, such as those of ``make link-extended``, which are merged when the status of their own last run is pass.
 A test that passed without a coverage file fails the target.
 
 Each unit's lines and branches are counted over its folder in ``rtl/``, for every file of the shipped list and any other design file that a test ran.
@@ -341,7 +345,7 @@ A unit that no passing test reaches counts as 0% and fails.
 Exclusions are rows of ``dv/coverage/exclusions.tsv`` with the file, a line or line range, the kind (line, branch or both) and the reason.
 A row without a reason stops the report, and a row that matches no point is named in the output.
 The same file lists covergroup bins by name (``group.point.bin``) with the kind ``bin`` for a bin left out and ``waiting`` for a bin whose design logic is on another branch.
-No line, branch or bin is excluded so far, and every row is a waiting bin.
+No line, branch or bin is excluded so far, and no bin waits.
 
 Cover points
 ~~~~~~~~~~~~
@@ -370,8 +374,8 @@ The cover modules read the unit's ports and, for the FIFO levels, the stream's o
      - ``dither``, ``step_taps``, ``atten_from_g``
      - the phases in which ``mode.tloop_dither`` (3A), ``mode.ec_step_en`` (3A, 3B, 4) and ``mode.atten_from_g`` (1 to 4) are set
    * - ``cg_steps``
-     - ``role_by_direction``, ``dither``
-     - each acknowledged phase step by role and direction, and by direction while ``mode.tloop_dither`` is set
+     - ``role_by_direction``, ``dither``, ``dither_done``
+     - each acknowledged phase step by role and direction, and by direction while ``mode.tloop_dither`` is set, and ``o_dither_done`` high while ``mode.tloop_dither`` is set
    * - ``cg_realign``
      - ``direction``
      - up and down realigns
@@ -382,53 +386,96 @@ The cover modules read the unit's ports and, for the FIFO levels, the stream's o
      - ``burst``, ``limit``
      - the start and the end of a decision-error burst, and a burst past its limit
    * - ``cg_step_taps``
-     - ``compensate``, ``learn``, ``next_step``, ``realign``, ``snapshot``
-     - a master step with ``mode.ec_step_en`` in 3A, 3B and 4, a receive symbol inside the learning window (``cfg.ec.step_learn_window`` symbols after a step), a step inside and one after the window of the last, a realign with the step taps on, and a snapshot read of the step taps (addresses 240 to 479)
+     - ``compensate``, ``learn``, ``direction``, ``next_step``, ``realign``, ``snapshot``, ``saturation``
+     - a master step with ``mode.ec_step_en`` in 3A, 3B and 4, a receive symbol inside the learning window (``cfg.ec.step_learn_window`` symbols after a step), a step at the canceller's ``i_step_done`` in each direction of ``i_step_dir`` with ``mode.ec_step_en`` set, a step inside and one after the window of the last, a realign with the step taps on, a snapshot read of the step taps (addresses 240 to 479), and a step-tap saturation (``o_sat_step``)
 
 Verilator runs covergroups with plain crosses, but its ``get_coverage()`` returns 0, so ``report.py`` reads the bins from the merged coverage file.
 It prints one row a cover point and writes every bin with its count, and the missed and waiting bins, to ``build/coverage/cover_points.txt``.
 The coverage target passes only when every bin that is not excluded was hit.
 A waiting bin counts as not hit, and a covergroup that no passing test reached fails the target by name.
 
-Four waiting bins have no code yet, because their nets do not exist: the two step directions at the canceller (``i_step_dir``), the step-tap saturation and the timing loop's ``o_dither_done``.
-They are added to the cover modules with those ports.
-
 Cover point results
 ~~~~~~~~~~~~~~~~~~~
 
-Measured by ``make coverage-report`` over seven tests that pass at commit ddae833 (``tlm_seq``, ``tlm_stream``, ``tlm_tloop``, ``tlm_mon``, ``ec_realign``, ``replay_slave`` and ``replay_master``), not over the whole suite.
-54 of the 96 bins that do not wait were hit, and 23 more wait for their design logic.
+Measured by ``make coverage-report`` with ``COVERAGE_EXTRA`` naming twelve tests that pass on the design with the step taps and the receive-alone handover (``tlm_tloop``, ``tlm_seq``, ``tlm_seq_ready``, ``tlm_stream``, ``tlm_mon``, ``ec_bounds``, ``ec_random``, ``ec_realign``, ``replay_slave``, ``replay_master``, ``replay_reset`` and ``link_rate_change``), not over the whole suite.
+78 of the 119 bins were hit, and no bin waits.
+``link_margin`` and ``link_pam8`` ran too but failed, so they were left out.
 
 .. list-table::
    :header-rows: 1
 
    * - cover point
      - bins hit
-     - missed or waiting
+     - missed
    * - ``role_by_phase``
      - 12 of 12
      -
    * - retrain ``cause``
      - 6 of 7
-     - margin, which no passing test reaches (the link tests that retrain on margin fail)
-   * - ``constellation_by_rate``
-     - 1 of 32
-     - every rate step but 0 and every constellation but PAM-4, because the loop model is built for rate steps 0 and 1 only and every test runs the reset constellation
-   * - step and realign directions, by role
-     - 8 of 8
-     - the two dither directions wait
+     - margin, which ``link_margin`` reaches, but that test fails (see the known issues)
+   * - ``rate``, ``constellation`` and ``constellation_by_rate`` at the entry to data mode
+     - 2 of 8, 1 of 4 and 2 of 32
+     - every bin but PAM-4 at 4 and 3 MBd (below)
+   * - step directions by role, dither steps and dither done
+     - 11 of 11
+     -
+   * - realign ``direction``
+     - 1 of 2
+     - down, which none of these twelve tests reaches
    * - FIFO levels, underrun and overflow
      - 8 of 8
      -
    * - burst start, end and limit
      - 3 of 3
      -
-   * - ``atten_from_g``
-     - 3 of 3
-     - phases 1 and 2 wait
-   * - step taps and dither
-     - 1 of 1 (snapshot of the coefficients)
-     - 21 bins wait
+   * - tracking mode fields
+     - 9 of 9
+     -
+   * - step taps
+     - 15 of 15
+     -
+
+The step directions at the canceller come from ``ec_random`` and ``ec_bounds``, the step-tap saturation from ``ec_bounds``, which drives one tap to its limit with a learning shift of 0, and the dither done from ``tlm_tloop``.
+
+Constellation by rate.
+A bin counts only when the link entered data mode in that constellation at that rate, because the covergroup samples the active configuration at ``o_data_up_evt``.
+Every link test of CI enters data mode in PAM-4 at 4 MBd, and ``link_rate_change`` enters it in PAM-4 at 3 MBd after its apply, so CI reaches two of the 32 bins.
+``make link-extended`` runs PAM-8, PAM-16 and PAM-32 at 4 MBd, straight and on a crossed pair, outside CI, and ``make coverage-report COVERAGE_EXTRA="$(LINK_EXTENDED)"`` merges the ones that passed.
+``link_pam8`` reached data mode in PAM-8 at symbol 155,738 on this design, but the master's margin flag was low in data mode and the link retrained on the burst cause about 20,000 symbols later, so the test fails and its bin is not merged.
+The other 27 bins have no test.
+The link build writes loop model files for rate steps 0 and 1 only, the harness starts every test at 4 MBd, and each bin needs a cold start of its own at its rate.
+The receiver model also leaves the reference loops too little SNR for PAM-16 and PAM-32, which therefore need the short loop.
+
+.. list-table::
+   :header-rows: 1
+
+   * - bins
+     - test
+     - where
+     - cost of the run
+   * - 4 MBd, PAM-4
+     - every link test
+     - CI
+     - the cold start of any link test, about 5 minutes
+   * - 3 MBd, PAM-4
+     - ``link_rate_change``
+     - CI
+     - 12.2 minutes (17.3 million cycles of both ends)
+   * - 4 MBd, PAM-8
+     - ``link_pam8``
+     - ``make link-extended``
+     - 5.5 minutes to data mode and the retrain that ended it (10.4 million cycles of both ends)
+   * - 4 MBd, PAM-16 and PAM-32
+     - ``link_pam16``, ``link_pam32``
+     - ``make link-extended``
+     - not run in this round
+   * - rate step r from 1 to 7, other constellations
+     - none
+     - none
+     - a cold start of about 153,000 symbols of N clocks at both ends, about 0.17 N minutes at 30,000 cycles a second, from 5 minutes at 3 MBd to 33 minutes at 0.5 MBd, plus the data window
+
+The 24 bins of rate steps 2 to 7 alone would add about six and a half hours of cold starts, far beyond the half hour that CI aims at.
+They are listed in the known issues, and none of them is excluded.
 
 Line and branch results
 ~~~~~~~~~~~~~~~~~~~~~~~
