@@ -88,9 +88,10 @@ PGA code
 ~~~~~~~~
 
 With Lp = L(``i_adc_power``) and Lt = L(``cfg.agc.power_target``), the power error is d = Lt - Lp (positive when the signal is too small).
-A decision is taken every ``cfg.agc.interval`` ticks while ``agc_acquire`` or ``agc_track`` is set.
-A counter n is 0 after reset and at every tick with both clear.
-At a tick with either set, a decision is taken when n + 1 >= max(interval, 1), and n becomes 0, otherwise n becomes n + 1.
+The tracking window is W = 4H + 2, where H is ``cfg.agc.hysteresis``.
+A tick counts when ``agc_acquire`` or ``agc_track`` is set, or when both are clear and the ADC is overloaded (d < -W).
+A counter n is 0 after reset and at every tick that does not count.
+At a tick that counts, a decision is taken when n + 1 >= max(interval, 1), and n becomes 0, otherwise n becomes n + 1.
 
 .. list-table::
    :header-rows: 1
@@ -100,17 +101,34 @@ At a tick with either set, a decision is taken when n + 1 >= max(interval, 1), a
    * - ``agc_acquire`` (takes precedence)
      - clamp(c + floor((d + 2) / 4), 0, 63), the nearest whole number of codes
    * - ``agc_track``
-     - c + 1 if d > 4H + 2, c - 1 if d < -(4H + 2), else c, clamped to 0 to 63
-   * - neither
+     - c + 1 if d > W, c - 1 if d < -W, else c, clamped to 0 to 63
+   * - neither, d < -W at the tick
+     - as ``agc_acquire``, which always gives a lower code (or 0)
+   * - neither, otherwise
      - no decision
 
-Here c is the sampled ``o_pga_code`` and H is ``cfg.agc.hysteresis``.
+Here c is the sampled ``o_pga_code``.
 With H = 0 the tracking moves when the error is more than half a code.
 
 The new code does not reach ``o_pga_code`` at once.
 It waits for the next ``i_sym_strobe`` and is loaded at the end of that cycle, two clocks after the ADC strobe of the next symbol's selected sample J'.
 The front end sees it first at strobe J' + 1 and applies it from sample J' + 8, and gdf_rxfe undoes it from the same sample.
 So the code changes at a fixed sample of the symbol frame, whatever the rate, and the bit-exact model can follow it sample by sample.
+
+Quiet state and overload
+~~~~~~~~~~~~~~~~~~~~~~~~
+
+The sequencer clears both mode bits whenever the receive-alone stage waits for the far end, which includes the time the loss-of-signal flag is high.
+A slave acquires in the quiet state from reset until its loss-of-signal flag rises, so it acquires on background noise alone.
+At 2 MBd and below that noise is low enough for the code to reach 63.
+At code 63 the ADC full scale is 8.9 LSB referred to the ADC at code 0, so a far end that starts later clips and reads at most about 79 LSB^2 of line-referred power.
+That is within 1 dB of the reset loss-of-signal threshold, so the flag would never clear and the stage would never leave its wait.
+
+We therefore let an idle AGC move the code down, never up.
+An overloaded ADC (d < -W) takes an acquisition step at every interval until the power is within the window, and the monitor then measures the far end on a residual that is no longer clipped.
+A clipped ADC reads at most a full-scale power, about 79 units of L above the target, so a decision can lower the code by up to 20 codes and the descent from 63 takes two or three intervals.
+Because the target is 12 dB below a full-scale sine, a 2-PAM or PAM-4 far end whose power is within the window does not clip.
+Up moves stay with ``agc_acquire`` and ``agc_track``, because an idle up move could only follow noise.
 
 Attenuation
 ~~~~~~~~~~~
@@ -227,6 +245,7 @@ Assertions
 ----------
 
 * A tracking decision moves the code by at most one.
+* A decision taken with both mode bits clear lowers the code, unless it is 0.
 * ``i_sym_strobe`` never meets a decision still in the pipeline, and no decision overwrites a pending code that was not loaded.
 * ``o_norm_shift`` changes only at a latch or in the quiet state.
 * ``o_pga_code`` changes only in the cycle after ``i_sym_strobe``.

@@ -266,16 +266,21 @@ AgcTick AgcModel::tick(const Mode& mode, const Cfg& cfg, int adc_power, int g) {
   const int d = log2_16(static_cast<uint64_t>(cfg.agc.power_target)) - lp;
 
   // PGA DECISION
-  if (!mode.agc_acquire && !mode.agc_track) {
+  const int window = 4 * cfg.agc.hysteresis + 2;
+  const bool idle = !mode.agc_acquire && !mode.agc_track;
+  // An idle AGC still lowers the code on overload. A code climbed on noise alone would
+  // otherwise clip the far end down to the loss-of-signal threshold and stay there.
+  const bool overload = d < -window;
+  if (idle && !overload) {
     counter_ = 0;
   } else if (counter_ + 1 >= std::max(cfg.agc.interval, 1)) {
     counter_ = 0;
     int code = c;
-    if (mode.agc_acquire) {
+    if (mode.agc_acquire || idle) {
       code = c + static_cast<int>(asr(d + 2, 2));
-    } else if (d > 4 * cfg.agc.hysteresis + 2) {
+    } else if (d > window) {
       code = c + 1;
-    } else if (d < -(4 * cfg.agc.hysteresis + 2)) {
+    } else if (d < -window) {
       code = c - 1;
     }
     pending_ = true;

@@ -33,11 +33,12 @@ module gdf_agc
   // TICK CAPTURE
   logic                     tick_valid_r;
   logic                     tick_decide_r;
-  logic                     tick_acquire_r;
+  logic                     tick_acquire_r;  // acquisition rule, also for an idle overload
   logic                     tick_from_g_r;
   logic                     tick_alone_r;
   logic                     tick_quiet_r;
-  logic  [            15:0] tick_power_r;
+  logic                     tick_idle_r;
+  logic  [       LOG_W-1:0] tick_power_log_r;
   logic  [       LOG_W-1:0] tick_target_log_r;
   logic  [             3:0] tick_hysteresis_r;
   logic  [             3:0] tick_index_hysteresis_r;
@@ -46,9 +47,11 @@ module gdf_agc
   logic  [NORM_SHIFT_W-1:0] tick_shift_r;
   logic  [             7:0] interval_count_r;
   logic                     agc_active;
+  logic                     agc_watch;
   logic                     decide;
   logic  [             7:0] interval;
   logic  [       LOG_W-1:0] target_log;
+  logic  [       LOG_W-1:0] tick_power_log;
 
   gdf_agc_log2 #(
       .IN_W(16)
@@ -57,9 +60,27 @@ module gdf_agc
       .o_log  (target_log)
   );
 
+  gdf_agc_log2 #(
+      .IN_W(16)
+  ) u_power_log (
+      .i_value(i_adc_power),
+      .o_log  (tick_power_log)
+  );
+
+  // Overload watch
+  logic signed [ERROR_W-1:0] tick_error;
+  logic signed [ERROR_W-1:0] window;
+  logic                      overload;
+
+  // An idle AGC still lowers the code on overload. A code climbed on noise alone would
+  // otherwise clip the far end down to the loss-of-signal threshold and stay there.
+  assign tick_error = ERROR_W'(target_log) - ERROR_W'(tick_power_log);
+  assign window     = (ERROR_W'(i_cfg.agc.hysteresis) <<< 2) + ERROR_W'(2);
+  assign overload   = tick_error < -window;
   assign agc_active = i_mode.agc_acquire || i_mode.agc_track;
+  assign agc_watch  = agc_active || overload;
   assign interval   = (i_cfg.agc.interval == '0) ? 8'd1 : i_cfg.agc.interval;
-  assign decide     = agc_active && (9'(interval_count_r) + 9'd1 >= 9'(interval));
+  assign decide     = agc_watch && (9'(interval_count_r) + 9'd1 >= 9'(interval));
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -70,7 +91,8 @@ module gdf_agc
       tick_from_g_r           <= 1'b0;
       tick_alone_r            <= 1'b0;
       tick_quiet_r            <= 1'b0;
-      tick_power_r            <= '0;
+      tick_idle_r             <= 1'b0;
+      tick_power_log_r        <= '0;
       tick_target_log_r       <= '0;
       tick_hysteresis_r       <= '0;
       tick_index_hysteresis_r <= '0;
@@ -82,15 +104,16 @@ module gdf_agc
       tick_decide_r <= i_rx_valid && decide;
       tick_quiet_r  <= i_rx_valid && i_mode.phase == PHASE_QUIET;
       if (i_rx_valid) begin
-        if (!agc_active || decide) begin
+        if (!agc_watch || decide) begin
           interval_count_r <= '0;
         end else begin
           interval_count_r <= interval_count_r + 8'd1;
         end
-        tick_acquire_r          <= i_mode.agc_acquire;
+        tick_acquire_r          <= i_mode.agc_acquire || !agc_active;
+        tick_idle_r             <= !agc_active;
         tick_from_g_r           <= i_mode.atten_from_g;
         tick_alone_r            <= !i_mode.atten_from_g && i_mode.tx_src == TXSRC_SILENT;
-        tick_power_r            <= i_adc_power;
+        tick_power_log_r        <= tick_power_log;
         tick_target_log_r       <= target_log;
         tick_hysteresis_r       <= i_cfg.agc.hysteresis;
         tick_index_hysteresis_r <= i_cfg.agc.index_hysteresis;
@@ -102,20 +125,12 @@ module gdf_agc
   end
 
   // LOGARITHMS
-  logic [LOG_W-1:0] power_log;
   logic [LOG_W-1:0] g_log;
   logic             log_valid_r;
   logic             log_decide_r;
   logic [LOG_W-1:0] power_log_r;
   logic [LOG_W-1:0] target_log_r;
   logic [LOG_W-1:0] g_log_r;
-
-  gdf_agc_log2 #(
-      .IN_W(16)
-  ) u_power_log (
-      .i_value(tick_power_r),
-      .o_log  (power_log)
-  );
 
   gdf_agc_log2 #(
       .IN_W(G_W)
@@ -135,7 +150,7 @@ module gdf_agc
       log_valid_r  <= tick_valid_r;
       log_decide_r <= tick_decide_r;
       if (tick_valid_r) begin
-        power_log_r  <= power_log;
+        power_log_r  <= tick_power_log_r;
         target_log_r <= tick_target_log_r;
         g_log_r      <= g_log;
       end
@@ -325,6 +340,11 @@ module gdf_agc
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       i_sym_strobe |-> !tick_decide_r && !log_decide_r && !est_decide_r)
   else $error("symbol strobe while a PGA decision is in the pipeline");
+
+  idle_decision_lowers :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      est_decide_r && tick_idle_r |-> code_new < tick_code_r || tick_code_r == '0)
+  else $error("an idle PGA decision did not lower the code");
 
   decision_after_load :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) est_decide_r |-> !pending_r)
