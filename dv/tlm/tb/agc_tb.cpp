@@ -15,6 +15,140 @@
 
 using namespace gdf_tlm;
 
+namespace {
+
+constexpr int kClocksPerSymbol[8] = {24, 32, 40, 48, 64, 96, 128, 192};
+constexpr double kMegabaud[8] = {4.0, 3.0, 2.4, 2.0, 1.5, 1.0, 0.75, 0.5};
+constexpr double kPgaStepDb = 0.75;
+constexpr double kAdcFullScale = 2048.0;
+
+// Mean square of a Gaussian signal of the given RMS after the ADC clips it.
+double clipped_power(double rms) {
+  if (rms <= 0.0) return 0.0;
+  const double a = kAdcFullScale / rms;
+  const double density = std::exp(-0.5 * a * a) / std::sqrt(2.0 * M_PI);
+  const double inside = std::erf(a / std::sqrt(2.0));
+  return rms * rms * (inside - 2.0 * a * density) + kAdcFullScale * kAdcFullScale * (1.0 - inside);
+}
+
+double pga_gain(int code) { return std::pow(10.0, kPgaStepDb * code / 20.0); }
+
+// FAR END AFTER A QUIET STATE
+// One end acquires on background noise alone until its loss-of-signal flag rises, waits
+// with the AGC idle, and then the far end appears. The noise falls with the rate, so at
+// the low rates the code tops out at 63, where the far end clips. The ADC power is a
+// smoothed mean square of a Gaussian line signal at the code the unit drives, as the
+// front end would report it.
+struct FarEndCase {
+  int rate;
+  double noise_rms;  // line-referred, ADC LSB at code 0
+  double far_rms;
+};
+
+int run_far_end_case(Vgdf_agc& dut, VerilatedContext& context, const Package& package, const FarEndCase& test,
+                     Checks& checks) {
+  const uint64_t kNoiseTicks = 400, kWaitTicks = 200, kDescentTicks = 500, kAcquireTicks = 500;
+  const uint64_t kLastTick = kNoiseTicks + kWaitTicks + kDescentTicks + kAcquireTicks;
+  const int spacing = kClocksPerSymbol[test.rate];
+  const std::string name = "far end at rate step " + std::to_string(test.rate);
+  AgcModel model;
+  Cfg cfg;
+  Mode mode;
+  cfg.agc.power_target = 1024;
+  cfg.agc.hysteresis = 2;
+  cfg.agc.interval = 64;
+  cfg.agc.norm_target = 2048;
+  cfg.agc.index_hysteresis = 2;
+  const double target = 128.0 * cfg.agc.power_target;
+  const double window_db = (4 * cfg.agc.hysteresis + 2) * 10.0 * std::log10(2.0) / 16.0;
+
+  double average = 0.0;
+  int code = 0, slot = 1, top_code = -1, wait_code = -1, descent_decisions = 0, previous = 0;
+  uint64_t ticks = 0;
+  bool up_while_idle = false, started = false;
+  const Bits cfg_bits = pack(package, cfg);
+  Bits mode_bits;
+  int mode_stage = -1;
+  for (uint64_t cycle = 0; ticks < kLastTick; ++cycle) {
+    if (started) checks.equal(dut.o_pga_code, code, name + ", PGA code, cycle " + std::to_string(cycle));
+
+    // Stages: noise with acquisition, wait on noise, far end while idle, acquisition
+    const bool far = ticks >= kNoiseTicks + kWaitTicks;
+    const bool idle = ticks >= kNoiseTicks && ticks < kNoiseTicks + kWaitTicks + kDescentTicks;
+    mode.phase = far ? kPhase1 : kPhaseQuiet;
+    mode.agc_acquire = !idle;
+    mode.agc_track = false;
+    mode.tx_src = kTxSilent;
+    const int stage = (far ? 2 : 0) + (idle ? 1 : 0);
+    if (stage != mode_stage) {
+      mode_bits = pack(package, mode);
+      mode_stage = stage;
+    }
+
+    const bool reset = cycle < 3;
+    const bool sym_strobe = !reset && slot == 0;
+    const bool rx_valid = !reset && slot == 12;
+    slot = (slot + 1) % spacing;
+    int adc_power = static_cast<int>(std::min(65535.0, std::floor(average / 128.0)));
+
+    if (reset) {
+      model.reset();
+      code = 0;
+      slot = 1;
+    } else {
+      if (sym_strobe) {
+        model.sym_strobe();
+        code = model.pga_code();
+      }
+      if (rx_valid) {
+        const AgcTick t = model.tick(mode, cfg, adc_power, 4096);
+        if (t.decision && idle && far) ++descent_decisions;
+        ++ticks;
+        const double gain = pga_gain(dut.o_pga_code);
+        const double line = far ? std::hypot(test.noise_rms, test.far_rms) : test.noise_rms;
+        average += (clipped_power(line * gain) - average) / 16.0;
+        if (ticks == kNoiseTicks) top_code = code;
+        if (ticks == kNoiseTicks + kWaitTicks) wait_code = code;
+        if (idle && code > previous) up_while_idle = true;
+        previous = code;
+      }
+    }
+
+    drive(dut.i_cfg, cfg_bits);
+    drive(dut.i_mode, mode_bits);
+    dut.i_rst_n = !reset;
+    dut.i_rx_valid = rx_valid;
+    dut.i_sym_strobe = sym_strobe;
+    dut.i_adc_power = adc_power;
+    dut.i_res_valid = 0;
+    dut.i_residual = 0;
+    dut.i_g = 4096;
+    dut.i_clk = 0;
+    dut.eval();
+    dut.i_clk = 1;
+    dut.eval();
+    context.timeInc(1);
+    started = started || reset;
+  }
+
+  // Expected levels from the line model alone
+  const double far_db = 10.0 * std::log10(test.far_rms * test.far_rms / target);
+  const double settled_db = 20.0 * std::log10(pga_gain(code)) + far_db;
+  const double noise_db = 20.0 * std::log10(test.noise_rms * pga_gain(63)) - 10.0 * std::log10(target);
+  std::printf("%s (%.2f MBd): noise %.1f dB at code 63, code %d after the noise, %d before the far end, %d at "
+              "the end, far end %+.1f dB from the target, %d descent decisions\n",
+              name.c_str(), kMegabaud[test.rate], noise_db, top_code, wait_code, code, settled_db,
+              descent_decisions);
+  checks.expect(noise_db >= -window_db || top_code == 63, name + ": noise below the target takes the code to 63");
+  checks.expect(wait_code == top_code, name + ": the idle AGC holds the code on noise");
+  checks.expect(!up_while_idle, name + ": the idle AGC never moves the code up");
+  checks.expect(top_code < 63 || descent_decisions >= 1, name + ": the far end clipped at code 63 lowers the code");
+  checks.expect(std::fabs(settled_db) <= kPgaStepDb, name + ": acquisition ends within a code of the target");
+  return 0;
+}
+
+}  // namespace
+
 int main(int argc, char** argv) {
   std::string package_file = "rtl/pkg/gdf_pkg.sv", value;
   uint64_t seed = 1, max_cycles = 0;
@@ -184,6 +318,13 @@ int main(int argc, char** argv) {
       context.timeInc(1);
       started = started || reset;
     }
+
+    // One quiet state per rate, noise falling with the rate and the far end 3 dB weaker a step
+    for (int rate = 0; rate < 8; ++rate) {
+      FarEndCase test{rate, 1.7 * std::sqrt(kMegabaud[rate] / 4.0), 250.0 * std::pow(10.0, -3.0 * rate / 20.0)};
+      run_far_end_case(*dut, context, package, test, checks);
+    }
+
     dut->final();
 #if VM_COVERAGE
     context.coveragep()->write();
