@@ -88,10 +88,13 @@ PGA code
 ~~~~~~~~
 
 With Lp = L(``i_adc_power``) and Lt = L(``cfg.agc.power_target``), the power error is d = Lt - Lp (positive when the signal is too small).
-The tracking window is W = 4H + 2, where H is ``cfg.agc.hysteresis``.
-A tick counts when ``agc_acquire`` or ``agc_track`` is set, or when both are clear and the ADC is overloaded (d < -W).
-A counter n is 0 after reset and at every tick that does not count.
-At a tick that counts, a decision is taken when n + 1 >= max(interval, 1), and n becomes 0, otherwise n becomes n + 1.
+A decision is taken every ``cfg.agc.interval`` ticks while ``agc_acquire`` or ``agc_track`` is set.
+A counter n is 0 after reset and at every tick with both clear.
+At a tick with either set, a decision is taken when n + 1 >= max(interval, 1), and n becomes 0, otherwise n becomes n + 1.
+
+With both clear the ADC is still watched for overload, d < -W, where W = 4H + 2 is the tracking window and H is ``cfg.agc.hysteresis``.
+A second counter m is 0 after reset and at every tick that is not both idle and overloaded.
+At an idle tick with d < -W, a decision is taken when m + 1 >= 4 max(interval, 1), and m becomes 0, otherwise m becomes m + 1.
 
 .. list-table::
    :header-rows: 1
@@ -102,10 +105,8 @@ At a tick that counts, a decision is taken when n + 1 >= max(interval, 1), and n
      - clamp(c + floor((d + 2) / 4), 0, 63), the nearest whole number of codes
    * - ``agc_track``
      - c + 1 if d > W, c - 1 if d < -W, else c, clamped to 0 to 63
-   * - neither, d < -W at the tick
+   * - neither, decision of the overload watch
      - as ``agc_acquire``, which always gives a lower code (or 0)
-   * - neither, otherwise
-     - no decision
 
 Here c is the sampled ``o_pga_code``.
 With H = 0 the tracking moves when the error is more than half a code.
@@ -125,8 +126,12 @@ At code 63 the ADC full scale is 8.9 LSB referred to the ADC at code 0, so a far
 That is within 1 dB of the reset loss-of-signal threshold, so the flag would never clear and the stage would never leave its wait.
 
 We therefore let an idle AGC move the code down, never up.
-An overloaded ADC (d < -W) takes an acquisition step at every interval until the power is within the window, and the monitor then measures the far end on a residual that is no longer clipped.
-A clipped ADC reads at most a full-scale power, about 79 units of L above the target, so a decision can lower the code by up to 20 codes and the descent from 63 takes two or three intervals.
+An overloaded ADC (d < -W) takes an acquisition step every four intervals until the power is within the window, and the monitor then measures the far end on a residual that is no longer clipped.
+A clipped ADC reads at most a full-scale power, about 79 units of L above the target, so a decision can lower the code by up to 20 codes and the descent from 63 takes two or three decisions (about 2,000 to 3,000 symbols at the reset interval).
+
+The watch waits four intervals because it is a fallback.
+Where the clipped far end still clears the loss-of-signal threshold (loop1 at 4 MBd, where noise stops the code at 58), the flag falls within a few hundred symbols and the receive-alone stage acquires as before, with n starting from 0.
+A shorter wait races that acquisition and moves the whole activation. With a wait of one interval the model link on loop1 retrained on the master's margin early in data mode at two of three seeds, where the design without the watch held data mode at all three.
 Because the target is 12 dB below a full-scale sine, a 2-PAM or PAM-4 far end whose power is within the window does not clip.
 Up moves stay with ``agc_acquire`` and ``agc_track``, because an idle up move could only follow noise.
 

@@ -251,6 +251,7 @@ void AgcModel::reset() {
   pending_ = false;
   pending_code_ = 0;
   counter_ = 0;
+  overload_counter_ = 0;
   from_g_ = false;
   atten_ = 0;
   index_ = 0;
@@ -267,13 +268,21 @@ AgcTick AgcModel::tick(const Mode& mode, const Cfg& cfg, int adc_power, int g) {
 
   // PGA DECISION
   const int window = 4 * cfg.agc.hysteresis + 2;
+  const int interval = std::max(cfg.agc.interval, 1);
   const bool idle = !mode.agc_acquire && !mode.agc_track;
-  // An idle AGC still lowers the code on overload. A code climbed on noise alone would
-  // otherwise clip the far end down to the loss-of-signal threshold and stay there.
-  const bool overload = d < -window;
-  if (idle && !overload) {
+  // An idle AGC still lowers the code on overload, so that a code climbed on noise alone
+  // cannot clip the far end down to the loss-of-signal threshold for good. It waits four
+  // intervals, which leaves the usual path (the flag clears, the stage acquires) untouched.
+  bool idle_decide = false;
+  if (idle && d < -window) {
+    idle_decide = overload_counter_ + 1 >= 4 * interval;
+    overload_counter_ = idle_decide ? 0 : overload_counter_ + 1;
+  } else {
+    overload_counter_ = 0;
+  }
+  if (idle && !idle_decide) {
     counter_ = 0;
-  } else if (counter_ + 1 >= std::max(cfg.agc.interval, 1)) {
+  } else if (idle_decide || counter_ + 1 >= interval) {
     counter_ = 0;
     int code = c;
     if (mode.agc_acquire || idle) {

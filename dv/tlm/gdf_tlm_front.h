@@ -161,6 +161,7 @@ class AgcModel {
   bool pending_ = false;
   int pending_code_ = 0;
   int counter_ = 0;
+  int overload_counter_ = 0;  // idle ticks with the ADC overloaded
   bool from_g_ = false;  // source of the last estimate
   int atten_ = 0;
   int index_ = 0;

@@ -46,8 +46,9 @@ module gdf_agc
   logic  [       PGA_W-1:0] tick_code_r;
   logic  [NORM_SHIFT_W-1:0] tick_shift_r;
   logic  [             7:0] interval_count_r;
+  logic  [             9:0] overload_count_r;
   logic                     agc_active;
-  logic                     agc_watch;
+  logic                     idle_decide;
   logic                     decide;
   logic  [             7:0] interval;
   logic  [       LOG_W-1:0] target_log;
@@ -72,19 +73,22 @@ module gdf_agc
   logic signed [ERROR_W-1:0] window;
   logic                      overload;
 
-  // An idle AGC still lowers the code on overload. A code climbed on noise alone would
-  // otherwise clip the far end down to the loss-of-signal threshold and stay there.
+  // An idle AGC still lowers the code on overload, so that a code climbed on noise alone
+  // cannot clip the far end down to the loss-of-signal threshold for good. It waits four
+  // intervals, which leaves the usual path (the flag clears, the stage acquires) untouched.
   assign tick_error = ERROR_W'(target_log) - ERROR_W'(tick_power_log);
-  assign window     = (ERROR_W'(i_cfg.agc.hysteresis) <<< 2) + ERROR_W'(2);
-  assign overload   = tick_error < -window;
+  assign window = (ERROR_W'(i_cfg.agc.hysteresis) <<< 2) + ERROR_W'(2);
+  assign overload = tick_error < -window;
   assign agc_active = i_mode.agc_acquire || i_mode.agc_track;
-  assign agc_watch  = agc_active || overload;
-  assign interval   = (i_cfg.agc.interval == '0) ? 8'd1 : i_cfg.agc.interval;
-  assign decide     = agc_watch && (9'(interval_count_r) + 9'd1 >= 9'(interval));
+  assign interval = (i_cfg.agc.interval == '0) ? 8'd1 : i_cfg.agc.interval;
+  assign idle_decide = !agc_active && overload &&
+      (11'(overload_count_r) + 11'd1 >= (11'(interval) << 2));
+  assign decide = (agc_active && (9'(interval_count_r) + 9'd1 >= 9'(interval))) || idle_decide;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       interval_count_r        <= '0;
+      overload_count_r        <= '0;
       tick_valid_r            <= 1'b0;
       tick_decide_r           <= 1'b0;
       tick_acquire_r          <= 1'b0;
@@ -104,10 +108,15 @@ module gdf_agc
       tick_decide_r <= i_rx_valid && decide;
       tick_quiet_r  <= i_rx_valid && i_mode.phase == PHASE_QUIET;
       if (i_rx_valid) begin
-        if (!agc_watch || decide) begin
+        if (!agc_active || decide) begin
           interval_count_r <= '0;
         end else begin
           interval_count_r <= interval_count_r + 8'd1;
+        end
+        if (agc_active || !overload || idle_decide) begin
+          overload_count_r <= '0;
+        end else begin
+          overload_count_r <= overload_count_r + 10'd1;
         end
         tick_acquire_r          <= i_mode.agc_acquire || !agc_active;
         tick_idle_r             <= !agc_active;

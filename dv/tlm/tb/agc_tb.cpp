@@ -47,7 +47,7 @@ struct FarEndCase {
 
 int run_far_end_case(Vgdf_agc& dut, VerilatedContext& context, const Package& package, const FarEndCase& test,
                      Checks& checks) {
-  const uint64_t kNoiseTicks = 400, kWaitTicks = 200, kDescentTicks = 500, kAcquireTicks = 500;
+  const uint64_t kNoiseTicks = 400, kWaitTicks = 200, kDescentTicks = 1200, kAcquireTicks = 500;
   const uint64_t kLastTick = kNoiseTicks + kWaitTicks + kDescentTicks + kAcquireTicks;
   const int spacing = kClocksPerSymbol[test.rate];
   const std::string name = "far end at rate step " + std::to_string(test.rate);
