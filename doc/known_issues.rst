@@ -24,7 +24,31 @@ Missed targets
 --------------
 
 * Slicer SNR on reference loop 1 at 4 MBd: master 30.12 dB and slave 32.51 dB over 100,000 symbols of data against the model's 33.93 dB within 0.5 dB (``make test-link_cold_start``). An earlier run of the same design with the harness of the previous link tests measured 32.0 and 32.5 dB.
-* Cold start on loops 2 to 4 at their own rates (``make link-loops``): no end reaches data mode within 300,000 symbols on loop2 at 2 MBd, and the first 8,000 symbols of loop3 at 1 MBd and loop4 at 0.5 MBd show the same state, so the SNR and echo targets of these loops are missed with no figure. The slave's AGC stops at PGA code 63 in the quiet state and loss of signal never clears (see the loss-of-signal item of the design weaknesses). Loops 3 and 4 were not run to their ends.
+* Cold start on loops 2 to 4 at their own rates, run on the model link (``make model-link``) with each rate's beta table and a budget of 450,000 symbols. The slave now leaves the quiet state on every loop, but only loop4 reaches data mode, and no loop meets its SNR and echo targets.
+
+  .. list-table::
+     :header-rows: 1
+
+     * - loop, rate
+       - data mode
+       - slicer SNR, master and slave (model)
+       - echo return loss enhancement
+       - phase from the model's optimum
+     * - loop2, 2 MBd
+       - none in 450,000 symbols (master's phase 2 times out at 144,099, slave's phase 3B at 318,178)
+       - not measured (27.84 dB)
+       - not measured
+       - not measured
+     * - loop3, 1 MBd
+       - none in 450,000 symbols (master's phase 2 times out in each of three activations)
+       - not measured
+       - not measured
+       - not measured
+     * - loop4, 0.5 MBd
+       - 147,761 symbols, then a margin retrain of the master (cause 5) at 199,258
+       - 23.96 and 27.11 dB over the 42 and 43 readings before the retrain (28.89 dB)
+       - 41.4 and 52.3 dB
+       - -15.15 and -9.07/128 UI, RMS jitter 0.37 and 0.33/128 UI
 * Echo return loss enhancement in the link: 28.0 dB at the master and 44.0 dB at the slave against 50 dB (``make test-link_cold_start``). On the canceller's own testbench the step taps hold 52.9 to 55.2 dB after every master step, but only with gear 3 at shift 7 (``make test-ec_step_taps``). At the reset shift of 8 the canceller's rounding makes no update for errors below 128 line LSB.
 * Mean sampling phase against the model's MMSE-optimal phase on loop 1: -6.6/128 UI at the master and -5.1/128 UI at the slave over 100,000 symbols, against 2/128 over 500,000 symbols, with an RMS jitter of 1.2 and 0.4/128 UI. The 500,000-symbol run of ``make link-targets`` was not run on this design.
 * The Mueller and Mueller drift printed by ``make link-targets`` was last measured before the receive-alone handover (-23.0 and -17.2/128 UI over 500,000 symbols).
@@ -44,8 +68,9 @@ Design weaknesses
 * A transmit opening whose marker the far end does not find opens no receive direction there, so its beats are lost until both ends retrain on their phase timers. The far end takes the marker only in ``PHASE_3B``.
 * The beats that one end sends after the far end's receive direction has closed are lost, because nothing tells the sender that the far end closed first, and after the far end goes quiet the receiving end delivers beats decoded from the silent line without the suspect mark until its monitor sees the silence.
 * At 4 MBd the equalizer does not settle from its decision-directed start on any cable past 33 dB of loss at 2 MHz (0.4 mm past 900 m, 0.5 mm past 1,100 m), so beta table indices 6 to 15 hold the entry of index 5 and no measured value. The reset values hold for 4 MBd only. Tables for 2, 1 and 0.5 MBd are generated for software to write (``sw/beta_table_rate3.txt``, ``rate5`` and ``rate7``), and each copies its unmeasured indices from the nearest measured one.
-* A slave whose AGC reaches PGA code 63 on noise in the quiet state never sees the far end. At that code a clipped far-end signal gives at most about 79 LSB^2 at code 0, within 1 dB of the reset loss-of-signal threshold (64 LSB^2), so loss of signal stays high, the receive-alone stages stay in WAIT and the AGC does not move. The background noise at 2 MBd and below takes the AGC to code 63, so this stops every run on loops 2 to 4.
-* With loss of signal lowered to 16 LSB^2 for diagnosis, the master's receive-alone acquisition on loop2 at 2 MBd ends at 19.0 dB of 2-PAM slicer SNR, below the PAM-4 margin, where the slave's ends at 26.75 dB on the same loop, and the master's receive phase travels a whole UI against the model's 75 steps. Its phase 2 times out, and the second activation reaches phase 3A only at 284,500 symbols.
+* The master's loop waits for gear 2 in its receive-alone stage. On loop2 at 2 MBd the master starts 2 steps from the MMSE-optimal phase, 75 steps before the M&M lock, where the unequalized eye is closed, and its equalizer does not open it in gears 0 and 1 (MSE 65,535 for 14,000 symbols, g falling from 2.0 to 1.48). M&M acquisition then reaches the lock one UI over at about 88,000 symbols, the handover and the travel follow on an equalizer at 11 dB, and gear 3 starts before it converges. The equalizer-based detector settles where that c[-1] meets -beta (-0.135 against the entry of 0.153), 7 steps after the optimum, at 19.75 dB (MSE 2,772 against the margin threshold of 1,300), and phase 2 times out. With the master's gears 1 and 2 moved to 300 and 600 symbols for diagnosis it reaches the slave's point (5.5 steps before the optimum, 22.75 dB) and phase 3A at 123,942 symbols.
+* On loop3 at 1 MBd the slave's M&M acquisition in phase 1 does not open the eye (MSE 45,000 to 65,535) and its phase runs at about 97 steps a thousand symbols. It leaves phase 1 on a margin flag raised after the master has gone silent, and its flywheel in phase 2 then holds almost none of the 50 ppm between the crystals, so the master's phase 2 times out (design review R23).
+* The slave's margin flag can rise on the silent line between the master going silent and loss of signal. On loop2 the slave's last reading with the master sending is 22.25 dB of 2-PAM SNR, and the 26.75 dB read at its exit from phase 1 comes after the master went silent. The exit from phase 1 takes that flag as margin seen.
 * On loops 2 to 4 with NEXT the model's MMSE-optimal phase lies 105 to 108 steps before its tracking optimum (the MMSE minimum downhill from the M&M lock) with 0.7 to 0.9 dB more SNR. The beta tables and the SNR gate of the link runs use the tracking optimum, which is the MMSE-optimal phase on loop1 and loop5 alone.
 * The sequencer has no walk for loops on which the sign-LMS equalizer cannot follow the phase to the tracking point, and it does not bound the beta ramp, so a slave whose ramp runs more than about 10,000 symbols past the budget returns to WAIT and phase 1 times out.
 * An odd ``CFG_DITHER.STEPS`` leaves the master one step from where the dither started, and nothing enforces an even count.
@@ -58,4 +83,4 @@ Not built or not run
 
 * The netlist replay ran on the netlist before the step taps and the receive-alone handover.
 * No layout of the whole block, no equivalence check of the whole block, no LVS and no full sign-off DRC (see the physical design notes). The monitor's layout was taken with one snapshot macro, and it now has two.
-* ``make link-loop3`` and ``make link-loop4`` were not run to their ends, and the constellation tests of ``make link-extended`` were not run on this design.
+* ``make link-loop3`` and ``make link-loop4`` were not run on the RTL on this design. Their figures above come from the model link, which the replay tests hold equal to the RTL. The constellation tests of ``make link-extended`` were not run on this design.
