@@ -45,7 +45,7 @@ Design weaknesses
 * The beats that one end sends after the far end's receive direction has closed are lost, because nothing tells the sender that the far end closed first, and after the far end goes quiet the receiving end delivers beats decoded from the silent line without the suspect mark until its monitor sees the silence.
 * At 4 MBd the equalizer does not settle from its decision-directed start on any cable past 33 dB of loss at 2 MHz (0.4 mm past 900 m, 0.5 mm past 1,100 m), so beta table indices 6 to 15 hold the entry of index 5 and no measured value. The reset values hold for 4 MBd only. Tables for 2, 1 and 0.5 MBd are generated for software to write (``sw/beta_table_rate3.txt``, ``rate5`` and ``rate7``), and each copies its unmeasured indices from the nearest measured one.
 * A slave whose AGC reaches PGA code 63 on noise in the quiet state never sees the far end. At that code a clipped far-end signal gives at most about 79 LSB^2 at code 0, within 1 dB of the reset loss-of-signal threshold (64 LSB^2), so loss of signal stays high, the receive-alone stages stay in WAIT and the AGC does not move. The background noise at 2 MBd and below takes the AGC to code 63, so this stops every run on loops 2 to 4.
-* With loss of signal lowered to 16 LSB^2 for diagnosis, the master's receive-alone acquisition on loop2 at 2 MBd ends at 19.0 dB of 2-PAM slicer SNR, below the PAM-4 margin, where the slave's ends at 26.75 dB on the same loop, and the master's receive phase travels a whole UI against the model's 75 steps. Its phase 2 times out, and the second activation reaches phase 3A only at 284,500 symbols.
+* With loss of signal lowered to 16 LSB^2 for diagnosis, the master's receive-alone acquisition on loop2 at 2 MBd ends at 19.0 dB of 2-PAM slicer SNR, below the PAM-4 margin, where the slave's ends at 26.75 dB on the same loop, and the master's receive phase travels a whole UI against the model's 75 steps. Its phase 2 times out, and the second activation reaches phase 3A only at 284,500 symbols. On loop3 at 1 MBd the slave's Mueller and Mueller acquisition runs away in phase 1 instead, with its frequency estimate at its limit (about 1,950 ppm) before the equalizer opens the eye.
 * On loops 2 to 4 with NEXT the model's MMSE-optimal phase lies 105 to 108 steps before its tracking optimum (the MMSE minimum downhill from the M&M lock) with 0.7 to 0.9 dB more SNR. The beta tables and the SNR gate of the link runs use the tracking optimum, which is the MMSE-optimal phase on loop1 and loop5 alone.
 * The sequencer has no walk for loops on which the sign-LMS equalizer cannot follow the phase to the tracking point, and it does not bound the beta ramp, so a slave whose ramp runs more than about 10,000 symbols past the budget returns to WAIT and phase 1 times out.
 * An odd ``CFG_DITHER.STEPS`` leaves the master one step from where the dither started, and nothing enforces an even count.

@@ -279,13 +279,18 @@ At code 63 the ADC's full scale is 8.9 LSB at code 0, so even a clipped far-end 
 The slave keeps seeing loss of signal with its ADC clipped (RMS 1,976), its receive-alone stages stay in WAIT, and the AGC never leaves code 63.
 At 4 MBd the noise stops the AGC at code 58 on loop1, where the full scale is 2.4 dB higher, and the far end clears the threshold.
 
-To look past this we ran loop2 once more with ``+los_level=256`` (16 LSB^2), a setting for diagnosis that the targets do not use:
+To look past this we ran loop2 to its end and loop3 for 170,000 symbols with ``+los_level=256`` (16 LSB^2), a setting for diagnosis that the targets do not use.
+On loop2:
 
 * The slave acquires at code 20 and index 7, the index the generator gives 0.4 mm 1,500 m at 2 MBd, and ends phase 1 at 67,500 symbols with a 2-PAM slicer SNR of 26.75 dB, against the model's 27.84 dB for PAM-4 at the tracking optimum.
   Its flywheel in phase 2 steps at 6.4 steps a thousand symbols, which is the 50 ppm between the crystals.
 * The master's phase 2 ends at 19.0 dB (MSE 3,360 against the PAM-4 margin threshold of 1,300), so its margin flag never rises and phase 2 times out at 144,500 symbols.
   Its receive phase moved 127 steps, a whole UI, in the travel, against 75 steps from the model's lock to its tracking optimum, and c[-1] settled at -0.143 against the entry of index 6 (0.153).
 * In the second activation the master reaches 22.25 dB and phase 3A at 284,500 symbols, so data mode would come after the 300,000-symbol budget.
+
+On loop3 the slave acquires at code 26 and index 7, but its Mueller and Mueller acquisition runs away between 10,000 and 15,000 symbols of phase 1.
+The frequency estimate reaches its limit (``FREQ`` 8,388,607, about 1,950 ppm, against the 50 ppm between the crystals), the phase slips by thousands of steps, and the slicer MSE stays near 65,535.
+The slave still leaves phase 1 at 66,250 symbols on a brief margin, sends loop-timed on that frequency, and the master's phase 2 times out, as does the second activation.
 
 Running
 -------
