@@ -269,7 +269,7 @@ No loop reaches data mode, so no SNR, echo or phase figure was measured at these
      - what the trace shows
    * - loop2 at 2 MBd
      - no data mode in 300,000 symbols at either end
-     - the slave's phase 1 times out twice (cause 3 at 104,500 and 208,500 symbols) and the master's phase 2 once
+     - the slave's phase 1 times out twice (cause 3 at 104,500 and 208,500 symbols), and so does the master's phase 2 (144,500 and 288,500 symbols)
    * - loop3 at 1 MBd, loop4 at 0.5 MBd
      - not run to the end
      - the same state as loop2 at 8,000 symbols

@@ -70,10 +70,11 @@ It runs lint, elaboration, every unit and link test, the formal proofs, the cove
 | `make link-targets` | the 500,000-symbol tracking run and its Mueller and Mueller twin, outside CI |
 | `make link-speed` | cycles a second of the link harness with and without coverage |
 | `make link-extended` | the link with PAM-8, PAM-16 and PAM-32, straight and on a crossed pair, outside CI |
+| `make link-loops` | cold start and data on reference loops 2 to 4, each at its own rate with its beta table, outside CI (about an hour) |
 | `make coverage` | line and branch coverage of the passing tests, by unit, against 90%, and the bins of the test plan's cover points |
 | `make mutants` | the one-line fault table of `dv/mutants/`, each fault on a copy of the RTL against its catching test |
 | `make synth`, `make synth-unit UNIT=gdf_ec` | synthesis at the slow corner |
-| `make beta-table` | the beta table's reset values from the bit-exact front end, AGC and equalizer over a cable sweep, outside CI (about 15 minutes) |
+| `make beta-table` | the beta table's reset values from the bit-exact front end, AGC and equalizer over a cable sweep, outside CI (about 15 minutes), and with `BETA_RATE=N` the table that software writes at rate step N |
 | `make pnr UNIT=gdf_ec`, `make equiv UNIT=gdf_ec`, `make gate-reset` | layout of one unit, its equivalence proof, and the netlist leaving reset from unknown values |
 | `make gate-replay` | the netlist of `make synth` as one end against the model far end, into data mode (about 15 minutes, outside `make ci`) |
 
