@@ -245,15 +245,17 @@ A symbol at 0.5 MBd takes eight times the clocks of one at 4 MBd.
      - run time on the loaded machine
    * - ``make link-loop2``
      - 0.4 mm, 1,500 m, 2 MBd (48 clocks a symbol)
-     - 9 minutes (540 s at 53,000 cycles a second, the whole 300,000-symbol budget)
+     - 9 minutes (540 s at 53,000 cycles a second)
    * - ``make link-loop3``
      - 0.5 mm, 3,000 m, 1 MBd (96 clocks a symbol)
-     - about 18 minutes at the same speed, not run to its end
+     - about 12 minutes at 82,000 cycles a second
    * - ``make link-loop4``
      - 0.5 mm, 4,000 m, 0.5 MBd (192 clocks a symbol)
-     - about 36 minutes at the same speed, not run to its end
+     - 24 minutes (1,408 s at 82,000 cycles a second)
 
-``make link-loops`` therefore takes about an hour when no loop reaches data mode, and a little less when they do, because the budget then ends early.
+These are the times of runs that use the whole 300,000-symbol budget without reaching data mode, which is every run so far.
+The loop4 time is that of the diagnosis run below, which has the same budget, and the loop3 time is scaled from it by the clocks a symbol.
+A run that reaches data mode adds 110,000 symbols of data, so ``make link-loops`` takes from 45 minutes to a little over an hour, depending on the load.
 
 Results on loops 2 to 4
 ~~~~~~~~~~~~~~~~~~~~~~~
@@ -279,7 +281,7 @@ At code 63 the ADC's full scale is 8.9 LSB at code 0, so even a clipped far-end 
 The slave keeps seeing loss of signal with its ADC clipped (RMS 1,976), its receive-alone stages stay in WAIT, and the AGC never leaves code 63.
 At 4 MBd the noise stops the AGC at code 58 on loop1, where the full scale is 2.4 dB higher, and the far end clears the threshold.
 
-To look past this we ran loop2 to its end and loop3 for 170,000 symbols with ``+los_level=256`` (16 LSB^2), a setting for diagnosis that the targets do not use.
+To look past this we ran loop2 and loop4 to their ends and loop3 for 170,000 symbols with ``+los_level=256`` (16 LSB^2), a setting for diagnosis that the targets do not use.
 On loop2:
 
 * The slave acquires at code 20 and index 7, the index the generator gives 0.4 mm 1,500 m at 2 MBd, and ends phase 1 at 67,500 symbols with a 2-PAM slicer SNR of 26.75 dB, against the model's 27.84 dB for PAM-4 at the tracking optimum.
@@ -291,6 +293,13 @@ On loop2:
 On loop3 the slave acquires at code 26 and index 7, but its Mueller and Mueller acquisition runs away between 10,000 and 15,000 symbols of phase 1.
 The frequency estimate reaches its limit (``FREQ`` 8,388,607, about 1,950 ppm, against the 50 ppm between the crystals), the phase slips by thousands of steps, and the slicer MSE stays near 65,535.
 The slave still leaves phase 1 at 66,250 symbols on a brief margin, sends loop-timed on that frequency, and the master's phase 2 times out, as does the second activation.
+
+On loop4 the slave acquires at code 32 and index 8 with its frequency estimate at the crystals' 50 ppm, and ends phase 1 at 66,125 symbols with a 2-PAM slicer SNR of 28.50 dB, against the model's 28.89 dB.
+The master's phase 2 again lags, but it reaches the margin, and both ends are in phase 3A at 130,125 symbols.
+In full duplex the SNR falls to 22.25 to 23.25 dB at the slave and 16.5 to 21.75 dB at the master, below the PAM-4 margin (24 dB) at both, so the slave's phase 3B times out at 190,125 symbols.
+The echo return loss enhancement was not measured there, because the harness measures it in data mode alone.
+The echo on loop4 is 12.4 dB above the far-end signal (receiver results of the channel document), so the master's 28 dB of enhancement at 4 MBd would alone hold its SNR near 16 dB, and the full-duplex SNR on the long loops rests on the canceller.
+In the second activation the slave's frequency estimate runs to its limit, as on loop3, and the run ends at 300,000 symbols without data mode.
 
 Running
 -------
