@@ -248,19 +248,19 @@ A symbol at 0.5 MBd takes eight times the clocks of one at 4 MBd.
      - 9 minutes (540 s at 53,000 cycles a second)
    * - ``make link-loop3``
      - 0.5 mm, 3,000 m, 1 MBd (96 clocks a symbol)
-     - about 12 minutes at 82,000 cycles a second
+     - 12 minutes (747 s at 77,000 cycles a second)
    * - ``make link-loop4``
      - 0.5 mm, 4,000 m, 0.5 MBd (192 clocks a symbol)
      - 24 minutes (1,408 s at 82,000 cycles a second)
 
 These are the times of runs that use the whole 300,000-symbol budget without reaching data mode, which is every run so far.
-The loop4 time is that of the diagnosis run below, which has the same budget, and the loop3 time is scaled from it by the clocks a symbol.
+The loop4 time is that of the diagnosis run below, which has the same budget.
 A run that reaches data mode adds 110,000 symbols of data, so ``make link-loops`` takes from 45 minutes to a little over an hour, depending on the load.
 
 Results on loops 2 to 4
 ~~~~~~~~~~~~~~~~~~~~~~~
 
-We ran ``make link-loop2`` to its end, and loops 3 and 4 for their first 8,000 symbols with the same arguments and ``+trace=1000``.
+We ran ``make link-loop2`` and ``make link-loop3`` to their ends, and loop4 for its first 8,000 symbols with the same arguments and ``+trace=1000``.
 No loop reaches data mode, so no SNR, echo or phase figure was measured at these rates.
 
 .. list-table::
@@ -272,7 +272,10 @@ No loop reaches data mode, so no SNR, echo or phase figure was measured at these
    * - loop2 at 2 MBd
      - no data mode in 300,000 symbols at either end
      - the slave's phase 1 times out twice (cause 3 at 104,500 and 208,500 symbols), and so does the master's phase 2 (144,500 and 288,500 symbols)
-   * - loop3 at 1 MBd, loop4 at 0.5 MBd
+   * - loop3 at 1 MBd
+     - no data mode in 300,000 symbols at either end
+     - the same timeouts as on loop2, at 104,250 and 208,250 symbols (slave) and 144,250 and 288,250 symbols (master)
+   * - loop4 at 0.5 MBd
      - not run to the end
      - the same state as loop2 at 8,000 symbols
 
