@@ -260,7 +260,7 @@ A run that reaches data mode adds 110,000 symbols of data, so ``make link-loops`
 Results on loops 2 to 4
 ~~~~~~~~~~~~~~~~~~~~~~~
 
-We ran ``make link-loop2`` and ``make link-loop3`` to their ends, and loop4 for its first 8,000 symbols with the same arguments and ``+trace=1000``.
+We ran ``make link-loop2`` and ``make link-loop3`` to their ends, and ``make link-loop4`` for its first 150,000 symbols.
 No loop reaches data mode, so no SNR, echo or phase figure was measured at these rates.
 
 .. list-table::
@@ -276,9 +276,10 @@ No loop reaches data mode, so no SNR, echo or phase figure was measured at these
      - no data mode in 300,000 symbols at either end
      - the same timeouts as on loop2, at 104,250 and 208,250 symbols (slave) and 144,250 and 288,250 symbols (master)
    * - loop4 at 0.5 MBd
-     - not run to the end
-     - the same state as loop2 at 8,000 symbols
+     - none in the first 150,000 symbols, not run to the end
+     - the same timeouts, at 104,125 symbols (slave) and 144,125 symbols (master)
 
+The state below comes from runs with the same arguments and ``+trace``, over the first 110,000 symbols of loop2 and the first 8,000 symbols of loops 3 and 4.
 In the quiet state the slave's AGC acquires on the background noise alone, which is lower at these rates, and it reaches the top PGA code (63) before loss of signal rises and stops it.
 At code 63 the ADC's full scale is 8.9 LSB at code 0, so even a clipped far-end signal gives a line-referred power of at most about 79 LSB^2, which is within 1 dB of the reset threshold of ``CFG_LOS.LEVEL`` (1,024, that is 64 LSB^2).
 The slave keeps seeing loss of signal with its ADC clipped (RMS 1,976), its receive-alone stages stay in WAIT, and the AGC never leaves code 63.
