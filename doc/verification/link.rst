@@ -268,7 +268,7 @@ No loop reaches data mode, so no SNR, echo or phase figure was measured at these
 
    * - run
      - cold start
-     - what the trace shows
+     - what the status log shows
    * - loop2 at 2 MBd
      - no data mode in 300,000 symbols at either end
      - the slave's phase 1 times out twice (cause 3 at 104,500 and 208,500 symbols), and so does the master's phase 2 (144,500 and 288,500 symbols)
