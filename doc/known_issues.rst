@@ -50,9 +50,10 @@ Missed targets
        - 23.96 and 27.11 dB over the 42 and 43 readings before the retrain (28.89 dB)
        - 41.4 and 52.3 dB
        - -15.15 and -9.07/128 UI, RMS jitter 0.37 and 0.33/128 UI
+* Cold start on loops 2 to 4 at their own rates (``make link-loops``): no end reaches data mode within 300,000 symbols on loop2 at 2 MBd or loop3 at 1 MBd, and the first 150,000 symbols of loop4 at 0.5 MBd show the same timeouts, so the cold start, SNR and echo targets of these loops are missed with no figure. The slave's AGC stops at PGA code 63 in the quiet state and loss of signal never clears (see the loss-of-signal item of the design weaknesses). The gated run of loop4 was not run to its end. With the loss-of-signal level lowered for diagnosis, loop4 reaches phase 3B at both ends, where the full-duplex 2-PAM SNR is 22.25 to 23.25 dB at the slave and 16.5 to 21.75 dB at the master against the model's 28.89 dB, and the slave's phase 3B times out.
 * Echo return loss enhancement in the link: 28.0 dB at the master and 44.0 dB at the slave against 50 dB (``make test-link_cold_start``). On the canceller's own testbench the step taps hold 52.9 to 55.2 dB after every master step, but only with gear 3 at shift 7 (``make test-ec_step_taps``). At the reset shift of 8 the canceller's rounding makes no update for errors below 128 line LSB.
-* Mean sampling phase against the model's MMSE-optimal phase on loop 1: -6.6/128 UI at the master and -5.1/128 UI at the slave over 100,000 symbols, against 2/128 over 500,000 symbols, with an RMS jitter of 1.2 and 0.4/128 UI. The 500,000-symbol run of ``make link-targets`` was not run on this design.
-* The Mueller and Mueller drift printed by ``make link-targets`` was last measured before the receive-alone handover (-23.0 and -17.2/128 UI over 500,000 symbols).
+* Mean sampling phase against the model's MMSE-optimal phase on loop 1: -6.6/128 UI at the master and -5.1/128 UI at the slave over 100,000 symbols, against 2/128 over 500,000 symbols, with an RMS jitter of 1.2 and 0.4/128 UI. In ``make link-targets`` (crystals at +50 and -50 ppm) both ends reach data mode at 152,000 symbols, the master retrains on its margin (cause 5) at 160,000 symbols as in ``link_ppm_plus``, and after the second activation the scoreboard finds no alignment of the slave's beats at the master within the allowed skip (2,990 beats), which ends the run at about 314,000 symbols with 190 symbols of phase measured (master +4.28/128 UI, slave -6.34/128 UI, jitter 0.29/128 UI). We have not found whether that alignment failure is lost data or a limit of the scoreboard after a margin retrain.
+* The Mueller and Mueller drift printed by ``make link-targets`` (``link_track_mm``, not gated) is -3.05/128 UI at the master and -19.66/128 UI at the slave from the first to the last tenth of 500,000 symbols, with mean phases of +28.43 and +26.88/128 UI from the model's optimum and RMS jitter of 1.10 and 6.25/128 UI. That run holds data mode for the whole window with no retrain (SNR 31.26 and 31.97 dB, echo return loss enhancement 32.7 and 43.3 dB), but it fails one check, because 6,423 of the slave's beats are marked suspect at the master and one 50,000-symbol block delivers 43,577 in order.
 * Whole block synthesis with the step taps (``make synth``): 183,715 cells, and the synthesis tool's estimate of the layout misses the 10.42 ns clock by 1.19 ns (worst slack -2.86 ns by ideal clocks) on the path from the last coefficient slot of a canceller lane through its shift-add product to ``o_product``. The layout of ``gdf_ec`` alone met both corners with 1.137 ns of setup slack at the slow corner after the flow's repair, so the product stage was not split in this round. Splitting it moves the canceller's residual by a clock, which the specification, the model and the sum stage must follow.
 * The CI run takes 2,520 s for ``make ci`` on this 8-core machine against the half hour it aims at.
 
@@ -72,6 +73,8 @@ Design weaknesses
 * The master's loop waits for gear 2 in its receive-alone stage. On loop2 at 2 MBd the master starts 2 steps from the MMSE-optimal phase, 75 steps before the M&M lock, where the unequalized eye is closed, and its equalizer does not open it in gears 0 and 1 (MSE 65,535 for 14,000 symbols, g falling from 2.0 to 1.48). M&M acquisition then reaches the lock one UI over at about 88,000 symbols, the handover and the travel follow on an equalizer at 11 dB, and gear 3 starts before it converges. The equalizer-based detector settles where that c[-1] meets -beta (-0.135 against the entry of 0.153), 7 steps after the optimum, at 19.75 dB (MSE 2,772 against the margin threshold of 1,300), and phase 2 times out. With the master's gears 1 and 2 moved to 300 and 600 symbols for diagnosis it reaches the slave's point (5.5 steps before the optimum, 22.75 dB) and phase 3A at 123,942 symbols.
 * On loop3 at 1 MBd the slave's M&M acquisition in phase 1 does not open the eye (MSE 45,000 to 65,535) and its phase runs at about 97 steps a thousand symbols. It leaves phase 1 on a margin flag raised after the master has gone silent, and its flywheel in phase 2 then holds almost none of the 50 ppm between the crystals, so the master's phase 2 times out (design review R23).
 * The slave's margin flag can rise on the silent line between the master going silent and loss of signal. On loop2 the slave's last reading with the master sending is 22.25 dB of 2-PAM SNR, and the 26.75 dB read at its exit from phase 1 comes after the master went silent. The exit from phase 1 takes that flag as margin seen.
+* A slave whose AGC reaches PGA code 63 on noise in the quiet state never sees the far end. At that code a clipped far-end signal gives at most about 79 LSB^2 at code 0, within 1 dB of the reset loss-of-signal threshold (64 LSB^2), so loss of signal stays high, the receive-alone stages stay in WAIT and the AGC does not move. The background noise at 2 MBd and below takes the AGC to code 63, so this stops every run on loops 2 to 4.
+* With loss of signal lowered to 16 LSB^2 for diagnosis, the master's receive-alone acquisition on loop2 at 2 MBd ends at 19.0 dB of 2-PAM slicer SNR, below the PAM-4 margin, where the slave's ends at 26.75 dB on the same loop, and the master's receive phase travels a whole UI against the model's 75 steps. Its phase 2 times out, and the second activation reaches phase 3A only at 284,500 symbols. On loop3 at 1 MBd the slave's Mueller and Mueller acquisition runs away in phase 1 instead, with its frequency estimate at its limit (about 1,950 ppm) before the equalizer opens the eye.
 * On loops 2 to 4 with NEXT the model's MMSE-optimal phase lies 105 to 108 steps before its tracking optimum (the MMSE minimum downhill from the M&M lock) with 0.7 to 0.9 dB more SNR. The beta tables and the SNR gate of the link runs use the tracking optimum, which is the MMSE-optimal phase on loop1 and loop5 alone.
 * The sequencer has no walk for loops on which the sign-LMS equalizer cannot follow the phase to the tracking point, and it does not bound the beta ramp, so a slave whose ramp runs more than about 10,000 symbols past the budget returns to WAIT and phase 1 times out.
 * An odd ``CFG_DITHER.STEPS`` leaves the master one step from where the dither started, and nothing enforces an even count.
@@ -84,3 +87,4 @@ Not built or not run
 * No layout of the whole block, no equivalence check of the whole block, no LVS and no full sign-off DRC (see the physical design notes). The monitor's layout was taken with one snapshot macro, and it now has two.
 * ``make link-loop3`` and ``make link-loop4`` were not run on the RTL on this design. Their figures above come from the model link, which the replay tests hold equal to the RTL. The constellation tests of ``make link-extended`` were not run on this design.
 * Constellation by rate: CI enters data mode in PAM-4 at 4 and 3 MBd only. ``make link-extended`` reaches PAM-8, PAM-16 and PAM-32 at 4 MBd outside CI, and of its tests only ``link_pam8`` was run on this design. It reached data mode in PAM-8 at symbol 155,738, but the master's margin flag was low there and the link retrained on the burst cause (6) about 20,000 symbols later, so the test failed and its bin is not merged. The 27 bins of rate steps 2 to 7 and of PAM-8 to PAM-32 at 3 MBd have no test, because the link build makes loop model files for rate steps 0 and 1 only, the harness starts every test at 4 MBd, and each bin needs a cold start of its own, about 0.17 N minutes for N clocks a symbol, or six and a half hours for rate steps 2 to 7.
+* ``make link-loop4`` was not run to its end, and the constellation tests of ``make link-extended`` were not run on this design.

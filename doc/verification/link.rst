@@ -247,20 +247,22 @@ A symbol at 0.5 MBd takes eight times the clocks of one at 4 MBd.
      - run time on the loaded machine
    * - ``make link-loop2``
      - 0.4 mm, 1,500 m, 2 MBd (48 clocks a symbol)
-     - 9 minutes (540 s at 53,000 cycles a second, the whole 300,000-symbol budget)
+     - 9 minutes (540 s at 53,000 cycles a second)
    * - ``make link-loop3``
      - 0.5 mm, 3,000 m, 1 MBd (96 clocks a symbol)
-     - about 18 minutes at the same speed, not run to its end
+     - 12 minutes (747 s at 77,000 cycles a second)
    * - ``make link-loop4``
      - 0.5 mm, 4,000 m, 0.5 MBd (192 clocks a symbol)
-     - about 36 minutes at the same speed, not run to its end
+     - 24 minutes (1,408 s at 82,000 cycles a second)
 
-``make link-loops`` therefore takes about an hour when no loop reaches data mode, and a little less when they do, because the budget then ends early.
+These are the times of runs that use the whole 300,000-symbol budget without reaching data mode, which is every run so far.
+The loop4 time is that of the diagnosis run below, which has the same budget.
+A run that reaches data mode adds 110,000 symbols of data, so ``make link-loops`` takes from 45 minutes to a little over an hour, depending on the load.
 
 Results on loops 2 to 4
 ~~~~~~~~~~~~~~~~~~~~~~~
 
-We ran ``make link-loop2`` to its end, and loops 3 and 4 for their first 8,000 symbols with the same arguments and ``+trace=1000``.
+We ran ``make link-loop2`` and ``make link-loop3`` to their ends, and ``make link-loop4`` for its first 150,000 symbols.
 No loop reaches data mode, so no SNR, echo or phase figure was measured at these rates.
 
 .. list-table::
@@ -268,26 +270,42 @@ No loop reaches data mode, so no SNR, echo or phase figure was measured at these
 
    * - run
      - cold start
-     - what the trace shows
+     - what the status log shows
    * - loop2 at 2 MBd
      - no data mode in 300,000 symbols at either end
-     - the slave's phase 1 times out twice (cause 3 at 104,500 and 208,500 symbols) and the master's phase 2 once
-   * - loop3 at 1 MBd, loop4 at 0.5 MBd
-     - not run to the end
-     - the same state as loop2 at 8,000 symbols
+     - the slave's phase 1 times out twice (cause 3 at 104,500 and 208,500 symbols), and so does the master's phase 2 (144,500 and 288,500 symbols)
+   * - loop3 at 1 MBd
+     - no data mode in 300,000 symbols at either end
+     - the same timeouts as on loop2, at 104,250 and 208,250 symbols (slave) and 144,250 and 288,250 symbols (master)
+   * - loop4 at 0.5 MBd
+     - none in the first 150,000 symbols, not run to the end
+     - the same timeouts, at 104,125 symbols (slave) and 144,125 symbols (master)
 
+The state below comes from runs with the same arguments and ``+trace``, over the first 110,000 symbols of loop2 and the first 8,000 symbols of loops 3 and 4.
 In the quiet state the slave's AGC acquires on the background noise alone, which is lower at these rates, and it reaches the top PGA code (63) before loss of signal rises and stops it.
 At code 63 the ADC's full scale is 8.9 LSB at code 0, so even a clipped far-end signal gives a line-referred power of at most about 79 LSB^2, which is within 1 dB of the reset threshold of ``CFG_LOS.LEVEL`` (1,024, that is 64 LSB^2).
 The slave keeps seeing loss of signal with its ADC clipped (RMS 1,976), its receive-alone stages stay in WAIT, and the AGC never leaves code 63.
 At 4 MBd the noise stops the AGC at code 58 on loop1, where the full scale is 2.4 dB higher, and the far end clears the threshold.
 
-To look past this we ran loop2 once more with ``+los_level=256`` (16 LSB^2), a setting for diagnosis that the targets do not use:
+To look past this we ran loop2 and loop4 to their ends and loop3 for 170,000 symbols with ``+los_level=256`` (16 LSB^2), a setting for diagnosis that the targets do not use.
+On loop2:
 
 * The slave acquires at code 20 and index 7, the index the generator gives 0.4 mm 1,500 m at 2 MBd, and ends phase 1 at 67,500 symbols with a 2-PAM slicer SNR of 26.75 dB, against the model's 27.84 dB for PAM-4 at the tracking optimum.
   Its flywheel in phase 2 steps at 6.4 steps a thousand symbols, which is the 50 ppm between the crystals.
 * The master's phase 2 ends at 19.0 dB (MSE 3,360 against the PAM-4 margin threshold of 1,300), so its margin flag never rises and phase 2 times out at 144,500 symbols.
   Its receive phase moved 127 steps, a whole UI, in the travel, against 75 steps from the model's lock to its tracking optimum, and c[-1] settled at -0.143 against the entry of index 6 (0.153).
 * In the second activation the master reaches 22.25 dB and phase 3A at 284,500 symbols, so data mode would come after the 300,000-symbol budget.
+
+On loop3 the slave acquires at code 26 and index 7, but its Mueller and Mueller acquisition runs away between 10,000 and 15,000 symbols of phase 1.
+The frequency estimate reaches its limit (``FREQ`` 8,388,607, about 1,950 ppm, against the 50 ppm between the crystals), the phase slips by thousands of steps, and the slicer MSE stays near 65,535.
+The slave still leaves phase 1 at 66,250 symbols on a brief margin, sends loop-timed on that frequency, and the master's phase 2 times out, as does the second activation.
+
+On loop4 the slave acquires at code 32 and index 8 with its frequency estimate at the crystals' 50 ppm, and ends phase 1 at 66,125 symbols with a 2-PAM slicer SNR of 28.50 dB, against the model's 28.89 dB.
+The master's phase 2 again lags, but it reaches the margin, and both ends are in phase 3A at 130,125 symbols.
+In full duplex the SNR falls to 22.25 to 23.25 dB at the slave and 16.5 to 21.75 dB at the master, below the PAM-4 margin (24 dB) at both, so the slave's phase 3B times out at 190,125 symbols.
+The echo return loss enhancement was not measured there, because the harness measures it in data mode alone.
+The echo on loop4 is 12.4 dB above the far-end signal (receiver results of the channel document), so the master's 28 dB of enhancement at 4 MBd would alone hold its SNR near 16 dB, and the full-duplex SNR on the long loops rests on the canceller.
+In the second activation the slave's frequency estimate runs to its limit, as on loop3, and the run ends at 300,000 symbols without data mode.
 
 Running
 -------
