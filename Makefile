@@ -33,10 +33,11 @@ SLANG_LINT += -Wno-case-redundant-default  # a default arm under unique case sen
 
 lint:
 	@mkdir -p $(CHECKS)
-	@status=pass; \
+	@start=$$(date +%s); status=pass; \
 	$(VERILATOR_LINT) -f $(RTL_LIST) $(SRAM_MODELS) || status=fail; \
 	$(SLANG_LINT) -f $(RTL_LIST) $(SRAM_MODELS) || status=fail; \
 	echo $$status > $(CHECKS)/lint; \
+	echo "$$start $$(date +%s)" > $(CHECKS)/lint.time; \
 	echo "lint: $$status"; \
 	test $$status = pass
 
@@ -48,7 +49,8 @@ test:
 	@sh dv/common/summary.sh $(TEST_BUILD)/results $(TESTS)
 
 result-%:
-	@if $(MAKE) --no-print-directory test-$* > $(TEST_BUILD)/results/$*.log 2>&1; then \
+	@if sh dv/common/timed.sh $(CHECKS)/test-$*.time $(MAKE) --no-print-directory test-$* \
+	    > $(TEST_BUILD)/results/$*.log 2>&1; then \
 	  echo pass > $(TEST_BUILD)/results/$*; echo "test $*: pass"; \
 	else \
 	  echo fail > $(TEST_BUILD)/results/$*; echo "test $*: fail"; \
@@ -62,11 +64,15 @@ mutants:
 	@bash dv/mutants/run.sh
 
 # CONTINUOUS INTEGRATION
+# timed-NAME runs make NAME and writes its start and end to $(CHECKS)/NAME.time.
+timed-%:
+	@sh dv/common/timed.sh $(CHECKS)/$*.time $(MAKE) --no-print-directory $*
+
 ci:
 	@rm -rf $(CHECKS)
-	@$(MAKE) --no-print-directory -k lint elab test formal || true
-	@$(MAKE) --no-print-directory coverage-report || true
-	@$(MAKE) --no-print-directory mutants || true
+	@$(MAKE) --no-print-directory -k lint timed-elab test formal || true
+	@$(MAKE) --no-print-directory timed-coverage-report || true
+	@$(MAKE) --no-print-directory timed-mutants || true
 	@sh dv/common/summary.sh $(CHECKS) lint elab $(addprefix test-,$(TESTS))
 
 clean:

@@ -56,7 +56,7 @@ build-$(1):
 	@mkdir -p $$(T_DIR)
 	@rm -f $$(T_DIR)/status
 	@sed -E 's#(^|[[:space:]+])rtl/#\1$$(RTL_DIR)/#g' $$(RTL_DIR)/gdf.f > $$(T_DIR)/rtl.f
-	@$$($(2)_$$(SIM)) || { echo build-error > $$(T_DIR)/status; \
+	@sh dv/common/timed.sh $(CHECKS)/build-$(1).time $$($(2)_$$(SIM)) || { echo build-error > $$(T_DIR)/status; \
 	  echo "$(1): build failed, see $$(T_DIR)/build.log"; tail -n 20 $$(T_DIR)/build.log; exit 1; }
 
 test-$(1): build-$(1)

@@ -36,5 +36,32 @@ for file in "$dir"/*; do
   fi
 done
 echo "$known_failed failing checks are known issues"
+
+# WALL TIMES
+# A NAME.time file holds one line "start end" a run. Only checks with their own
+# verdict file count towards the mean number of checks running at once.
+if ls "$dir"/*.time > /dev/null 2>&1; then
+  for file in "$dir"/*.time; do
+    name=$(basename "$file" .time)
+    counted=no
+    [ -f "$dir/$name" ] && counted=yes
+    awk -v name="$name" -v counted=$counted '
+      NF == 2 { runs++; total += $2 - $1; if (!first || $1 < first) first = $1; if ($2 > last) last = $2 }
+      END { if (runs) print name, runs, total, first, last, counted }' "$file"
+  done | sort -k3,3nr | awk '
+    { rows[NR] = $0; if (!start || $4 < start) start = $4; if ($5 > end) end = $5
+      if ($6 == "yes") busy += $3 }
+    END {
+      print "wall time of each step, longest first (seconds, and start after the first step):"
+      for (i = 1; i <= NR; i++) {
+        split(rows[i], f, " ")
+        extra = f[2] > 1 ? sprintf(" over %d runs", f[2]) : ""
+        printf "  %-32s %6d  +%d%s\n", f[1], f[3], f[4] - start, extra
+      }
+      span = end - start
+      printf "%d s from the first step to the last, %d check-seconds, %.1f checks running on average\n", \
+        span, busy, span > 0 ? busy / span : 0
+    }'
+fi
 echo "$passed passed, $failed failed"
 [ "$failed" -eq 0 ]

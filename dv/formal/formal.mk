@@ -21,5 +21,5 @@ formal:
 
 formal-%:
 	@mkdir -p $(CHECKS)
-	@sh dv/formal/run_proof.sh $* $(abspath $(FORMAL_DIR)) $(or $(FORMAL_TIMEOUT_$*),$(FORMAL_TIMEOUT)); \
+	@sh dv/common/timed.sh $(CHECKS)/formal-$*.time sh dv/formal/run_proof.sh $* $(abspath $(FORMAL_DIR)) $(or $(FORMAL_TIMEOUT_$*),$(FORMAL_TIMEOUT)); \
 	  code=$$?; cp $(FORMAL_DIR)/results/$* $(CHECKS)/formal-$*; exit $$code

@@ -44,7 +44,7 @@ link-build:
 	@flock $(LINK_DIR)/build.lock sh -c '\
 	  sed -E "s#(^|[[:space:]+])rtl/#\1$(RTL_DIR)/#g" $(RTL_DIR)/gdf.f > $(LINK_DIR)/rtl.f.new && \
 	  { cmp -s $(LINK_DIR)/rtl.f.new $(LINK_DIR)/rtl.f || mv $(LINK_DIR)/rtl.f.new $(LINK_DIR)/rtl.f; } && \
-	  $(SIM_HARNESS_BUILD_$(SIM))' || { \
+	  sh dv/common/timed.sh $(abspath $(CHECKS))/build-link.time $(SIM_HARNESS_BUILD_$(SIM))' || { \
 	  echo "link harness: build failed, see $(LINK_DIR)/build.log"; tail -n 20 $(LINK_DIR)/build.log; exit 1; }
 
 # Loop, noise and receiver models, rate steps 0 and 1 (4 and 3 MBd)

@@ -60,7 +60,8 @@ for test in $tests; do
   [ "$(cat "$test_build/$test/status" 2>/dev/null)" = pass ] || pending+=("test-$test")
 done
 if [ ${#pending[@]} -gt 0 ]; then
-  make --no-print-directory -k -j "$jobs" "${pending[@]}" > "$work/baseline.log" 2>&1
+  sh dv/common/timed.sh "$checks/mutant-baselines.time" \
+    make --no-print-directory -k -j "$jobs" "${pending[@]}" > "$work/baseline.log" 2>&1
 fi
 for test in $tests; do
   if [ "$(cat "$test_build/$test/status" 2>/dev/null)" = pass ]; then
@@ -74,7 +75,8 @@ done
 # ONE MUTANT
 run_one() {
   local id=$1 file=$2 line=$3 old=$4 new=$5 kind=$6 test=$7
-  local dir=$work/$id verdict
+  local dir=$work/$id verdict start
+  start=$(date +%s)
   rm -rf "$dir"
   mkdir -p "$dir"
   if [ "$(cat "$work/baseline-$test")" != pass ]; then
@@ -83,11 +85,11 @@ run_one() {
     cp -r rtl "$dir/rtl"
     if ! python3 dv/mutants/apply.py "$dir" "$file" "$line" "$old" "$new" > "$dir/apply.log" 2>&1; then
       verdict="line gone, remove the row"
-    elif ! make --no-print-directory "build-$test" RTL_DIR="$dir/rtl" TEST_BUILD="$dir/test" \
+    elif ! make --no-print-directory "build-$test" RTL_DIR="$dir/rtl" TEST_BUILD="$dir/test" CHECKS="$dir/checks" \
         > "$dir/build.log" 2>&1; then
       verdict="does not build, remove the row"
     else
-      make --no-print-directory "test-$test" RTL_DIR="$dir/rtl" TEST_BUILD="$dir/test" \
+      make --no-print-directory "test-$test" RTL_DIR="$dir/rtl" TEST_BUILD="$dir/test" CHECKS="$dir/checks" \
         > "$dir/test.log" 2>&1
       case $(cat "$dir/test/$test/status" 2>/dev/null) in
         pass) verdict=survived ;;
@@ -109,6 +111,7 @@ run_one() {
     fi
   fi
   echo "$status" > "$checks/mutant-$id"
+  echo "$start $(date +%s)" > "$checks/mutant-$id.time"
   echo "$verdict" > "$dir/verdict"
   echo "$id $file:$line $kind $test: $verdict"
 }
