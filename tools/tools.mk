@@ -10,6 +10,9 @@ STDCELL_LEF   = $(IHP_REF)/sg13g2_stdcell/lef/sg13g2_stdcell.lef
 SRAM_LEFS     = $(foreach m,$(SRAM_MACROS),$(IHP_REF)/sg13g2_sram/lef/$(m).lef)
 DONT_USE      = sg13g2_lgcp_1 sg13g2_sighold sg13g2_slgcp_1 sg13g2_dfrbp_2
 
+# Commands of this folder that make ci runs, checked by .ci/run before it starts
+CI_COMMANDS += gatesyn
+
 # PROJECT SIMULATOR (make test SIM=poppy)
 # A SystemVerilog testbench runs from unknown values in four states, and its
 # build step only checks that it compiles. A C++ harness is built through the
