@@ -221,6 +221,8 @@ Running
 -------
 
 ``make test-link_cold_start`` builds the harness and the model files under ``build/test/link`` and runs one test, and ``make test`` runs every link test but the PAM-8, PAM-16 and PAM-32 tests, straight and crossed, which ``make link-extended`` runs outside CI because each is a cold start of its own.
+Ten of the tests start from the state in which both ends first reach data mode from cold start, which the run of ``link_cold_start`` hands to each of them by forking a process at that cycle (see the CI notes).
+A test of those ten run alone forks from a cold start of its own.
 ``SIM`` picks the simulator as for every test (see ``tools/``).
 ``make link-fast-build`` builds the fast harness under ``build/test/link-fast-tN``, where N is ``LINK_THREADS`` (default 1), and ``make link-targets`` and ``make link-speed`` use it.
 The binary takes these plusargs besides the simulator's own.
@@ -250,6 +252,10 @@ The binary takes these plusargs besides the simulator's own.
      - cycle watchdog
    * - ``+trace=N``
      - a status dump of both ends every N symbols (AGC, gain, c[-1], MSE, SNR, powers, frequency, phase, and the RMS of the DAC words and ADC samples since the last dump)
+   * - ``+branches=NAME,...``, ``+out=DIR``
+     - with ``+test=link_cold_start``, fork each named test at the cycle in which both ends first reach data mode, into ``DIR/NAME``
+   * - ``+branch_only=1``
+     - end once the forked tests have ended, without the cold start's own traffic
    * - ``+snapshot=N``
      - a coefficient snapshot of both ends at symbol N, printed as the EC's energy and largest tap with its first taps, the FFE's last taps, the first FBF taps and g
 

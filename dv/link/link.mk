@@ -28,7 +28,10 @@ LINK_ARGS_link_crossed_pam32 = +loop=$(LINK_SHORT_LOOP)
 # The harness headers sit beside its sources, the front end model in dv/tlm, and the register map
 # comes from the software header.
 LINK_INCLUDES = -I$(CURDIR)/dv/link -I$(CURDIR)/dv/tlm -I$(CURDIR)/sw
-LINK_FLAGS    = -CFLAGS "-std=c++17 -O2 $(LINK_INCLUDES)"
+LINK_FLAGS    = -CFLAGS "-std=c++17 -O2 $(LINK_INCLUDES)" --build-jobs $(LINK_BUILD_JOBS)
+
+# Every link test waits for this build, so make ci gives it as many compile jobs as it has slots.
+LINK_BUILD_JOBS ?= $(BUILD_JOBS)
 
 .PHONY: link-build link-model link-fast-build link-speed link-targets
 
@@ -58,19 +61,70 @@ link-model:
 	  touch $(LINK_MODEL)/complete; }' > $(LINK_DIR)/model.log 2>&1 || { \
 	  echo "link harness: loop model failed, see $(LINK_DIR)/model.log"; tail -n 20 $(LINK_DIR)/model.log; exit 1; }
 
+LINK_RUN = $(LINK_DIR)/obj/sim +verilator+rand+reset+2 +verilator+seed+$(LINK_SEED) +max_cycles=$(LINK_CYCLES) \
+  +seed=$(LINK_SEED) +channel=$(LINK_MODEL) +model=$(LINK_MODEL)
+
 define link_test
 .PHONY: build-$(1) test-$(1)
 build-$(1): link-build link-model
 
 test-$(1): build-$(1)
 	@mkdir -p $(TEST_BUILD)/$(1)
-	@sh dv/common/run_test.sh $(1) $(TEST_BUILD)/$(1) $(LINK_TIMEOUT) $(LINK_DIR)/obj/sim \
-	  +verilator+rand+reset+2 +verilator+seed+$(LINK_SEED) \
-	  +verilator+coverage+file+$(TEST_BUILD)/$(1)/coverage.dat +max_cycles=$(LINK_CYCLES) \
-	  +test=$(1) +seed=$(LINK_SEED) +channel=$(LINK_MODEL) +model=$(LINK_MODEL) $(LINK_ARGS_$(1)) $(LINK_ARGS)
+	@sh dv/common/run_test.sh $(1) $(TEST_BUILD)/$(1) $(LINK_TIMEOUT) $(LINK_RUN) \
+	  +verilator+coverage+file+$(TEST_BUILD)/$(1)/coverage.dat +test=$(1) $(LINK_ARGS_$(1)) $(LINK_ARGS)
 endef
 
-$(foreach test,$(LINK_TESTS),$(eval $(call link_test,$(test))))
+# CONVERGED START
+# These cases start where both ends first reach data mode from cold start, which is the same state for each.
+# The cold start's run forks one process a case at that cycle, so the activation is simulated once for all of
+# them. make test has the cold start fork every case it runs (LINK_BRANCHES). A case run alone forks from a
+# cold start of its own, which ends with the case.
+LINK_CONVERGED := link_reset_hard_master link_reset_hard_slave link_reset_soft_master link_reset_soft_slave
+LINK_CONVERGED += link_rx_backpressure link_rate_change link_impulse_burst link_pam4
+LINK_CONVERGED += link_agc_step_master link_agc_step_slave
+LINK_BRANCHES  ?=
+LINK_COMMA     := ,
+LINK_SPACE     := $(subst ,, )
+link_branch_args = $(if $(strip $(1)),+out=$(TEST_BUILD) +branches=$(subst $(LINK_SPACE),$(LINK_COMMA),$(strip $(1))))
+link_branch_clean = rm -f $(foreach case,$(1),$(addprefix $(TEST_BUILD)/$(case)/,exit status sim.log coverage.dat))
+
+.PHONY: build-link_cold_start test-link_cold_start link-branch
+build-link_cold_start: link-build link-model
+
+test-link_cold_start: build-link_cold_start
+	@mkdir -p $(TEST_BUILD)/link_cold_start $(addprefix $(TEST_BUILD)/,$(LINK_BRANCHES))
+	@$(call link_branch_clean,$(LINK_BRANCHES))
+	@date +%s > $(TEST_BUILD)/link_cold_start/started
+	@sh dv/common/run_test.sh link_cold_start $(TEST_BUILD)/link_cold_start $(LINK_TIMEOUT) $(LINK_RUN) \
+	  +verilator+coverage+file+$(TEST_BUILD)/link_cold_start/coverage.dat +test=link_cold_start \
+	  $(call link_branch_args,$(LINK_BRANCHES)) $(LINK_ARGS)
+
+# One case alone, LINK_BRANCH=NAME
+link-branch: link-build link-model
+	@mkdir -p $(TEST_BUILD)/$(LINK_BRANCH)
+	@$(call link_branch_clean,$(LINK_BRANCH))
+	@date +%s > $(TEST_BUILD)/$(LINK_BRANCH)/started
+	@timeout --kill-after=10 $(LINK_TIMEOUT) $(LINK_RUN) +test=link_cold_start +branch_only=1 \
+	  +verilator+coverage+file+$(TEST_BUILD)/$(LINK_BRANCH)/cold_start.dat \
+	  $(call link_branch_args,$(LINK_BRANCH)) $(LINK_ARGS) > $(TEST_BUILD)/$(LINK_BRANCH)/cold_start.log 2>&1 || true
+
+# The case's own time runs from the start of the run that forked it to its log's last write.
+define link_converged_test
+.PHONY: build-$(1) test-$(1)
+build-$(1): link-build link-model
+
+test-$(1): build-$(1)
+	@mkdir -p $(TEST_BUILD)/$(1)
+	@$$(if $$(filter $(1),$$(LINK_BRANCHES)),,$$(MAKE) --no-print-directory link-branch LINK_BRANCH=$(1))
+	@mkdir -p $(CHECKS)
+	@started=$$$$(cat $$(if $$(filter $(1),$$(LINK_BRANCHES)),$(TEST_BUILD)/link_cold_start,$(TEST_BUILD)/$(1))/started); \
+	  ended=$$$$(stat -c %Y $(TEST_BUILD)/$(1)/sim.log 2>/dev/null); \
+	  [ -z "$$$$started" ] || [ -z "$$$$ended" ] || echo "$$$$started $$$$ended" > $(CHECKS)/case-$(1).time
+	@sh dv/common/judge_test.sh $(1) $(TEST_BUILD)/$(1) "$$$$(cat $(TEST_BUILD)/$(1)/exit 2>/dev/null || echo none)"
+endef
+
+$(foreach test,$(filter-out link_cold_start $(LINK_CONVERGED),$(LINK_TESTS)),$(eval $(call link_test,$(test))))
+$(foreach test,$(LINK_CONVERGED),$(eval $(call link_converged_test,$(test))))
 
 # FAST HARNESS
 # The same sources without coverage counters, for the target runs and the speed measurement.

@@ -1,5 +1,6 @@
 // Top-level tests of two ends joined by the loop model.
 #include <chrono>
+#include <ctime>
 #include <cmath>
 #include <cstdio>
 #include <cstdlib>
@@ -11,6 +12,11 @@
 #include <sstream>
 #include <string>
 #include <vector>
+
+#include <fcntl.h>
+#include <sys/stat.h>
+#include <sys/wait.h>
+#include <unistd.h>
 
 #include "link_bench.h"
 #include "link_regs.h"
@@ -51,6 +57,9 @@ struct Options {
   bool mm_z = false;               // tracking on M&M on z (cfg.seq.track_mm_z)
   uint64_t trace_symbols = 0;     // status dump period, 0 for none
   uint64_t snapshot_symbols = 0;  // coefficient snapshot of both ends at this symbol, 0 for none
+  std::vector<std::string> branches;  // cases forked from the cold start at data mode
+  std::string out_dir;                // test build folder, which holds one folder a case
+  bool branch_only = false;           // end once the forked cases have ended
 };
 
 bool plusarg(const char* arg, const char* name, std::string& value) {
@@ -88,6 +97,13 @@ Options parse(int argc, char** argv) {
     if (plusarg(argv[i], "mm_z", value)) options.mm_z = value != "0";
     if (plusarg(argv[i], "trace", value)) options.trace_symbols = std::stoull(value);
     if (plusarg(argv[i], "snapshot", value)) options.snapshot_symbols = std::stoull(value);
+    if (plusarg(argv[i], "branches", value)) {
+      std::istringstream names(value);
+      for (std::string name; std::getline(names, name, ',');)
+        if (!name.empty()) options.branches.push_back(name);
+    }
+    if (plusarg(argv[i], "out", value)) options.out_dir = value;
+    if (plusarg(argv[i], "branch_only", value)) options.branch_only = value != "0";
   }
   return options;
 }
@@ -138,6 +154,8 @@ class LinkTest {
   bool snapshot_started = false;
   bool measured = false;  // a measurement window was opened
   bool reported = false;
+  bool resumed = false;                // continues from the converged state of a cold start
+  std::function<void()> on_converged;  // runs once, when both ends first reach data mode
   uint32_t data_const = (GDF_CFG_COMMON_RESET & GDF_CFG_COMMON_DATA_CONST_MASK) >> GDF_CFG_COMMON_DATA_CONST_SHIFT;
 
   std::string name(int end) const { return bench.ends[end]->settings.name; }
@@ -343,6 +361,11 @@ class LinkTest {
   }
 
   bool bring_up() {
+    if (resumed) {
+      for (int i = 0; i < 2; ++i)
+        checks.expect(bench.link_up(i), name(i) + ": o_link_up high at the converged start");
+      return bench.link_up(0) && bench.link_up(1) && !bench.failed();
+    }
     leave_reset({0, 1});
     uint64_t start[2] = {bench.ends[0]->last_reset_cycle, bench.ends[1]->last_reset_cycle};
     configure(0, true);
@@ -362,7 +385,13 @@ class LinkTest {
                   static_cast<unsigned long long>(symbols));
       checks.expect(symbols <= kColdStartSymbols, name(i) + ": cold start within 300,000 symbols");
     }
-    return up && !bench.failed();
+    bool converged = up && !bench.failed();
+    if (converged && on_converged) {
+      std::function<void()> branch = on_converged;
+      on_converged = nullptr;
+      branch();
+    }
+    return converged;
   }
 
   // Opens the window of the SNR, echo and phase figures.
@@ -840,6 +869,135 @@ bool link_speed(LinkTest& test) {
   return ran;
 }
 
+// The checks that close every test, the throughput line and the verdict. Returns the exit code.
+int finish(LinkTest& test, std::chrono::steady_clock::time_point start, const std::string& coverage_file) {
+  // a test that stopped inside its window still prints what it measured
+  if (test.measured && !test.reported) {
+    test.stop_measure();
+    test.report(false);
+    test.report_streams();
+  }
+  for (const Scoreboard& board : test.bench.board)
+    test.checks.expect(board.errors() == 0, board.name + ": " + std::to_string(board.errors()) +
+                                                " wrong beats without the suspect mark" +
+                                                (board.errors() > 0 ? ", first " + board.first_error : ""));
+  double seconds = std::chrono::duration<double>(std::chrono::steady_clock::now() - start).count();
+  uint64_t cycles = test.bench.total_cycles();
+#if VM_COVERAGE
+  if (coverage_file.empty())
+    test.bench.context.coveragep()->write();
+  else
+    test.bench.context.coveragep()->write(coverage_file);
+#else
+  (void)coverage_file;
+#endif
+  // A forked case's processor time starts at the fork, so it covers the case alone.
+  double processor = static_cast<double>(std::clock()) / CLOCKS_PER_SEC;
+  std::printf("result: %llu clock cycles of both ends in %.1f s, %.0f cycles a second, %.1f s of processor time\n",
+              static_cast<unsigned long long>(cycles), seconds, seconds > 0 ? cycles / seconds : 0.0, processor);
+
+  int code = 0;
+  if (test.bench.failed()) {
+    std::printf("FAIL: %s\n", test.bench.failure().c_str());
+    code = 1;
+  } else if (test.checks.failed > 0 || test.checks.count == 0) {
+    std::printf("FAIL: %d of %d checks failed\n", test.checks.failed, test.checks.count);
+    code = 1;
+  } else {
+    std::printf("PASS: %d checks\n", test.checks.count);
+  }
+  std::fflush(stdout);
+  return code;
+}
+
+// CONVERGED START
+// The cold start forks one process a case at the cycle in which both ends first reach data mode. Each case
+// then runs from the state that it would have reached by its own cold start, because that start is the same
+// for every case below, and writes its own log, coverage and exit code under its folder of +out.
+const char* const kConvergedCases[] = {
+    "link_reset_hard_master", "link_reset_hard_slave", "link_reset_soft_master", "link_reset_soft_slave",
+    "link_rx_backpressure",   "link_rate_change",      "link_impulse_burst",     "link_pam4",
+    "link_agc_step_master",   "link_agc_step_slave",
+};
+
+struct Branch {
+  std::string name;
+  std::function<bool(LinkTest&)> run;
+  pid_t pid = -1;
+};
+
+void write_text(const std::string& path, const std::string& text) {
+  std::ofstream out(path, std::ios::trunc);
+  out << text;
+}
+
+// Copies the first bytes of this process's standard output file, the cold start's log so far, into fd.
+void copy_log(off_t bytes, int fd) {
+  int in = open("/proc/self/fd/1", O_RDONLY);
+  if (in < 0) return;
+  char buffer[65536];
+  while (bytes > 0) {
+    ssize_t got = read(in, buffer, static_cast<size_t>(std::min<off_t>(bytes, sizeof(buffer))));
+    if (got <= 0) break;
+    if (write(fd, buffer, static_cast<size_t>(got)) != got) break;
+    bytes -= got;
+  }
+  close(in);
+}
+
+void fork_branches(LinkTest& test, Options& options, std::vector<Branch>& branches,
+                   std::chrono::steady_clock::time_point start) {
+  for (Branch& branch : branches) {
+    std::fflush(stdout);
+    std::fflush(stderr);
+    struct stat log_stat;
+    off_t log_bytes = fstat(1, &log_stat) == 0 && S_ISREG(log_stat.st_mode) ? log_stat.st_size : 0;
+    pid_t pid = fork();
+    if (pid < 0) {
+      test.bench.log("fork for " + branch.name + " failed");
+      continue;
+    }
+    if (pid > 0) {
+      branch.pid = pid;
+      continue;
+    }
+
+    // child
+    std::string dir = options.out_dir + "/" + branch.name;
+    int log = open((dir + "/sim.log").c_str(), O_WRONLY | O_CREAT | O_TRUNC, 0644);
+    if (log < 0) _exit(3);
+    copy_log(log_bytes, log);
+    dup2(log, 1);
+    dup2(log, 2);
+    close(log);
+    std::printf("test %s continues from the converged state of link_cold_start at master cycle %llu\n",
+                branch.name.c_str(), static_cast<unsigned long long>(test.bench.ends[0]->cycle));
+    options.test = branch.name;
+    test.resumed = true;
+    branch.run(test);
+    int code = finish(test, start, dir + "/coverage.dat");
+    _exit(code);
+  }
+}
+
+// Waits for every forked case and writes its exit code. A case that never started fails with a log that
+// says why.
+void wait_branches(const Options& options, std::vector<Branch>& branches) {
+  for (Branch& branch : branches) {
+    std::string dir = options.out_dir + "/" + branch.name;
+    int code = 1;
+    if (branch.pid < 0) {
+      write_text(dir + "/sim.log", "FAIL: " + branch.name +
+                                       " did not start, because the cold start did not reach data mode at both ends\n");
+    } else {
+      int status = 0;
+      if (waitpid(branch.pid, &status, 0) == branch.pid)
+        code = WIFEXITED(status) ? WEXITSTATUS(status) : 128 + (WIFSIGNALED(status) ? WTERMSIG(status) : 0);
+    }
+    write_text(dir + "/exit", std::to_string(code) + "\n");
+  }
+}
+
 }  // namespace
 
 int main(int argc, char** argv) {
@@ -853,6 +1011,12 @@ int main(int argc, char** argv) {
   bench_settings.xtalk_noise = options.noise;
   bench_settings.impulse_noise = options.impulse || options.test == "link_impulse_burst";
   bench_settings.impulse_schedule = options.test != "link_impulse_burst";
+  // The impulse case needs the burst model loaded without its schedule. This draws no noise sample until a
+  // burst starts, so the other cases run as they would without it.
+  if (!options.branches.empty()) {
+    bench_settings.impulse_noise = true;
+    bench_settings.impulse_schedule = false;
+  }
   bench_settings.crossed = options.test.rfind("link_crossed", 0) == 0;
   bench_settings.max_cycles = options.max_cycles;
   bench_settings.argc = argc;
@@ -927,33 +1091,30 @@ int main(int argc, char** argv) {
               options.mm_z ? ", tracking on M&M on z" : "");
 
   auto start = std::chrono::steady_clock::now();
-  found->second(test);
-  // a test that stopped inside its window still prints what it measured
-  if (test.measured && !test.reported) {
-    test.stop_measure();
-    test.report(false);
-    test.report_streams();
-  }
-  for (const Scoreboard& board : test.bench.board)
-    test.checks.expect(board.errors() == 0, board.name + ": " + std::to_string(board.errors()) +
-                                                " wrong beats without the suspect mark" +
-                                                (board.errors() > 0 ? ", first " + board.first_error : ""));
-  double seconds = std::chrono::duration<double>(std::chrono::steady_clock::now() - start).count();
-  uint64_t cycles = test.bench.total_cycles();
-#if VM_COVERAGE
-  test.bench.context.coveragep()->write();
-#endif
-  std::printf("result: %llu clock cycles of both ends in %.1f s, %.0f cycles a second\n",
-              static_cast<unsigned long long>(cycles), seconds, seconds > 0 ? cycles / seconds : 0.0);
 
-  if (test.bench.failed()) {
-    std::printf("FAIL: %s\n", test.bench.failure().c_str());
-    return 1;
+  // converged start of the listed cases
+  std::vector<Branch> branches;
+  for (const std::string& name : options.branches) {
+    bool known = false;
+    for (const char* converged : kConvergedCases) known = known || name == converged;
+    if (options.test != "link_cold_start" || !known || options.out_dir.empty()) {
+      std::printf("FAIL: %s cannot start from the converged state of %s\n", name.c_str(), options.test.c_str());
+      return 2;
+    }
+    branches.push_back({name, tests.at(name)});
   }
-  if (test.checks.failed > 0 || test.checks.count == 0) {
-    std::printf("FAIL: %d of %d checks failed\n", test.checks.failed, test.checks.count);
-    return 1;
+  if (!branches.empty()) {
+    test.on_converged = [&] {
+      fork_branches(test, options, branches, start);
+      if (!options.branch_only) return;
+      wait_branches(options, branches);
+      std::fflush(stdout);
+      _exit(0);
+    };
   }
-  std::printf("PASS: %d checks\n", test.checks.count);
-  return 0;
+
+  found->second(test);
+  int code = finish(test, start, "");
+  if (!branches.empty()) wait_branches(options, branches);
+  return code;
 }
