@@ -14,7 +14,7 @@ JOBS       ?= $(shell nproc)
 SRAM_MODELS := dv/sram/RM_IHPSG13_2P_512x32_c2_bm_bist.sv
 SRAM_MACROS := RM_IHPSG13_2P_512x32_c2_bm_bist
 
-.PHONY: all ci lint elab test mutants synth synth-unit pnr clean
+.PHONY: all ci ci-commands ci-coverage lint elab test mutants synth synth-unit pnr clean
 all: ci
 
 include tools/tools.mk
@@ -33,15 +33,18 @@ SLANG_LINT += -Wno-case-redundant-default  # a default arm under unique case sen
 
 lint:
 	@mkdir -p $(CHECKS)
-	@start=$$(date +%s); status=pass; \
+	@status=pass; \
 	$(VERILATOR_LINT) -f $(RTL_LIST) $(SRAM_MODELS) || status=fail; \
 	$(SLANG_LINT) -f $(RTL_LIST) $(SRAM_MODELS) || status=fail; \
 	echo $$status > $(CHECKS)/lint; \
-	echo "$$start $$(date +%s)" > $(CHECKS)/lint.time; \
 	echo "lint: $$status"; \
 	test $$status = pass
 
 # TESTS
+# The link cases that the cold start forks at data mode wait for its run, see dv/link/link.mk.
+LINK_FORKED = $(filter $(LINK_CONVERGED),$(TESTS))
+$(addprefix result-,$(LINK_FORKED)): result-link_cold_start
+
 test:
 	@rm -rf $(TEST_BUILD)/results
 	@mkdir -p $(TEST_BUILD)/results $(CHECKS)
@@ -49,8 +52,9 @@ test:
 	@sh dv/common/summary.sh $(TEST_BUILD)/results $(TESTS)
 
 result-%:
+	@mkdir -p $(TEST_BUILD)/results $(CHECKS)
 	@if sh dv/common/timed.sh $(CHECKS)/test-$*.time $(MAKE) --no-print-directory test-$* \
-	    > $(TEST_BUILD)/results/$*.log 2>&1; then \
+	    LINK_BRANCHES="$(LINK_FORKED)" > $(TEST_BUILD)/results/$*.log 2>&1; then \
 	  echo pass > $(TEST_BUILD)/results/$*; echo "test $*: pass"; \
 	else \
 	  echo fail > $(TEST_BUILD)/results/$*; echo "test $*: fail"; \
@@ -59,21 +63,49 @@ result-%:
 	@cp $(TEST_BUILD)/results/$* $(CHECKS)/test-$*
 
 # MUTANTS
+# mutant-ID runs one row of the table once its catching test has run.
+MUTANT_ROWS := $(shell awk -F '\t' 'NR > 1 && NF >= 7 { print $$1 "=" $$7 }' dv/mutants/mutants.tsv)
+MUTANT_ALL  := $(foreach row,$(MUTANT_ROWS),$(firstword $(subst =, ,$(row))))
+$(foreach row,$(MUTANT_ROWS),$(eval mutant-$(firstword $(subst =, ,$(row))): result-$(lastword $(subst =, ,$(row)))))
+
 mutants:
 	@mkdir -p $(CHECKS)
 	@bash dv/mutants/run.sh
+
+mutant-%:
+	@mkdir -p $(CHECKS) $(BUILD)/mutants
+	@MUTANT_IDS=$* MUTANT_JOBS=1 sh dv/common/timed.sh $(CHECKS)/mutant-$*.time bash dv/mutants/run.sh \
+	  > $(BUILD)/mutants/$*.log 2>&1; \
+	  grep -h "^$* " $(BUILD)/mutants/$*.log || tail -n 1 $(BUILD)/mutants/$*.log
 
 # CONTINUOUS INTEGRATION
 # timed-NAME runs make NAME and writes its start and end to $(CHECKS)/NAME.time.
 timed-%:
 	@sh dv/common/timed.sh $(CHECKS)/$*.time $(MAKE) --no-print-directory $*
 
+# Every check is one goal of a single make, so that the job slots go wherever work is ready. Goals start in the
+# order given, so the longest chains come first: the link harness build, the cold start and the cases it forks,
+# and the proofs that take minutes. The coverage report waits for every test.
+CI_FIRST  := result-link_cold_start result-link_ppm_plus result-link_ppm_minus result-link_crossed_pair
+CI_FIRST  += formal-seq_pair formal-seq_cover_slave
+CI_CHECKS := lint elab $(addprefix test-,$(TESTS)) $(addprefix formal-,$(FORMAL_PROOFS))
+CI_CHECKS += $(addprefix mutant-,$(MUTANT_ALL)) coverage
+
 ci:
-	@rm -rf $(CHECKS)
-	@$(MAKE) --no-print-directory -k lint timed-elab test formal || true
-	@$(MAKE) --no-print-directory timed-coverage-report || true
-	@$(MAKE) --no-print-directory timed-mutants || true
-	@sh dv/common/summary.sh $(CHECKS) lint elab $(addprefix test-,$(TESTS))
+	@rm -rf $(CHECKS) $(TEST_BUILD)/results $(FORMAL_DIR)/results
+	@mkdir -p $(CHECKS) $(TEST_BUILD)/results $(FORMAL_DIR)/results $(BUILD)/mutants
+	@$(MAKE) --no-print-directory -k LINK_BUILD_JOBS=$(JOBS) $(CI_FIRST) timed-lint timed-elab $(addprefix result-,$(TESTS)) \
+	  $(addprefix formal-,$(FORMAL_PROOFS)) $(addprefix mutant-,$(MUTANT_ALL)) ci-coverage || true
+	@sh dv/common/summary.sh $(CHECKS) $(CI_CHECKS)
+
+# Commands that make ci runs besides the system's own, for .ci/run to check
+CI_COMMANDS += verilator verilator_coverage slang sby yosys yosys-abc yices-smt2 eqy
+
+ci-commands:
+	@echo $(CI_COMMANDS)
+
+ci-coverage: $(addprefix result-,$(TESTS))
+	@sh dv/common/timed.sh $(CHECKS)/coverage.time $(MAKE) --no-print-directory coverage-report
 
 clean:
 	rm -rf $(BUILD)

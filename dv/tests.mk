@@ -92,3 +92,12 @@ TESTS += regs_apply
 TESTS += regs_sat
 TESTS += regs_soft_reset
 include dv/regs/regs.mk
+
+# SCHEDULING
+# A shared harness is built once by the make that runs the tests, before any of its tests takes a job slot, so
+# that no slot waits on another test's build lock. The test's own build step then finds it up to date.
+$(addprefix result-,$(filter $(LINK_TESTS),$(TESTS))): link-build link-model
+$(addprefix result-,$(filter $(EC_TESTS),$(TESTS))): ec-build
+$(addprefix result-,$(filter $(DFE_TESTS),$(TESTS))): dfe-build
+$(addprefix result-,$(filter $(REGS_TESTS),$(TESTS))): regs-build
+$(addprefix result-,$(filter $(REPLAY_TESTS),$(TESTS))): replay-build replay-model

@@ -38,29 +38,32 @@ done
 echo "$known_failed failing checks are known issues"
 
 # WALL TIMES
-# A NAME.time file holds one line "start end" a run. Only checks with their own
-# verdict file count towards the mean number of checks running at once.
+# A NAME.time file holds one line a run: start and end in seconds since the
+# epoch and, where known, the processor seconds used. Only checks with their
+# own verdict file count towards the mean number of checks running at once.
 if ls "$dir"/*.time > /dev/null 2>&1; then
   for file in "$dir"/*.time; do
     name=$(basename "$file" .time)
     counted=no
     [ -f "$dir/$name" ] && counted=yes
     awk -v name="$name" -v counted=$counted '
-      NF == 2 { runs++; total += $2 - $1; if (!first || $1 < first) first = $1; if ($2 > last) last = $2 }
-      END { if (runs) print name, runs, total, first, last, counted }' "$file"
+      NF >= 2 { runs++; total += $2 - $1; cpu += $3; if (NF < 3) cpu_known = "no"
+                if (!first || $1 < first) first = $1; if ($2 > last) last = $2 }
+      END { if (runs) print name, runs, total, first, last, counted, cpu_known == "no" ? "-" : int(cpu + 0.5) }' "$file"
   done | sort -k3,3nr | awk '
     { rows[NR] = $0; if (!start || $4 < start) start = $4; if ($5 > end) end = $5
-      if ($6 == "yes") busy += $3 }
+      if ($6 == "yes") { busy += $3; if ($7 != "-") cpu += $7 } }
     END {
-      print "wall time of each step, longest first (seconds, and start after the first step):"
+      print "wall time of each step, longest first (wall and processor seconds, start after the first step):"
       for (i = 1; i <= NR; i++) {
         split(rows[i], f, " ")
         extra = f[2] > 1 ? sprintf(" over %d runs", f[2]) : ""
-        printf "  %-32s %6d  +%d%s\n", f[1], f[3], f[4] - start, extra
+        printf "  %-32s %6d %6s  +%d%s\n", f[1], f[3], f[7], f[4] - start, extra
       }
       span = end - start
-      printf "%d s from the first step to the last, %d check-seconds, %.1f checks running on average\n", \
-        span, busy, span > 0 ? busy / span : 0
+      mean = span > 0 ? busy / span : 0
+      printf "%d s from the first step to the last, %d check-seconds, %.1f checks running on average\n", span, busy, mean
+      printf "%d processor seconds in the checks\n", cpu
     }'
 fi
 echo "$passed passed, $failed failed"

@@ -31,7 +31,7 @@ header=$(head -n 1 "$table")
 
 # Rows to run, every row unless MUTANT_IDS names some
 if [ -n "${MUTANT_IDS:-}" ]; then
-  selected=$work/selected.tsv
+  selected=$work/selected-$(echo $MUTANT_IDS | tr ' ' '-').tsv
   head -n 1 "$table" > "$selected"
   for id in $MUTANT_IDS; do
     awk -F '\t' -v id="$id" '$1 == id' "$table" | grep . >> "$selected" || fail_all "no row $id in $table"
@@ -53,7 +53,10 @@ waived=$(tail -n +2 "$waivers" 2>/dev/null | grep -c .)
 
 # BASELINES
 # Every catching test must pass on the unchanged RTL first. Tests that the
-# test step has not passed in this build folder are run here, together.
+# test step has not passed in this build folder are run here, together. Each
+# run keeps its verdicts in a folder of its own, because make ci runs one row
+# a run, several at once.
+baselines=$(mktemp -d "$work/baselines.XXXXXX")
 tests=$(tail -n +2 "$table" | cut -f 7 | sort -u)
 pending=()
 for test in $tests; do
@@ -61,25 +64,24 @@ for test in $tests; do
 done
 if [ ${#pending[@]} -gt 0 ]; then
   sh dv/common/timed.sh "$checks/mutant-baselines.time" \
-    make --no-print-directory -k -j "$jobs" "${pending[@]}" > "$work/baseline.log" 2>&1
+    make --no-print-directory -k -j "$jobs" "${pending[@]}" > "$baselines/run.log" 2>&1
 fi
 for test in $tests; do
   if [ "$(cat "$test_build/$test/status" 2>/dev/null)" = pass ]; then
-    echo pass > "$work/baseline-$test"
+    echo pass > "$baselines/$test"
   else
-    echo "mutants: baseline of test $test does not pass, see $work/baseline.log"
-    echo fail > "$work/baseline-$test"
+    echo "mutants: baseline of test $test does not pass, see $baselines/run.log"
+    echo fail > "$baselines/$test"
   fi
 done
 
 # ONE MUTANT
 run_one() {
   local id=$1 file=$2 line=$3 old=$4 new=$5 kind=$6 test=$7
-  local dir=$work/$id verdict start
-  start=$(date +%s)
+  local dir=$work/$id verdict
   rm -rf "$dir"
   mkdir -p "$dir"
-  if [ "$(cat "$work/baseline-$test")" != pass ]; then
+  if [ "$(cat "$baselines/$test")" != pass ]; then
     verdict="not run, baseline fails"
   else
     cp -r rtl "$dir/rtl"
@@ -111,12 +113,11 @@ run_one() {
     fi
   fi
   echo "$status" > "$checks/mutant-$id"
-  echo "$start $(date +%s)" > "$checks/mutant-$id.time"
   echo "$verdict" > "$dir/verdict"
   echo "$id $file:$line $kind $test: $verdict"
 }
 export -f run_one
-export work checks waivers
+export work checks waivers baselines
 
 tail -n +2 "$table" | grep . | tr '\t' '\037' \
   | xargs -d '\n' -P "$jobs" -I {} bash -c 'IFS=$'"'"'\037'"'"' read -r -a f <<< "$1"; run_one "${f[@]}"' _ {}
