@@ -30,7 +30,9 @@ LINK_ARGS_link_crossed_pam32 = +loop=$(LINK_SHORT_LOOP)
 LINK_INCLUDES = -I$(CURDIR)/dv/link -I$(CURDIR)/dv/tlm -I$(CURDIR)/sw
 LINK_FLAGS    = -CFLAGS "-std=c++17 -O2 $(LINK_INCLUDES)" --build-jobs $(LINK_BUILD_JOBS)
 
-# Every link test waits for this build, so make ci gives it as many compile jobs as it has slots.
+# Every link test waits for this build, so make ci gives it as many compile jobs as it has slots. The
+# simulator leaves the job count to a calling make's job server and would then compile one file at a
+# time while the other slots are taken, so the build runs without the caller's MAKEFLAGS.
 LINK_BUILD_JOBS ?= $(BUILD_JOBS)
 
 .PHONY: link-build link-model link-fast-build link-speed link-targets
@@ -47,7 +49,7 @@ link-build:
 	@flock $(LINK_DIR)/build.lock sh -c '\
 	  sed -E "s#(^|[[:space:]+])rtl/#\1$(RTL_DIR)/#g" $(RTL_DIR)/gdf.f > $(LINK_DIR)/rtl.f.new && \
 	  { cmp -s $(LINK_DIR)/rtl.f.new $(LINK_DIR)/rtl.f || mv $(LINK_DIR)/rtl.f.new $(LINK_DIR)/rtl.f; } && \
-	  sh dv/common/timed.sh $(abspath $(CHECKS))/build-link.time $(SIM_HARNESS_BUILD_$(SIM))' || { \
+	  MAKEFLAGS= sh dv/common/timed.sh $(abspath $(CHECKS))/build-link.time $(SIM_HARNESS_BUILD_$(SIM))' || { \
 	  echo "link harness: build failed, see $(LINK_DIR)/build.log"; tail -n 20 $(LINK_DIR)/build.log; exit 1; }
 
 # Loop, noise and receiver models, rate steps 0 and 1 (4 and 3 MBd)
