@@ -95,8 +95,9 @@ include dv/regs/regs.mk
 
 # SCHEDULING
 # A shared harness is built once by the make that runs the tests, before any of its tests takes a job slot, so
-# that no slot waits on another test's build lock. The test's own build step then finds it up to date.
-$(addprefix result-,$(filter $(LINK_TESTS),$(TESTS))): link-build link-model
+# that no slot waits on another test's build lock. The test's own build step then finds it up to date. Make
+# starts a goal that waited on a prerequisite only after it has started every goal that did not wait, so the
+# link tests, which are the longest chain, have no such prerequisite and wait on the build lock instead.
 $(addprefix result-,$(filter $(EC_TESTS),$(TESTS))): ec-build
 $(addprefix result-,$(filter $(DFE_TESTS),$(TESTS))): dfe-build
 $(addprefix result-,$(filter $(REGS_TESTS),$(TESTS))): regs-build
