@@ -28,7 +28,7 @@ Missed targets
 * Mean sampling phase against the model's MMSE-optimal phase on loop 1: -6.6/128 UI at the master and -5.1/128 UI at the slave over 100,000 symbols, against 2/128 over 500,000 symbols, with an RMS jitter of 1.2 and 0.4/128 UI. The 500,000-symbol run of ``make link-targets`` was not run on this design.
 * The Mueller and Mueller drift printed by ``make link-targets`` was last measured before the receive-alone handover (-23.0 and -17.2/128 UI over 500,000 symbols).
 * Whole block synthesis with the step taps (``make synth``): 183,715 cells, and the synthesis tool's estimate of the layout misses the 10.42 ns clock by 1.19 ns (worst slack -2.86 ns by ideal clocks) on the path from the last coefficient slot of a canceller lane through its shift-add product to ``o_product``. The layout of ``gdf_ec`` alone met both corners with 1.137 ns of setup slack at the slow corner after the flow's repair, so the product stage was not split in this round. Splitting it moves the canceller's residual by a clock, which the specification, the model and the sum stage must follow.
-* The CI run takes 2,520 s for ``make ci`` on this 8-core machine against the half hour it aims at.
+* The CI run took 2,520 s for ``make ci`` on this 8-core machine against the half hour it aims at, before ten link cases were forked from the cold start. It has not been timed to its end since, because the machine was loaded to between 25 and 42 by other work, and under that load checks with wall-clock limits time out (the CI notes give the figures).
 
 Design weaknesses
 -----------------

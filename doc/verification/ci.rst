@@ -1,0 +1,129 @@
+Continuous integration
+======================
+
+``make ci`` runs every check of the block as one goal of a single make, on as many job slots as the machine has cores (``.ci/run`` gives ``-j`` the core count).
+The checks are lint, elaboration, every test of ``dv/tests.mk``, the formal proofs, the mutants and the coverage report.
+Each check writes its verdict to ``build/checks/NAME`` and its start, end and processor seconds to ``build/checks/NAME.time``.
+``dv/common/summary.sh`` counts the verdicts and lists the wall and processor time of every check, build and forked link case, longest first, with its start after the first check.
+It closes with the number of checks running at once on average, which is their summed wall time over the run's span, and their processor seconds in all.
+``.ci/run`` installs what the checks need and closes with the line ``N passed, N failed``.
+
+Schedule
+--------
+
+Make starts the goals in the order given as slots come free, and a goal waits only for its own prerequisites.
+Note that make starts a goal whose prerequisite was still running only after it has started every goal that did not wait, so the order below is kept by locks rather than by prerequisites where it matters.
+
+* The cold start link test and the three link tests with a cold start of their own (the two crystal offset tests and the crossed pair) come first, with the two proofs that take longest (``seq_pair`` and ``seq_cover_slave``). The first of the link tests builds the link harness, and the other three wait on its lock.
+* The cold start's run forks the link cases that start from data mode (see below). Each of those cases waits for the cold start's run and then only reads its own result.
+* The echo canceller, equalizer, register and replay harnesses are built once each as prerequisites of their tests, so that none of their tests holds a slot while another builds.
+* Each mutant is a goal of its own that waits only for its catching test, so the mutants run beside the link tests instead of after every other check. A mutant runs its catching test alone, on its own copy of the RTL.
+* The coverage report waits for every test.
+
+The link harness build uses as many compile jobs as make has slots (``LINK_BUILD_JOBS``), because every link test waits for it.
+The simulator leaves its compile jobs to a calling make's job server when there is one, and then compiled one file at a time while the other slots were taken, so the link harness is built without the caller's ``MAKEFLAGS``.
+The other builds keep two jobs each (``BUILD_JOBS``).
+Verilator's threads do not pay for the link harness (see the throughput section of the link notes), so every simulation runs on one thread.
+
+Converged start
+---------------
+
+Ten of the fourteen link tests begin where both ends first reach data mode from cold start on reference loop 1, with the same crystals, seed and register settings.
+Their state at that cycle is the same for all ten, so the run of ``link_cold_start`` forks one process a case at that cycle, and each case then runs from the state of both ends, the loop model and the harness that its own cold start would have reached.
+The activation (about 153,000 symbols, 7.3 million clock cycles of both ends) is thus simulated once instead of eleven times.
+The cases are the four reset tests, receive backpressure, rate change, impulse burst, PAM-4 and the two AGC steps.
+The cold start, the crystal offset tests and the crossed pair run from reset as before, because their set-up differs or, for the cold start, because its activation is under test.
+
+* A forked case first checks that ``o_link_up`` is high at both ends, and it keeps every check of its cold start, so its check count and verdict are those of the test run alone.
+* Its log begins with the cold start's log up to the fork, and it writes its own coverage file, so the coverage report merges it as before.
+* The burst model is loaded without its schedule in the forked run, which the impulse case needs. It draws no noise sample until a burst starts, so the other cases see the same noise as before.
+* A case whose cold start does not reach data mode fails with a log that says so, and a case whose process does not end in time fails as a time-out.
+* ``make test-NAME`` for one of these cases alone forks it from a cold start of its own, which ends with the case.
+
+We use the operating system's copy of the process instead of the simulator's save and restore, because the harness holds callbacks, random engines and queues that a saved file would have to follow field by field. The copy takes all of it, so a case cannot start from a state that differs from its own cold start.
+
+Wall time
+---------
+
+We could not time a whole ``make ci`` on this machine, because seven other engineers kept its load between 25 and 42 on 8 cores while we measured, so every figure below is pessimistic.
+Under that load a check got 5 to 15% of a core, builds took ten times their processor time, and checks with wall-clock limits failed that pass on a quieter machine (the ``stream_rx`` and ``stream_tx`` proofs at 900 s, ``seq_cover_slave`` at 1,800 s, and ``tlm_ted_bounds`` and ``tlm_tloop`` at 300 s).
+The summary therefore gives each check's processor seconds beside its wall time, and we judge the schedule by the link harness's simulated clock cycles, which do not depend on the load.
+The last run that finished gave 2,520 s for ``make ci`` before these changes.
+
+The run before these changes was stopped after 1,366 s, with these findings:
+
+* The link harness build took 1,357 s. Its compile ran one file at a time, because the simulator leaves its job count to the calling make's job server and the slots were taken.
+* During the build 13 link tests held 7 of the 8 slots while they waited on its lock, so only lint, elaboration, ``ram_2p`` and the proofs ran, 2.8 checks at once on average.
+* The 14 link tests then ran 7 at a time, and every unit test, the coverage report and all 30 mutants (4 at a time) waited behind them.
+* A link test got 142 processor seconds in 1,006 s, and simulated 23,000 clock cycles of both ends a processor second.
+
+The link tests simulate these clock cycles of both ends, from the tests' own lengths and the activation of about 153,000 symbols.
+
+.. list-table::
+   :header-rows: 1
+
+   * - test
+     - millions of cycles, from reset
+     - millions of cycles, forked
+   * - link_cold_start
+     - 12.6
+     - 12.6
+   * - link_reset_hard_master, link_reset_hard_slave, link_reset_soft_slave
+     - 15.3 each
+     - 8.0 each
+   * - link_reset_soft_master (retrains to its 300,000-symbol budget)
+     - 22.0
+     - 14.7
+   * - link_rate_change
+     - 17.6
+     - 10.3
+   * - link_pam4
+     - 10.2
+     - 2.9
+   * - link_agc_step_master, link_agc_step_slave
+     - 9.7 each
+     - 2.4 each
+   * - link_rx_backpressure, link_impulse_burst
+     - 7.8 each
+     - 0.5 each
+   * - link_crossed_pair
+     - 8.8
+     - 8.8
+   * - link_ppm_plus, link_ppm_minus
+     - 12.6 each
+     - 12.6 each
+   * - all 14
+     - 177
+     - 104
+
+The changes save the following.
+
+.. list-table::
+   :header-rows: 1
+
+   * - change
+     - saving
+   * - converged start of ten link cases
+     - 73 of the 177 million cycles, about 3,200 processor seconds at 23,000 cycles a second, and the longest link chain falls from the harness build and two rounds of 7 tests (about 35 million cycles) to the build, one activation and the master's soft reset (22 million cycles, about 960 processor seconds)
+   * - link harness built outside the job server with one compile job a slot
+     - its 307 processor seconds spread over 8 compile jobs instead of one
+   * - only the four link tests that build or need the harness wait on its lock
+     - 9 of the 13 slots that waited through the build now run unit tests and proofs
+   * - a mutant runs as soon as its catching test has run
+     - the mutant stage, which ran after every other check, now runs beside the link tests (``m01`` with its catching test took 163 processor seconds)
+   * - every check in one make
+     - proofs, unit tests and mutants fill the slots while the link tests run, and the coverage report waits only for the tests
+
+On 8 free cores the run cannot take less than its longest chain, which is the link harness build followed by about 22 million cycles (the activation and the master's soft reset).
+At the 37,000 to 90,000 cycles a second of a quiet machine that chain is 250 to 600 s after the build, and at the 23,000 of the loaded one it is about 960 s.
+The link tests need about 4,500 processor seconds in all at the loaded rate, against 7,700 before.
+The largest file of the harness build, the simulator's start-up code, took 70 processor seconds at ``-O2`` and 4 at ``-O0``, so compiling that code without optimization would shorten the build further. We have not done so.
+
+Weaknesses
+----------
+
+* The forked cases run as one make job, so during the link tests the machine carries up to ten more simulations than make counts. The total work is lower, but the other checks then get a smaller share of the cores.
+* The longest chain is the link harness build, the activation and the master's soft reset, which fails and runs to its 300,000-symbol budget. Only a faster harness or a passing soft reset shortens it.
+* Tests and proofs have wall-clock limits, so a loaded machine fails checks that would pass. Their cycle watchdogs and proof depths bound them already.
+* The other harnesses that are built inside a make (echo canceller, equalizer, registers and replay) still leave their compile jobs to the job server.
+* The run's processor time counts only processes that were waited for, so a check ended by its time limit shows less than it used.

@@ -52,9 +52,9 @@ These failures and every missed target are listed in `doc/known_issues.rst`, and
 | unit layouts, slow and fast corners | no negative slack, no DRC | every unit met (see `doc/physical.rst`); the canceller with its step taps met with 1.137 ns of setup slack at the slow corner | `make pnr UNIT=...` |
 | register file line and branch coverage, register tests alone | 90% | 100% of 241 lines and 53 branches | `make coverage-report` after the `regs_*` tests |
 | link harness throughput, two ends, on a loaded machine | | 14,000 to 22,000 cycles a second with coverage, 37,000 to 43,000 without (see `doc/verification/link.rst`) | `make link-speed` |
-| CI run on this 8-core machine, fresh clone | half an hour | 2,520 s for `make ci` (94 checks pass, 10 failing checks are known issues) | `.ci/run` |
+| CI run on this 8-core machine, fresh clone | half an hour | 2,520 s for `make ci` before the converged start of the link cases, not timed since on the loaded machine (see `doc/verification/ci.rst`) | `.ci/run` |
 
-The layout, equivalence and gate-level figures are in `doc/physical.rst`, the proofs and coverage in `doc/verification/formal.rst`, the register tests in `doc/verification/registers.rst`, the mutant table in `doc/verification/mutants.rst`, and the loop model and the double-precision bounds in `doc/verification/channel.rst`.
+The schedule and timing of the CI run are in `doc/verification/ci.rst`. The layout, equivalence and gate-level figures are in `doc/physical.rst`, the proofs and coverage in `doc/verification/formal.rst`, the register tests in `doc/verification/registers.rst`, the mutant table in `doc/verification/mutants.rst`, and the loop model and the double-precision bounds in `doc/verification/channel.rst`.
 
 ## Building and testing
 
