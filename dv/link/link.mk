@@ -119,7 +119,7 @@ test-$(1): build-$(1)
 	@mkdir -p $(TEST_BUILD)/$(1)
 	@$$(if $$(filter $(1),$$(LINK_BRANCHES)),,$$(MAKE) --no-print-directory link-branch LINK_BRANCH=$(1))
 	@mkdir -p $(CHECKS)
-	@started=$$$$(cat $$(if $$(filter $(1),$$(LINK_BRANCHES)),$(TEST_BUILD)/link_cold_start,$(TEST_BUILD)/$(1))/started); \
+	@started=$$$$(cat $$(if $$(filter $(1),$$(LINK_BRANCHES)),$(TEST_BUILD)/link_cold_start,$(TEST_BUILD)/$(1))/started 2>/dev/null); \
 	  ended=$$$$(stat -c %Y $(TEST_BUILD)/$(1)/sim.log 2>/dev/null); \
 	  [ -z "$$$$started" ] || [ -z "$$$$ended" ] || echo "$$$$started $$$$ended" > $(CHECKS)/case-$(1).time
 	@sh dv/common/judge_test.sh $(1) $(TEST_BUILD)/$(1) "$$$$(cat $(TEST_BUILD)/$(1)/exit 2>/dev/null || echo none)"
