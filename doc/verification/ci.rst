@@ -45,7 +45,7 @@ We use the operating system's copy of the process instead of the simulator's sav
 Wall time
 ---------
 
-We could not time a whole ``make ci`` on this machine, because seven other engineers kept its load between 25 and 42 on 8 cores while we measured, so every figure below is pessimistic.
+We could not time a whole ``make ci`` on this machine, because other work kept its load between 25 and 42 on 8 cores while we measured, so every figure below is pessimistic.
 Under that load a check got 5 to 15% of a core, builds took ten times their processor time, and checks with wall-clock limits failed that pass on a quieter machine (the ``stream_rx`` and ``stream_tx`` proofs at 900 s, ``seq_cover_slave`` at 1,800 s, and ``tlm_ted_bounds`` and ``tlm_tloop`` at 300 s).
 The summary therefore gives each check's processor seconds beside its wall time, and we judge the schedule by the link harness's simulated clock cycles, which do not depend on the load.
 The last run that finished gave 2,520 s for ``make ci`` before these changes.
@@ -54,8 +54,8 @@ The run before these changes was stopped after 1,366 s, with these findings:
 
 * The link harness build took 1,357 s. Its compile ran one file at a time, because the simulator leaves its job count to the calling make's job server and the slots were taken.
 * During the build 13 link tests held 7 of the 8 slots while they waited on its lock, so only lint, elaboration, ``ram_2p`` and the proofs ran, 2.8 checks at once on average.
-* The 14 link tests then ran 7 at a time, and every unit test, the coverage report and all 30 mutants (4 at a time) waited behind them.
-* A link test got 142 processor seconds in 1,006 s, and simulated 23,000 clock cycles of both ends a processor second.
+* In that schedule the 14 link tests run 7 at a time, and every unit test, the coverage report and all 30 mutants (4 at a time) wait behind them.
+* A link test got 142 processor seconds in 1,006 s and simulated about 23,000 clock cycles of both ends a processor second.
 
 The link tests simulate these clock cycles of both ends, from the tests' own lengths and the activation of about 153,000 symbols.
 
