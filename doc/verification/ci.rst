@@ -40,6 +40,24 @@ The cold start, the crystal offset tests and the crossed pair run from reset as 
 * A case whose cold start does not reach data mode fails with a log that says so, and a case whose process does not end in time fails as a time-out.
 * ``make test-NAME`` for one of these cases alone forks it from a cold start of its own, which ends with the case.
 
+Three cases forked from one cold start at master cycle 3,667,035 (both ends in data mode at 152,792 and 152,738 symbols) gave the results below, and the AGC step failed exactly as its cold-start run in the known issues does.
+
+.. list-table::
+   :header-rows: 1
+
+   * - case
+     - result
+     - clock cycles of both ends, with the activation
+   * - link_rx_backpressure
+     - pass, 25 checks
+     - 7,813,914
+   * - link_impulse_burst
+     - pass, 23 checks, the burst recovered in data mode with 743 beats marked suspect
+     - 7,813,903
+   * - link_agc_step_master
+     - fail, 8 of 27 checks, the master retrains with the burst cause (6) at 165,000 symbols
+     - 9,733,850
+
 We use the operating system's copy of the process instead of the simulator's save and restore, because the harness holds callbacks, random engines and queues that a saved file would have to follow field by field. The copy takes all of it, so a case cannot start from a state that differs from its own cold start.
 
 Wall time
