@@ -1150,7 +1150,7 @@ The configuration path names the field of ``cfg_t`` that the register drives.
    * - CFG_BURST_LIMIT
      - 19:0
      - VALUE
-     - 0x7D0
+     - 0xFA0
      - symbols (``cfg.mon.burst_limit``)
    * - CFG_SEQ
      - 0

@@ -57,6 +57,7 @@ TESTS += dfe_spacing
 TESTS += dfe_spacing_unit
 TESTS += dfe_reset
 TESTS += dfe_random
+TESTS += dfe_gain_release
 include dv/dfe/dfe.mk
 
 TESTS += dfe_parts_reset

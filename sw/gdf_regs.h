@@ -448,7 +448,7 @@
 
 /* CFG_BURST_LIMIT: decisions of one burst that make the sequencer retrain (RW) */
 #define GDF_CFG_BURST_LIMIT_OFFSET 0x184u
-#define GDF_CFG_BURST_LIMIT_RESET 0x000007D0u
+#define GDF_CFG_BURST_LIMIT_RESET 0x00000FA0u
 #define GDF_CFG_BURST_LIMIT_VALUE_SHIFT 0u
 #define GDF_CFG_BURST_LIMIT_VALUE_MASK 0x000FFFFFu
 

@@ -285,7 +285,7 @@ REGS = [
         f("LEVEL", 0, 16, 0x0400, "residual mean square threshold, 2^-4 ADC LSB^2", "mon.los_level"),
         f("TIME", 16, 16, 1000, "symbols below the threshold", "mon.los_time"),
     ]),
-    timer("CFG_BURST_LIMIT", 0x184, "mon.burst_limit", 2000, "decisions of one burst that make the sequencer retrain"),
+    timer("CFG_BURST_LIMIT", 0x184, "mon.burst_limit", 4000, "decisions of one burst that make the sequencer retrain"),
     Reg("CFG_SEQ", 0x188, "RW", "sequencer options", [
         f("TRACK_MM_Z", 0, 1, 0, "tracking stays on M&M on z instead of the equalizer detector", "seq.track_mm_z"),
     ]),

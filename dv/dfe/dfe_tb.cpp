@@ -82,6 +82,7 @@ class DfeBench {
   Cfg cfg;
   Mode mode;
   bool freeze = false;
+  bool g_release = false;
   bool snap_hold = false;
   int norm_shift = 4;
   Channel channel;
@@ -161,7 +162,7 @@ class DfeBench {
       if (in.slice_switch) model_.slice_switch(cycle_, in.switch_idx, applied_.common.data_const);
       if (in.res) {
         DfeModel::Start start = model_.residual(cycle_, in.residual, residuals_ & 0xff, norm_shift,
-                                                mode, applied_, freeze, snap_hold);
+                                                mode, applied_, freeze, snap_hold, g_release);
         satx_queue_.push_back({cycle_ + 1, start.sat_x});
         if (start.decides) decision_queue_.push_back(cycle_ + kDfeDecLatency);
         last_res_ = cycle_;
@@ -178,6 +179,7 @@ class DfeBench {
     dut_->i_res_idx = residuals_in_ & 0xff;
     dut_->i_norm_shift = norm_shift;
     dut_->i_freeze = freeze;
+    dut_->i_g_release = g_release;
     dut_->i_snap_hold = snap_hold;
     dut_->i_slice_switch = in.slice_switch;
     dut_->i_slice_switch_idx = in.switch_idx & 0xff;
@@ -700,6 +702,7 @@ void dfe_random(DfeBench& bench) {
     bench.tx_const = pick(rng) < 70 ? kPam2 : std::uniform_int_distribution<int>(1, 4)(rng);
     for (int i = 0; i < 100; ++i) {
       bench.freeze = pick(rng) < 5;
+      bench.g_release = pick(rng) < 5;
       bench.snap_hold = pick(rng) < 5;
       if (pick(rng) < 3) {
         bench.impulse = std::uniform_int_distribution<int>(-60000, 60000)(rng);
@@ -715,7 +718,59 @@ void dfe_random(DfeBench& bench) {
     if (pick(rng) < 5) bench.reset();
   }
   bench.freeze = false;
+  bench.g_release = false;
   bench.snap_hold = false;
+}
+
+// A 3 dB level step during a burst freeze: only a released g may move, at the gear-0 step and on
+// large errors, while the FFE and FBF keep their values.
+void dfe_gain_release(DfeBench& bench) {
+  bench.channel.noise = 8.0;
+  train(bench, 9000);
+  bench.mode.dfe_gear = 3;
+  bench.mode.burst_arm = 1;
+  bench.cfg.dfe.err_large = 0x0800;  // 4 levels, so that the step's errors are large
+  bench.stage();
+  bench.run(200);
+  const int64_t g_before = bench.model().g_visible();
+  const int64_t cm1_before = bench.model().c_visible(1);
+  const int64_t b1_before = bench.model().b_visible(1);
+
+  constexpr double kStep = 1.4125;
+  bench.overdrive = kStep;
+  bench.freeze = true;
+  bench.run(400);
+  bench.checks.equal(bench.model().g_visible(), g_before, "g held by the freeze after the level step");
+
+  bench.g_release = true;
+  bench.run(4000);
+  bench.g_release = false;
+  bench.run(50);
+  bench.freeze = false;
+  const double ratio = static_cast<double>(bench.model().g_visible()) / static_cast<double>(g_before);
+  std::printf("result: g ratio %.4f after the release against %.4f\n", ratio, 1.0 / kStep);
+  bench.checks.expect(std::fabs(ratio * kStep - 1.0) < 0.05,
+                      "released g follows the step, g ratio " + fixed(ratio) + " against " + fixed(1.0 / kStep));
+  bench.checks.equal(bench.model().c_visible(1), cm1_before, "c[-1] held through the release");
+  bench.checks.equal(bench.model().b_visible(1), b1_before, "b[1] held through the release");
+  bench.checks.equal(bench.quality(50).errors, 0, "decision errors after the release");
+
+  // Snapshot hold still stops a released g
+  bench.g_release = true;
+  bench.freeze = true;
+  bench.overdrive = 1.0;
+  bench.snap_hold = true;
+  const int64_t g_held = bench.model().g_visible();
+  bench.run(300);
+  bench.checks.equal(bench.model().g_visible(), g_held, "released g held by the snapshot hold");
+  bench.snap_hold = false;
+  bench.run(4000);
+  bench.checks.expect(std::fabs(static_cast<double>(bench.model().g_visible()) / g_before - 1.0) < 0.05,
+                      "released g returns after the step down");
+  bench.g_release = false;
+  bench.freeze = false;
+  bench.run(200);
+  bench.checks.equal(bench.quality(150).errors, 0, "decision errors after the step down");
 }
 
 }  // namespace
@@ -735,6 +790,7 @@ int main(int argc, char** argv) {
       {"dfe_norm", dfe_norm},         {"dfe_spacing", dfe_spacing},   {"dfe_reset", dfe_reset},
       {"dfe_spacing_unit", dfe_spacing_unit},
       {"dfe_random", dfe_random},
+      {"dfe_gain_release", dfe_gain_release},
   };
   auto found = tests.find(options.test);
   if (found == tests.end()) {

@@ -50,7 +50,8 @@ DfeDecision DfeModel::take() {
 }
 
 DfeModel::Start DfeModel::residual(int64_t cycle, int64_t r, int idx, int norm_shift,
-                                   const Mode& mode, const Cfg& cfg, bool freeze, bool snap_hold) {
+                                   const Mode& mode, const Cfg& cfg, bool freeze, bool snap_hold,
+                                   bool g_release) {
   if (pending_) slice();
   DfeDecision out;
   Start start;
@@ -86,7 +87,8 @@ DfeModel::Start DfeModel::residual(int64_t cycle, int64_t r, int idx, int norm_s
         prev_decided_ && !freeze && !snap_hold && !(mode.burst_arm && prev_large_);
     out.ffe_update = allowed && mode.ffe_adapt;
     out.fbf_update = allowed && mode.fbf_adapt;
-    out.g_update = allowed && mode.g_adapt;
+    const bool released = prev_decided_ && !snap_hold && g_release;
+    out.g_update = (allowed || released) && mode.g_adapt;
     const int s = sign(prev_err_);
     const int gear = mode.dfe_gear;
     const int leak_shift = cfg.dfe.leak_shift;
@@ -102,7 +104,7 @@ DfeModel::Start DfeModel::residual(int64_t cycle, int64_t r, int idx, int norm_s
       }
     }
     if (out.g_update) {
-      int64_t step = asr(prev_u_, cfg.dfe.g_mu_shift[gear]);
+      int64_t step = asr(prev_u_, cfg.dfe.g_mu_shift[g_release ? 0 : gear]);
       int64_t leak = out.leak ? asr(g_, leak_shift) : 0;
       g_ = clamp(g_ + s * step - leak, 0, kGainHigh, out.sat_g);
     }

@@ -77,6 +77,7 @@ InstanceOut InstanceModel::clock(const InstanceIn& in) {
   const Cfg& cfg = in.cfg;
   const Mode& mode = closed_loop_ ? seq_out_.mode : in.mode;
   const bool freeze = closed_loop_ ? mon_out_.burst_active : in.freeze;
+  const bool g_release = closed_loop_ ? mon_out_.g_release : in.g_release;
   const bool snap_hold = closed_loop_ ? mon_out_.snap_hold : in.snap_hold;
   const bool slice_switch = closed_loop_ ? seq_out_.slice_switch : in.slice_switch;
   const int slice_switch_idx = closed_loop_ ? seq_out_.slice_switch_idx : in.slice_switch_idx;
@@ -190,7 +191,7 @@ InstanceOut InstanceModel::clock(const InstanceIn& in) {
   if (res_now) {
     int idx = static_cast<int>(residual_passes_.front() & 0xff);
     DfeModel::Start start = dfe_.residual(static_cast<int64_t>(c), residuals_.front().value, idx, norm_shift_,
-                                          mode, cfg, freeze, snap_hold);
+                                          mode, cfg, freeze, snap_hold, g_release);
     if (start.decides) decisions_.push_back(c + kDfeDecLatency);
     residuals_.pop_front();
     residual_passes_.pop_front();

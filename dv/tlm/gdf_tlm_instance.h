@@ -32,6 +32,7 @@ struct InstanceIn {
   Mode mode;
   Cfg cfg;
   bool freeze = false;
+  bool g_release = false;
   bool snap_hold = false;
   bool slice_switch = false;
   int slice_switch_idx = 0;

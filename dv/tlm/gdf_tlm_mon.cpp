@@ -92,6 +92,7 @@ void MonModel::reset() {
 MonOut MonModel::clock(const MonIn& in, const Mode& mode, const Cfg& cfg) {
   const int64_t c = cycle_++;
   MonOut& out = out_;
+  const bool margin_was_ok = out.margin_ok;
   out.burst_start = false;
   out.sat_mon = false;
 
@@ -189,16 +190,21 @@ MonOut MonModel::clock(const MonIn& in, const Mode& mode, const Cfg& cfg) {
     burst_count_due_.pop_front();
     if (count < 0) {
       out.burst_active = false;
+      out.g_release = false;
       duration_ = 0;
     } else if (!out.burst_active) {
       if (cfg.mon.burst_count > 0 && count >= cfg.mon.burst_count) {
         out.burst_active = true;
         out.burst_start = true;
         duration_ = 0;
+      } else if (margin_was_ok) {
+        out.g_release = false;
       }
     } else if (count == 0) {
       out.burst_active = false;
+      if (margin_was_ok) out.g_release = false;
     } else {
+      if (duration_ >= (cfg.mon.burst_limit >> 3)) out.g_release = true;
       duration_ = std::min(duration_ + 1, (1 << 20) - 1);
     }
   }

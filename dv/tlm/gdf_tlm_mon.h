@@ -33,6 +33,7 @@ struct MonOut {
   int input_power = 0, resid_power = 0;
   bool margin_ok = false, echo_conv = false, los = false, los_below = true, suspect = true;
   bool burst_active = false, burst_start = false, burst_limit = false;
+  bool g_release = false;
   bool sat_mon = false;
   // Snapshot
   bool snap_busy = false, snap_hold = false, snap_rd = false, snap_done = false;

@@ -15,6 +15,7 @@ module gdf_dfe
 
     // Update holds and slicer switch
     input logic i_freeze,
+    input logic i_g_release,
     input logic i_snap_hold,
     input logic i_slice_switch,
     input idx_t i_slice_switch_idx,
@@ -194,9 +195,14 @@ module gdf_dfe
   logic               pass_data_ok_r;
   idx_t               pass_regr_idx_r;
   logic               upd_base;
+  logic               upd_release;
+  logic [ GEAR_W-1:0] g_gear;
 
+  // A released g adapts through the burst at the gear-0 step, on large errors as well.
   always_comb begin
-    upd_base = err_valid_r && !quiet && !i_freeze && !i_snap_hold && !(i_mode.burst_arm && o_err_large);
+    upd_base    = err_valid_r && !quiet && !i_freeze && !i_snap_hold && !(i_mode.burst_arm && o_err_large);
+    upd_release = err_valid_r && !quiet && !i_snap_hold && i_g_release;
+    g_gear = i_g_release ? '0 : i_mode.dfe_gear;
   end
 
   always_ff @(posedge i_clk) begin
@@ -220,7 +226,7 @@ module gdf_dfe
       pass_clear_r      <= quiet;
       pass_upd_ffe_r    <= upd_base && i_mode.ffe_adapt;
       pass_upd_fbf_r    <= upd_base && i_mode.fbf_adapt;
-      pass_upd_g_r      <= upd_base && i_mode.g_adapt;
+      pass_upd_g_r      <= (upd_base || upd_release) && i_mode.g_adapt;
       pass_err_neg_r    <= o_err < 0;
       pass_err_zero_r   <= o_err == '0;
       pass_leak_r       <= leak_nxt;
@@ -229,23 +235,25 @@ module gdf_dfe
         2'd0: begin
           pass_mu_ffe_r <= i_cfg.dfe.ffe_mu_shift_0;
           pass_mu_fbf_r <= i_cfg.dfe.fbf_mu_shift_0;
-          pass_mu_g_r   <= i_cfg.dfe.g_mu_shift_0;
         end
         2'd1: begin
           pass_mu_ffe_r <= i_cfg.dfe.ffe_mu_shift_1;
           pass_mu_fbf_r <= i_cfg.dfe.fbf_mu_shift_1;
-          pass_mu_g_r   <= i_cfg.dfe.g_mu_shift_1;
         end
         2'd2: begin
           pass_mu_ffe_r <= i_cfg.dfe.ffe_mu_shift_2;
           pass_mu_fbf_r <= i_cfg.dfe.fbf_mu_shift_2;
-          pass_mu_g_r   <= i_cfg.dfe.g_mu_shift_2;
         end
         default: begin
           pass_mu_ffe_r <= i_cfg.dfe.ffe_mu_shift_3;
           pass_mu_fbf_r <= i_cfg.dfe.fbf_mu_shift_3;
-          pass_mu_g_r   <= i_cfg.dfe.g_mu_shift_3;
         end
+      endcase
+      case (g_gear)
+        2'd0:    pass_mu_g_r <= i_cfg.dfe.g_mu_shift_0;
+        2'd1:    pass_mu_g_r <= i_cfg.dfe.g_mu_shift_1;
+        2'd2:    pass_mu_g_r <= i_cfg.dfe.g_mu_shift_2;
+        default: pass_mu_g_r <= i_cfg.dfe.g_mu_shift_3;
       endcase
       pass_data_ok_r  <= (i_mode.phase == PHASE_3B) || (i_mode.phase == PHASE_4);
       pass_regr_idx_r <= cursor_idx;

@@ -24,6 +24,7 @@ module gdf_mon
     output logic        o_burst_active,
     output logic        o_burst_limit,
     output logic        o_burst_start,
+    output logic        o_g_release,
     output logic        o_suspect,
     output logic [15:0] o_mse,
     output logic [ 7:0] o_snr,
@@ -410,6 +411,8 @@ module gdf_mon
   logic burst_active_r;
   logic burst_start_r;
   logic [TIMER_W-1:0] burst_length_r;
+  logic [TIMER_W-1:0] release_length;
+  logic g_release_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -467,27 +470,42 @@ module gdf_mon
     end
   end
 
+  // A burst that outlasts an eighth of its limit is taken as a level step, and g is released.
+  assign release_length = i_cfg.mon.burst_limit >> 3;
+
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       burst_active_r <= 1'b0;
       burst_start_r  <= 1'b0;
       burst_length_r <= '0;
+      g_release_r    <= 1'b0;
     end else begin
       burst_start_r <= 1'b0;
       if (count_tick_r) begin
         if (!count_arm_r) begin
           burst_active_r <= 1'b0;
           burst_length_r <= '0;
+          g_release_r    <= 1'b0;
         end else if (!burst_active_r) begin
           if ((i_cfg.mon.burst_count != '0) && (8'(window_count_r) >= i_cfg.mon.burst_count)) begin
             burst_active_r <= 1'b1;
             burst_start_r  <= 1'b1;
             burst_length_r <= '0;
+          end else if (margin_ok_r) begin
+            g_release_r <= 1'b0;
           end
         end else if (window_count_r == '0) begin
           burst_active_r <= 1'b0;
-        end else if (burst_length_r != '1) begin
-          burst_length_r <= burst_length_r + 1'b1;
+          if (margin_ok_r) begin
+            g_release_r <= 1'b0;
+          end
+        end else begin
+          if (burst_length_r != '1) begin
+            burst_length_r <= burst_length_r + 1'b1;
+          end
+          if (burst_length_r >= release_length) begin
+            g_release_r <= 1'b1;
+          end
         end
       end
     end
@@ -495,6 +513,7 @@ module gdf_mon
 
   assign o_burst_active = burst_active_r;
   assign o_burst_start = burst_start_r;
+  assign o_g_release = g_release_r;
   assign o_burst_limit = burst_active_r && (burst_length_r >= i_cfg.mon.burst_limit);
 
   // SUSPECT MARK
@@ -548,6 +567,14 @@ module gdf_mon
   a_unarmed_quiet :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) count_tick_r && !count_arm_r |=> !o_burst_active)
   else $error("burst active while the detector is not armed");
+
+  a_release_armed :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) count_tick_r && !count_arm_r |=> !o_g_release)
+  else $error("gain release while the detector is not armed");
+
+  a_release_start :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $rose(o_g_release) |-> o_burst_active)
+  else $error("gain release outside a burst");
 
   a_los_below :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_los |-> los_below_r)

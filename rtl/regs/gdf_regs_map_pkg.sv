@@ -545,7 +545,7 @@ package gdf_regs_map_pkg;
   localparam int CFG_BURST_LIMIT_WORD = 33;
   localparam int CFG_BURST_LIMIT_VALUE_LSB = 0;
   localparam int CFG_BURST_LIMIT_VALUE_W = 20;
-  localparam int CFG_BURST_LIMIT_VALUE_RESET = 'h7D0;
+  localparam int CFG_BURST_LIMIT_VALUE_RESET = 'hFA0;
 
   // CFG_SEQ
   localparam int CFG_SEQ_ADDR = 'h188;
@@ -772,7 +772,7 @@ package gdf_regs_map_pkg;
       32'h08200808,
       32'h00420514,
       32'h03E80400,
-      32'h000007D0,
+      32'h00000FA0,
       32'h00000000,
       32'h00001002,
       32'h00001000,

@@ -134,6 +134,7 @@ module gdf_top
   logic                           los;
   logic                           burst_active;
   logic                           burst_limit;
+  logic                           g_release;
   logic                           suspect;
   logic                           snap_hold;
   logic                           snap_rd;
@@ -335,6 +336,7 @@ module gdf_top
       .i_res_idx         (res_idx),
       .i_norm_shift      (norm_shift),
       .i_freeze          (burst_active),
+      .i_g_release       (g_release),
       .i_snap_hold       (snap_hold),
       .i_slice_switch    (slice_switch),
       .i_slice_switch_idx(slice_switch_idx),
@@ -423,6 +425,7 @@ module gdf_top
       .o_burst_active (burst_active),
       .o_burst_limit  (burst_limit),
       .o_burst_start  (events.burst_start),
+      .o_g_release    (g_release),
       .o_suspect      (suspect),
       .o_mse          (mse),
       .o_snr          (snr),

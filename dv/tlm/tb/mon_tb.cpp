@@ -40,6 +40,8 @@ int main(int argc, char** argv) {
     int spacing = 40, slot = 0;
     double rx_scale = 20000.0, res_scale = 300.0, err_scale = 500.0;
     uint64_t bursts = 0, next_settings = 0, reset_end = 0, snaps = 0, snr_after_reset = 0;
+    uint64_t releases = 0, release_tails = 0;
+    bool released = false;
     bool margin_seen[5][2] = {};
     int dec_idx = 0, last_raddr = 0, older_raddr = 0;
     bool read_while_busy = false;  // the read now returning was made while busy
@@ -70,6 +72,10 @@ int main(int argc, char** argv) {
         checks.equal(dut->o_burst_active, expected.burst_active, "burst active, " + at);
         checks.equal(dut->o_burst_start, expected.burst_start, "burst start, " + at);
         checks.equal(dut->o_burst_limit, expected.burst_limit, "burst limit, " + at);
+        checks.equal(dut->o_g_release, expected.g_release, "gain release, " + at);
+        releases += expected.g_release && !released;
+        release_tails += expected.g_release && !expected.burst_active;
+        released = expected.g_release;
         checks.equal(dut->o_sat_mon, expected.sat_mon, "MSE saturation, " + at);
         checks.equal(dut->o_snap_busy, expected.snap_busy, "snapshot busy, " + at);
         checks.equal(dut->o_snap_hold, expected.snap_hold, "snapshot hold, " + at);
@@ -180,10 +186,12 @@ int main(int argc, char** argv) {
 #endif
     checks.expect(bursts > 0 && snaps > 0, "bursts detected and snapshots taken");
     checks.expect(snr_after_reset > 0, "SNR compared right after a reset");
+    checks.expect(releases > 0 && release_tails > 0, "gain releases, some held past their burst by the margin flag");
     for (int constellation = 0; constellation < 5; ++constellation)
       checks.expect(margin_seen[constellation][0] && margin_seen[constellation][1],
                     "margin flag both ways with constellation code " + std::to_string(constellation));
-    std::printf("result: %llu bursts, %llu snapshots\n", (unsigned long long)bursts, (unsigned long long)snaps);
+    std::printf("result: %llu bursts, %llu gain releases, %llu snapshots\n", (unsigned long long)bursts,
+                (unsigned long long)releases, (unsigned long long)snaps);
   } catch (const std::exception& error) {
     std::printf("FAIL: %s\n", error.what());
     return 1;
