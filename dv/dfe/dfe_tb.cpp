@@ -722,8 +722,8 @@ void dfe_random(DfeBench& bench) {
   bench.snap_hold = false;
 }
 
-// A 3 dB level step during a burst freeze: only a released g may move, at the gear-0 step and on
-// large errors, while the FFE and FBF keep their values.
+// A 3 dB level step during a burst freeze: only a released g may move, on large errors as well,
+// and it must follow within 2,000 decisions while the FFE and FBF keep their values.
 void dfe_gain_release(DfeBench& bench) {
   bench.channel.noise = 8.0;
   train(bench, 9000);
@@ -743,7 +743,7 @@ void dfe_gain_release(DfeBench& bench) {
   bench.checks.equal(bench.model().g_visible(), g_before, "g held by the freeze after the level step");
 
   bench.g_release = true;
-  bench.run(4000);
+  bench.run(2000);
   bench.g_release = false;
   bench.run(50);
   bench.freeze = false;
@@ -764,7 +764,7 @@ void dfe_gain_release(DfeBench& bench) {
   bench.run(300);
   bench.checks.equal(bench.model().g_visible(), g_held, "released g held by the snapshot hold");
   bench.snap_hold = false;
-  bench.run(4000);
+  bench.run(2000);
   bench.checks.expect(std::fabs(static_cast<double>(bench.model().g_visible()) / g_before - 1.0) < 0.05,
                       "released g returns after the step down");
   bench.g_release = false;

@@ -104,7 +104,8 @@ DfeModel::Start DfeModel::residual(int64_t cycle, int64_t r, int idx, int norm_s
       }
     }
     if (out.g_update) {
-      int64_t step = asr(prev_u_, cfg.dfe.g_mu_shift[g_release ? 0 : gear]);
+      const int mu = g_release ? std::max(cfg.dfe.g_mu_shift[0] - 1, 0) : cfg.dfe.g_mu_shift[gear];
+      int64_t step = asr(prev_u_, mu);
       int64_t leak = out.leak ? asr(g_, leak_shift) : 0;
       g_ = clamp(g_ + s * step - leak, 0, kGainHigh, out.sat_g);
     }

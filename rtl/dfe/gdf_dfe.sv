@@ -196,13 +196,14 @@ module gdf_dfe
   idx_t               pass_regr_idx_r;
   logic               upd_base;
   logic               upd_release;
-  logic [ GEAR_W-1:0] g_gear;
+  logic [SHIFT_W-1:0] release_mu_g;
 
-  // A released g adapts through the burst at the gear-0 step, on large errors as well.
+  // A released g adapts through the burst on large errors as well, at twice its gear-0 step, so
+  // that a level step is followed well inside the sequencer's margin time.
   always_comb begin
-    upd_base    = err_valid_r && !quiet && !i_freeze && !i_snap_hold && !(i_mode.burst_arm && o_err_large);
+    upd_base     = err_valid_r && !quiet && !i_freeze && !i_snap_hold && !(i_mode.burst_arm && o_err_large);
     upd_release = err_valid_r && !quiet && !i_snap_hold && i_g_release;
-    g_gear = i_g_release ? '0 : i_mode.dfe_gear;
+    release_mu_g = (i_cfg.dfe.g_mu_shift_0 == '0) ? '0 : i_cfg.dfe.g_mu_shift_0 - 1'b1;
   end
 
   always_ff @(posedge i_clk) begin
@@ -249,12 +250,16 @@ module gdf_dfe
           pass_mu_fbf_r <= i_cfg.dfe.fbf_mu_shift_3;
         end
       endcase
-      case (g_gear)
-        2'd0:    pass_mu_g_r <= i_cfg.dfe.g_mu_shift_0;
-        2'd1:    pass_mu_g_r <= i_cfg.dfe.g_mu_shift_1;
-        2'd2:    pass_mu_g_r <= i_cfg.dfe.g_mu_shift_2;
-        default: pass_mu_g_r <= i_cfg.dfe.g_mu_shift_3;
-      endcase
+      if (i_g_release) begin
+        pass_mu_g_r <= release_mu_g;
+      end else begin
+        case (i_mode.dfe_gear)
+          2'd0:    pass_mu_g_r <= i_cfg.dfe.g_mu_shift_0;
+          2'd1:    pass_mu_g_r <= i_cfg.dfe.g_mu_shift_1;
+          2'd2:    pass_mu_g_r <= i_cfg.dfe.g_mu_shift_2;
+          default: pass_mu_g_r <= i_cfg.dfe.g_mu_shift_3;
+        endcase
+      end
       pass_data_ok_r  <= (i_mode.phase == PHASE_3B) || (i_mode.phase == PHASE_4);
       pass_regr_idx_r <= cursor_idx;
     end
