@@ -21,6 +21,7 @@ void DfeModel::reset(int g_init) {
   prev_decided_ = false;
   prev_err_ = 0;
   prev_large_ = false;
+  prev_outside_ = false;
   prev_u_ = 0;
   leak_count_ = 0;
   armed_ = false;
@@ -87,7 +88,7 @@ DfeModel::Start DfeModel::residual(int64_t cycle, int64_t r, int idx, int norm_s
         prev_decided_ && !freeze && !snap_hold && !(mode.burst_arm && prev_large_);
     out.ffe_update = allowed && mode.ffe_adapt;
     out.fbf_update = allowed && mode.fbf_adapt;
-    const bool released = prev_decided_ && !snap_hold && g_release;
+    const bool released = prev_decided_ && !snap_hold && g_release && !prev_outside_;
     out.g_update = (allowed || released) && mode.g_adapt;
     const int s = sign(prev_err_);
     const int gear = mode.dfe_gear;
@@ -104,8 +105,8 @@ DfeModel::Start DfeModel::residual(int64_t cycle, int64_t r, int idx, int norm_s
       }
     }
     if (out.g_update) {
-      const int mu = g_release ? std::max(cfg.dfe.g_mu_shift[0] - 1, 0) : cfg.dfe.g_mu_shift[gear];
-      int64_t step = asr(prev_u_, mu);
+      int64_t step = asr(prev_u_, cfg.dfe.g_mu_shift[gear]);
+      if (g_release) step = prev_u_ < 0 ? -(g_ >> kGainRelativeShift) : g_ >> kGainRelativeShift;
       int64_t leak = out.leak ? asr(g_, leak_shift) : 0;
       g_ = clamp(g_ + s * step - leak, 0, kGainHigh, out.sat_g);
     }
@@ -188,6 +189,7 @@ void DfeModel::slice() {
   const int size = 2 << constellation;
   const int h = 14 - constellation;
   int64_t q = asr(out.z, h);
+  const bool outside = q < -size / 2 || q > size / 2 - 1;
   if (q < -size / 2) q = -size / 2;
   if (q > size / 2 - 1) q = size / 2 - 1;
   int level = static_cast<int>((2 * q + 1) * (int64_t{1} << (h - 10)));
@@ -205,6 +207,7 @@ void DfeModel::slice() {
   prev_decided_ = true;
   prev_err_ = e;
   prev_large_ = out.err_large;
+  prev_outside_ = outside;
 }
 
 }  // namespace gdf_tlm

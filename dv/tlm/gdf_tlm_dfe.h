@@ -84,6 +84,8 @@ class DfeModel {
   bool prev_decided_ = false;
   int64_t prev_err_ = 0;
   bool prev_large_ = false;
+  bool prev_outside_ = false;  // z of the last decision beyond the outer decision boundary
+  static constexpr int kGainRelativeShift = 9;  // a released g steps by 2^-9 of itself
   int64_t prev_u_ = 0;
   int leak_count_ = 0;
   bool armed_ = false;

@@ -204,7 +204,8 @@ MonOut MonModel::clock(const MonIn& in, const Mode& mode, const Cfg& cfg) {
       out.burst_active = false;
       if (margin_was_ok) out.g_release = false;
     } else {
-      if (duration_ >= (cfg.mon.burst_limit >> 3)) out.g_release = true;
+      const bool allowed = mode.phase != kPhase4 || cfg.common.data_const <= kPam4;
+      if (duration_ >= (cfg.mon.burst_limit >> 3) && allowed) out.g_release = true;
       duration_ = std::min(duration_ + 1, (1 << 20) - 1);
     }
   }

@@ -194,16 +194,16 @@ module gdf_dfe
   logic [SHIFT_W-1:0] pass_mu_g_r;
   logic               pass_data_ok_r;
   idx_t               pass_regr_idx_r;
+  logic               pass_g_relative_r;
   logic               upd_base;
   logic               upd_release;
-  logic [SHIFT_W-1:0] release_mu_g;
+  logic               err_outside_r;  // z of the last decision beyond the outer decision boundary
 
-  // A released g adapts through the burst on large errors as well, at twice its gear-0 step, so
-  // that a level step is followed well inside the sequencer's margin time.
+  // A released g adapts through the burst on large errors as well. It skips a decision beyond the
+  // grid, because clipped impulse samples there would pull g down.
   always_comb begin
-    upd_base     = err_valid_r && !quiet && !i_freeze && !i_snap_hold && !(i_mode.burst_arm && o_err_large);
-    upd_release = err_valid_r && !quiet && !i_snap_hold && i_g_release;
-    release_mu_g = (i_cfg.dfe.g_mu_shift_0 == '0) ? '0 : i_cfg.dfe.g_mu_shift_0 - 1'b1;
+    upd_base    = err_valid_r && !quiet && !i_freeze && !i_snap_hold && !(i_mode.burst_arm && o_err_large);
+    upd_release = err_valid_r && !quiet && !i_snap_hold && i_g_release && !err_outside_r;
   end
 
   always_ff @(posedge i_clk) begin
@@ -213,6 +213,7 @@ module gdf_dfe
       pass_upd_ffe_r    <= 1'b0;
       pass_upd_fbf_r    <= 1'b0;
       pass_upd_g_r      <= 1'b0;
+      pass_g_relative_r <= 1'b0;
       pass_err_neg_r    <= 1'b0;
       pass_err_zero_r   <= 1'b0;
       pass_leak_r       <= 1'b0;
@@ -228,6 +229,7 @@ module gdf_dfe
       pass_upd_ffe_r    <= upd_base && i_mode.ffe_adapt;
       pass_upd_fbf_r    <= upd_base && i_mode.fbf_adapt;
       pass_upd_g_r      <= (upd_base || upd_release) && i_mode.g_adapt;
+      pass_g_relative_r <= i_g_release;
       pass_err_neg_r    <= o_err < 0;
       pass_err_zero_r   <= o_err == '0;
       pass_leak_r       <= leak_nxt;
@@ -251,7 +253,7 @@ module gdf_dfe
         end
       endcase
       if (i_g_release) begin
-        pass_mu_g_r <= release_mu_g;
+        pass_mu_g_r <= '0;
       end else begin
         case (i_mode.dfe_gear)
           2'd0:    pass_mu_g_r <= i_cfg.dfe.g_mu_shift_0;
@@ -281,6 +283,7 @@ module gdf_dfe
       .i_clear       (pass_clear_r),
       .i_upd_ffe     (pass_upd_ffe_r),
       .i_upd_g       (pass_upd_g_r),
+      .i_g_relative  (pass_g_relative_r),
       .i_step_neg    (pass_err_neg_r),
       .i_step_zero   (pass_err_zero_r),
       .i_mu_ffe      (pass_mu_ffe_r),
@@ -364,6 +367,7 @@ module gdf_dfe
   z_t     slice_err;
   logic   slice_sat_err;
   logic   slice_err_large;
+  logic   slice_outside;
 
   always_comb begin
     switch_distance = cursor_idx - switch_idx_r;
@@ -380,7 +384,8 @@ module gdf_dfe
       .o_level    (slice_level),
       .o_err      (slice_err),
       .o_sat_err  (slice_sat_err),
-      .o_err_large(slice_err_large)
+      .o_err_large(slice_err_large),
+      .o_outside  (slice_outside)
   );
 
   always_ff @(posedge i_clk) begin
@@ -455,6 +460,7 @@ module gdf_dfe
       o_z              <= '0;
       o_err            <= '0;
       o_err_large      <= 1'b0;
+      err_outside_r    <= 1'b0;
       o_x_cursor       <= '0;
       o_cm1            <= '0;
       o_g              <= '0;
@@ -485,6 +491,7 @@ module gdf_dfe
         o_z              <= z_r;
         o_err            <= slice_err;
         o_err_large      <= slice_err_large;
+        err_outside_r    <= slice_outside;
         o_x_cursor       <= cursor;
         o_cm1            <= ffe_coef[FFE_TAPS-2];
         o_g              <= g_visible;

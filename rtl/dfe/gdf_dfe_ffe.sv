@@ -13,6 +13,7 @@ module gdf_dfe_ffe
     input logic               i_clear,
     input logic               i_upd_ffe,
     input logic               i_upd_g,
+    input logic               i_g_relative,
     input logic               i_step_neg,
     input logic               i_step_zero,
     input logic [SHIFT_W-1:0] i_mu_ffe,
@@ -140,6 +141,21 @@ module gdf_dfe_ffe
     );
   end
 
+  // A released g steps by 2^-G_RELATIVE_SHIFT of itself, in the direction of sign(u), so that it
+  // follows a level step at the same rate in both directions and on every loop.
+  localparam int G_RELATIVE_SHIFT = 9;
+  x_t g_regressor;
+
+  always_comb begin
+    g_regressor = u_r;
+    if (i_g_relative) begin
+      g_regressor = X_W'(g_r[DFE_COEF_ACC_W-1:G_RELATIVE_SHIFT]);
+      if (u_r[X_W-1]) begin
+        g_regressor = -g_regressor;
+      end
+    end
+  end
+
   gdf_dfe_lms #(
       .COEF_W   (DFE_COEF_ACC_W),
       .REG_W    (X_W),
@@ -147,7 +163,7 @@ module gdf_dfe_ffe
       .UNSIGNED (1'b1)
   ) u_lms_g (
       .i_coef      (g_r),
-      .i_regressor (u_r),
+      .i_regressor (g_regressor),
       .i_enable    (i_upd_g),
       .i_step_neg  (i_step_neg),
       .i_step_zero (i_step_zero),

@@ -8,7 +8,8 @@ module gdf_dfe_slicer
     output level_t           o_level,
     output z_t               o_err,
     output logic             o_sat_err,
-    output logic             o_err_large
+    output logic             o_err_large,
+    output logic             o_outside
 );
 
   localparam int SHIFT_IDX_W = 4;
@@ -33,6 +34,7 @@ module gdf_dfe_slicer
     region = i_z >>> shift;
     half = Z_W'(1) <<< (4'd14 - shift);
     region_clamped = region;
+    o_outside = (region >= half) || (region < -half);
     if (region >= half) begin
       region_clamped = half - Z_W'(1);
     end else if (region < -half) begin

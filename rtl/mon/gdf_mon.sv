@@ -412,6 +412,7 @@ module gdf_mon
   logic burst_start_r;
   logic [TIMER_W-1:0] burst_length_r;
   logic [TIMER_W-1:0] release_length;
+  logic release_allowed;
   logic g_release_r;
 
   always_ff @(posedge i_clk) begin
@@ -471,7 +472,10 @@ module gdf_mon
   end
 
   // A burst that outlasts an eighth of its limit is taken as a level step, and g is released.
-  assign release_length = i_cfg.mon.burst_limit >> 3;
+  assign release_length  = i_cfg.mon.burst_limit >> 3;
+
+  // Decisions at the old gain are wrong past PAM-4, so a decision-directed g would settle wrong.
+  assign release_allowed = (i_mode.phase != PHASE_4) || (i_cfg.common.data_const <= CONST_PAM4);
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -503,7 +507,7 @@ module gdf_mon
           if (burst_length_r != '1) begin
             burst_length_r <= burst_length_r + 1'b1;
           end
-          if (burst_length_r >= release_length) begin
+          if ((burst_length_r >= release_length) && release_allowed) begin
             g_release_r <= 1'b1;
           end
         end
