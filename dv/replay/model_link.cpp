@@ -59,6 +59,7 @@ struct Options {
   uint64_t traffic = 100000;
   bool noise = true;
   double echo_scale = 1.0;  // model only: scales the hybrid's echo
+  double far_gain[2] = {1.0, 1.0};  // far-end level at each end over the first half of the window
   bool ideal_canceller[2] = {false, false};  // model only: the equalizer takes the input less its exact echo
   uint64_t trace = 0;
   std::vector<Override> overrides[2];  // master, slave
@@ -246,6 +247,7 @@ class Link {
   RegisterNames names;
   std::unique_ptr<End> ends[2];
   bool measuring = false;
+  double far_gain[2] = {1.0, 1.0};
   double optimum_fraction = -1.0;
   std::string failure;
 
@@ -330,7 +332,7 @@ double Link::received(int index, double t, double& echo) {
   End& far = *ends[1 - index];
   echo = own.afe.dac.convolve(pulse(own.afe.rate(), true), t, 1.0);
   if (options.echo_scale != 1.0) echo *= options.echo_scale;
-  return far.afe.dac.convolve(pulse(far.afe.rate(), false), t, 1.0) + echo + own.afe.noise();
+  return far.afe.dac.convolve(pulse(far.afe.rate(), false), t, far_gain[index]) + echo + own.afe.noise();
 }
 
 void Link::step() {
@@ -599,10 +601,12 @@ void Link::trace(int index) {
   const gdf_tlm::InstanceOut& out = end.out;
   char text[320];
   std::snprintf(text, sizeof(text),
-                "%s: phase %d pga %d norm %d index %d mse %d snr %.2f resid %d input %d steps %lld margin %d",
+                "%s: phase %d pga %d norm %d index %d mse %d snr %.2f resid %d input %d steps %lld margin %d "
+                "burst %d release %d g %lld",
                 end.name.c_str(), out.mode.phase, out.pga_code, out.norm_shift, out.beta_index, out.monitor.mse,
                 0.25 * out.monitor.snr, out.monitor.resid_power, out.monitor.input_power,
-                static_cast<long long>(end.net_steps()), out.monitor.margin_ok ? 1 : 0);
+                static_cast<long long>(end.net_steps()), out.monitor.margin_ok ? 1 : 0, out.monitor.burst_active ? 1 : 0,
+                out.monitor.g_release ? 1 : 0, static_cast<long long>(end.model.dfe().g_visible()));
   log(text);
 }
 
@@ -739,6 +743,7 @@ int run(Link& link) {
   link.measuring = true;
   const uint64_t blocks = 10;
   for (uint64_t block = 0; block < blocks && link.failure.empty(); ++block) {
+    for (int i = 0; i < 2; ++i) link.far_gain[i] = block < blocks / 2 ? options.far_gain[i] : 1.0;
     Measure before[2] = {link.ends[0]->measure, link.ends[1]->measure};
     int64_t later[2], earlier[2];
     for (int i = 0; i < 2; ++i) {
@@ -843,6 +848,8 @@ bool parse(int argc, char** argv, Options& options) {
     if (plusarg(argv[i], "traffic", value)) options.traffic = std::stoull(value);
     if (plusarg(argv[i], "noise", value)) options.noise = value != "0";
     if (plusarg(argv[i], "echo_scale", value)) options.echo_scale = std::stod(value);
+    if (plusarg(argv[i], "far_gain_master", value)) options.far_gain[0] = std::stod(value);
+    if (plusarg(argv[i], "far_gain_slave", value)) options.far_gain[1] = std::stod(value);
     if (plusarg(argv[i], "trace", value)) options.trace = std::stoull(value);
     if (plusarg(argv[i], "ideal_canceller", value)) {
       options.ideal_canceller[0] = value == "1" || value == "master";
