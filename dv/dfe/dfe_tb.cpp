@@ -771,6 +771,23 @@ void dfe_gain_release(DfeBench& bench) {
   bench.freeze = false;
   bench.run(200);
   bench.checks.equal(bench.quality(150).errors, 0, "decision errors after the step down");
+
+  // The same step down in PAM-4, where the outer levels pass the inner decision boundary
+  uint64_t n = switch_constellation(bench, kPam4, 40);
+  bench.run(2000);
+  check_switch_index(bench, n);
+  const int64_t g_pam4 = bench.model().g_visible();
+  bench.overdrive = 1.0 / kStep;
+  bench.freeze = true;
+  bench.g_release = true;
+  bench.run(2000);
+  bench.g_release = false;
+  bench.freeze = false;
+  bench.run(50);
+  const double rise = static_cast<double>(bench.model().g_visible()) / static_cast<double>(g_pam4);
+  std::printf("result: g ratio %.4f after the PAM-4 step down against %.4f\n", rise, kStep);
+  bench.checks.expect(std::fabs(rise / kStep - 1.0) < 0.05, "released g follows a PAM-4 step down, ratio " + fixed(rise));
+  bench.overdrive = 1.0;
 }
 
 }  // namespace
