@@ -153,6 +153,26 @@ With i the current index, a the new ``o_atten`` and Q = 2 ``index_hysteresis``, 
 The first rule makes the index at the switch to A_g a function of A_g alone, whatever the receive-alone estimate left.
 After reset the previous formula counts as A_alone.
 
+Index during the travel
+~~~~~~~~~~~~~~~~~~~~~~~
+
+g changes with the sampling phase, so the travel from the M&M lock to the tracking point also moves A_g.
+The double-precision receiver model puts the change of g between the two phases at -0.69 to +0.17 dB on the five reference loops, with background and NEXT noise.
+The index is set from A_g at ``gear_time_2``, before the handover, and its hysteresis is 2 dB on each side of a 4 dB bin, so the travel cannot move it.
+The index therefore has no hold during the travel.
+In the traced cold start of reference loop 1 the slave's estimate stayed between 16.5 and 19 dB through phase 1 and its index stayed at 4.
+
+Level step in tracking
+~~~~~~~~~~~~~~~~~~~~~~
+
+A step of the far-end level in data mode reaches this unit twice.
+The ADC power moves, so tracking moves the PGA code one code at a time, and gdf_rxfe undoes each move at the sample where it takes effect, so the residual does not see the PGA.
+The residual does carry the step itself, and the equalizer follows it with g alone, which the monitor releases from the burst freeze once the burst outlasts an impulse (monitor specification, gain release).
+A_g follows g, so the estimate moves by the size of the step within a few thousand symbols.
+The index then moves only if the estimate leaves its bin by more than the hysteresis, and a move ramps beta to the new entry as at the handover.
+In data mode the slave's loop integrator runs during that ramp and takes part of it as a frequency, so the phase overshoots the new tracking point and then decays.
+Holding the integrator while beta ramps in tracking would remove the overshoot, and that belongs to the timing loop, not to this unit.
+
 Equalizer input normalization
 -----------------------------
 

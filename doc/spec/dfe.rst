@@ -40,10 +40,10 @@ Ports
      - in
      - 4
      - normalization shift s, 0 to 15
-   * - i_freeze, i_snap_hold
+   * - i_freeze, i_g_release, i_snap_hold
      - in
-     - 1, 1
-     - burst freeze and snapshot hold
+     - 1, 1, 1
+     - burst freeze, gain release and snapshot hold
    * - i_slice_switch, i_slice_switch_idx
      - in
      - 1, idx_t
@@ -214,7 +214,7 @@ The update of pass n uses:
 - e = e[n-1] and its large-error flag, both from the previous pass,
 - x[n-1+i] for c[-i], u[n-1] for g, and a[n-1-j] for b[j].
 
-All conditions below are sampled in the i_res_valid cycle that starts pass n (mode, i_freeze, i_snap_hold, the shift fields and the leak fields of i_cfg).
+All conditions below are sampled in the i_res_valid cycle that starts pass n (mode, i_freeze, i_g_release, i_snap_hold, the shift fields and the leak fields of i_cfg).
 
 The update of a filter is enabled when all of these hold:
 
@@ -223,6 +223,18 @@ The update of a filter is enabled when all of these hold:
 - i_freeze and i_snap_hold are low,
 - mode.burst_arm is low or the large-error flag of e[n-1] is low,
 - the filter's own adapt bit is set (mode.ffe_adapt, mode.fbf_adapt, mode.g_adapt).
+
+The update of g is also enabled while i_g_release is high, when the previous pass made a decision, mode.phase is not PHASE_QUIET, i_snap_hold is low, mode.g_adapt is set and z[n-1] lay inside the outer decision boundaries (the slicer's clamp of q did not act).
+i_freeze and the large-error flag do not stop it then.
+A released update uses no gear shift: its step is d = sign(u[n-1]) * (g >> 9) in stored LSB (sign(0) taken as +1), so g moves by 2^-9 of itself a decision toward sign(e) sign(u).
+Leakage applies as to any other update of g.
+
+The monitor raises the release in a burst that outlasts an impulse, which is how a step of the far-end level shows.
+Such a step scales x by some factor and the ideal g by its inverse, while the FFE (normalized to its cursor), the FBF (on decisions at the slicer's scale) and the echo canceller need no change.
+So g alone follows the step, and the burst freeze keeps every other coefficient and the loop integrator.
+A step proportional to g takes the same number of decisions for a rise and a drop of the level and on every loop, about 180 for 3 dB when every decision agrees.
+The sign-error step u >> mu of the gears was tried first: at gear 0, and at twice that step, the master on reference loop 1 followed a 3 dB rise but not a 3 dB drop, which halves u, before the sequencer's ``margin_time``.
+Decisions beyond the grid are skipped, because the slicer error of a clipped impulse sample there drives g down at every decision.
 
 sign(e) is +1 for e > 0, -1 for e < 0 and 0 for e = 0.
 mu is the filter's shift for the gear in mode.dfe_gear (for example cfg.dfe.ffe_mu_shift_2 at gear 2).

@@ -200,6 +200,35 @@ Decision k arrives in cycle c (``i_dec_valid`` with ``i_err_large``).
 ``o_burst_active`` and ``o_burst_start`` come from registers, so they show decision k from cycle c + 3.
 ``o_burst_limit`` is high from cycle c + 3 while the burst is active and its duration is at least ``burst_limit``.
 It stays high until the burst ends, and gdf_seq retrains on it.
+
+Gain release
+~~~~~~~~~~~~
+
+A step of the far-end level in data mode also reads as a burst, because the outer levels miss the slicer by a fixed fraction.
+Only the equalizer gain g has to follow such a step, and the burst freeze would hold it, so the burst would last until the limit.
+The monitor therefore releases g once a burst has lasted longer than any impulse.
+``o_g_release`` is a register that the same cycle c + 2 updates, after the rows above:
+
+.. list-table::
+   :header-rows: 1
+
+   * - condition in cycle c + 2
+     - ``o_g_release``
+   * - ``burst_arm`` was low at decision k
+     - low
+   * - active before and after decision k, duration (before its increment) >= ``burst_limit`` >> 3, and the data constellation is PAM-4 or smaller or ``i_mode.phase`` is not PHASE_4
+     - high
+   * - not active after decision k (the burst has ended or did not start), and ``o_margin_ok`` high in cycle c + 2
+     - low
+   * - otherwise
+     - unchanged
+
+The release thus starts during a burst and lasts until the burst has ended and the MSE is back under the margin threshold, so g finishes a level step at the fast step.
+A burst that starts again while g is released keeps it released.
+Past PAM-4 a level step of 3 dB leaves most decisions wrong at the old gain, and a decision-directed g would settle at a wrong value, so there the burst is left to its limit as before.
+At the reset value of ``burst_limit`` (4,000 decisions) the release comes 500 decisions into a burst.
+The reference impulse (25 us, 100 symbols at 4 MBd) ends its burst within about 200 decisions, so it never releases g.
+The equalizer specification gives what a released g does.
 A window of 0 counts nothing, so no burst starts and an active burst ends at the next decision.
 The stream's suspect mark samples ``o_suspect`` three cycles after ``i_dec_valid``, which includes the burst state after decision k and the margin flag after decision k - 1.
 
@@ -247,7 +276,7 @@ A soft reset during a capture drops ``o_snap_hold`` and ``o_snap_busy`` without 
 Resets
 ------
 
-A soft or hard reset puts every average at its reset value (MSE 2^24 - 1, powers 0), the history and burst state clear and the snapshot idle.
+A soft or hard reset puts every average at its reset value (MSE 2^24 - 1, powers 0), the history, burst state and gain release clear and the snapshot idle.
 Every flag starts low except LOS below and ``o_suspect``, which start high.
 ``o_margin_ok`` and ``o_echo_conv`` are low after reset, and ``o_los`` rises once ``los_time`` updates have passed, so a reset end sees loss of signal until the far end is heard.
 
@@ -279,4 +308,4 @@ Configuration
    * - ``burst_count``
      - large errors in the window that start a burst, 0 turns detection off
    * - ``burst_limit``
-     - decisions after the start of a burst at which ``o_burst_limit`` rises
+     - decisions after the start of a burst at which ``o_burst_limit`` rises, and eight times the duration at which g is released
