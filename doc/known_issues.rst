@@ -15,8 +15,8 @@ Failing checks
 * ``test-link_ppm_plus`` fails. With the crystals at +50 and -50 ppm both ends reach data mode at about 151,900 symbols, and the master retrains on its margin (cause 5) at about 160,000 symbols. See the frequency estimate item of the design weaknesses.
 * ``test-link_ppm_minus`` fails in the same way, with the master's margin retrain at about 166,000 symbols.
 * ``test-link_reset_soft_master`` fails. After the soft reset of the master in data mode both ends retrain, but the master's second phase 2 times out (cause 3) at about 302,000 symbols and again later, so data mode does not return within the test.
-* ``test-link_agc_step_master`` fails. The 3 dB step of the far-end level in data mode retrains the master with the burst cause (6) at about 165,000 symbols, because the larger slicer errors read as a decision-error burst and the burst freeze holds g at its old value.
-* ``test-link_agc_step_slave`` fails in the same way at the slave.
+* ``test-link_agc_step_master`` fails on the 3 dB drop of the far-end level. The monitor now releases g from the burst freeze, and the master follows the 3 dB rise, but after the drop most PAM-4 decisions are wrong while the FBF still cancels the postcursors at the old scale, so the released g does not find its way back and the master retrains on its margin (cause 5). On the model link (``make model-link`` with ``+traffic=40000 +far_gain_master=1.4125``) the margin returns within the tenth of the window after the rise, and the retrain comes 3,800 symbols after the drop. An RTL run with the released g at its gear-0 step followed the rise (PGA code 5 to 2, g from 2.25 to 1.59) and retrained on the margin 4,100 symbols after it.
+* ``test-link_agc_step_slave`` fails in the same way at the slave (model link with ``+far_gain_slave=1.4125``: the rise is followed, the drop retrains).
 * ``mutant-m31`` survives (``gdf_agc_norm.sv``, reset value of ``s1_valid_r``). The one spurious sample it makes after a reset carries a zero magnitude into a power average that is zero after reset, so it looks equivalent, but no proof was written.
 * ``coverage`` fails on the test plan's cover points alone. Every unit is at 96.6% or more of its lines and branches (99.3% and 98.9% in all over 52 passing tests), but the cover points miss bins that no passing test reaches (31 of the 32 bins of constellation by rate, because every CI test runs PAM-4 at 4 MBd, and the margin retrain cause), and four step-tap and dither bins wait in ``dv/coverage/exclusions.tsv`` for cover code on nets that now exist (``i_step_dir`` in both directions, ``o_dither_done`` and the step-tap saturation).
 
@@ -36,8 +36,9 @@ Design weaknesses
 
 * The slave's frequency estimate is held during its receive-alone travel at the value M&M acquisition reached by the handover. If acquisition has not finished (a low rate, or a crystal 100 ppm off), the slave carries the error as a standing phase error, its flywheel in phase 2 drifts, and its pull-back in full duplex moves the master's received phase (design review R23, open). The 100 ppm runs above retrain this way or nearly so.
 * The master's loop is proportional only, so the slave's flywheel error in phase 2 leaves it offset by that error over the loop gain (design review R24).
-* An AGC index move in tracking ramps beta with the slave's integrator running, which overshoots by about a quarter step (R27). A decision-error burst during a beta ramp lets the proportional path move the phase without feedback (R29). The beta index can move during the travel, because g changes with the sampling phase (R30).
-* A step of the far-end level in data mode reads as a decision-error burst, and the burst freeze holds g at its old value, so the burst does not end and the link retrains.
+* An AGC index move in tracking ramps beta with the slave's integrator running, which overshoots by about a quarter step (R27). A decision-error burst during a beta ramp lets the proportional path move the phase without feedback (R29). A level step in data mode now moves the index once g has followed it, and on the model link the index moved from 4 to 3 within 600 symbols of a 3 dB drop, during the burst.
+* The gain release is decision-directed. A level drop that leaves most decisions wrong (3 dB in PAM-4 on reference loop 1) is not followed, a step of 0.4 to 1.5 dB raises no burst and so no release while the margin can stay low, and past PAM-4 the release is off, so a level step there retrains at the burst limit. A decision-free estimate of the gain error (the average of abs(g u) before the FBF against its value at the start of the burst) would cover all three and is not built.
+* A pure level step moves the attenuation estimate with g, so the beta index can move although c[-1] and the optimal phase did not change.
 * The canceller places a master step by the rule that the front end moves every ADC strobe after the cycle of ``i_phase_ack``. The interface's front end section says only that a step moves every later strobe, so a front end that also moves the strobe of the acknowledge cycle makes the compensation one symbol late in some cases.
 * A snapshot hold defers a master step's compensation to the first pass after the hold.
 * Nothing compensates a slave's own steps. The loop model puts their echo error at -37 to -39 dB of the echo for four symbols after each step, about -52 dB on average at 100 ppm (canceller specification, step taps).
