@@ -223,11 +223,11 @@ The monitor therefore releases g once a burst has lasted longer than any impulse
    * - otherwise
      - unchanged
 
-The release thus starts during a burst and lasts until the burst has ended and the MSE is back under the margin threshold, so g finishes a level step at the fast step.
+The release thus starts during a burst and lasts until the burst has ended and the MSE is back under the margin threshold, so g finishes a level step at its release step.
 A burst that starts again while g is released keeps it released.
 Past PAM-4 a level step of 3 dB leaves most decisions wrong at the old gain, and a decision-directed g would settle at a wrong value, so there the burst is left to its limit as before.
 At the reset value of ``burst_limit`` (4,000 decisions) the release comes 500 decisions into a burst.
-The reference impulse (25 us, 100 symbols at 4 MBd) ends its burst within about 200 decisions, so it never releases g.
+The reference impulse lasts 25 us (100 symbols at 4 MBd), far less than the release time.
 The equalizer specification gives what a released g does.
 A window of 0 counts nothing, so no burst starts and an active burst ends at the next decision.
 The stream's suspect mark samples ``o_suspect`` three cycles after ``i_dec_valid``, which includes the burst state after decision k and the margin flag after decision k - 1.
