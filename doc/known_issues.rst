@@ -16,7 +16,7 @@ Failing checks
 * ``test-link_ppm_minus`` fails in the same way, with the master's margin retrain at about 166,000 symbols.
 * ``test-link_reset_soft_master`` fails. After the soft reset of the master in data mode both ends retrain, but the master's second phase 2 times out (cause 3) at about 302,000 symbols and again later, so data mode does not return within the test.
 * ``test-link_agc_step_master`` fails on the 3 dB drop of the far-end level. The monitor now releases g from the burst freeze, and the master follows the 3 dB rise, but after the drop most PAM-4 decisions are wrong while the FBF still cancels the postcursors at the old scale, so the released g does not find its way back and the master retrains on its margin (cause 5). In the RTL run the rise moved the PGA code from 5 to 1 and g from 2.25 to 1.60 within about 1,500 symbols, and the MSE was back under the margin threshold about 3,500 symbols after the rise. After the drop g moved the wrong way (1.57 to 1.17 over 3,000 symbols) and the master retrained about 4,000 symbols after it. The model link (``make model-link`` with ``+traffic=40000 +far_gain_master=1.4125``) shows the same.
-* ``test-link_agc_step_slave`` fails in the same way at the slave (model link with ``+far_gain_slave=1.4125``: the rise is followed, the drop retrains).
+* ``test-link_agc_step_slave`` fails in the same way at the slave. The rise moved the PGA code from 4 to 2 and g from 2.20 to 1.57, with the MSE back under the margin threshold within about 2,000 symbols, and after the drop g fell from 1.56 to 1.05 and the slave retrained about 4,000 symbols later.
 * ``mutant-m31`` survives (``gdf_agc_norm.sv``, reset value of ``s1_valid_r``). The one spurious sample it makes after a reset carries a zero magnitude into a power average that is zero after reset, so it is equivalent from every reset, but eqy has not proved it. The equivalence holds only in states reachable from a reset, while eqy's partitions give unmatched registers arbitrary start values, so every register of the unit has to sit in one partition started from zero, and abc pdr on that partition (about 1,100 flops with the partial squares) did not finish within 45 minutes on the shared machine. No test can kill it, because the ports never differ.
 * ``coverage`` fails on the test plan's cover points alone. Every unit is at 96.6% or more of its lines and branches (99.3% and 98.9% in all over 52 passing tests), but the cover points miss bins that no passing test reaches (31 of the 32 bins of constellation by rate, because every CI test runs PAM-4 at 4 MBd, and the margin retrain cause), and four step-tap and dither bins wait in ``dv/coverage/exclusions.tsv`` for cover code on nets that now exist (``i_step_dir`` in both directions, ``o_dither_done`` and the step-tap saturation).
 
