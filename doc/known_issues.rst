@@ -20,6 +20,10 @@ Failing checks
 * ``test-link_margin`` fails on its traffic check after the retrain. The slave retrains with the margin cause (5) 4,000 symbols (``CFG_MARGIN_TIME``) after its margin threshold is set to half its MSE, the master follows on loss of signal, and both return to data mode 158,561 symbols after the threshold moved. The master's second training, however, ends with a slicer SNR of 22.95 dB and an echo return loss enhancement of 20.2 dB over the first 5,000 symbols of data, below the 24 dB that its margin threshold stands for, so it marks most of the slave's beats suspect and only 1,338 arrive unmarked and in order. Its first training in the same run reached data mode at symbol 152,792, as in ``test-link_cold_start``, and after the slave's hard reset in ``test-link_reset_hard_slave`` its second training gives 30.20 dB and 31.6 dB over the same window, so the loss belongs to this path and was not traced further. The coverage report leaves the failing test out, so the margin cause bin that it reaches still counts as missed.
 * ``mutant-m31`` survives (``gdf_agc_norm.sv``, reset value of ``s1_valid_r``). The one spurious sample it makes after a reset carries a zero magnitude into a power average that is zero after reset, so it looks equivalent, but no proof was written.
 * ``coverage`` fails on the test plan's cover points alone. Every unit is at 96.6% or more of its lines and branches (99.3% and 98.9% in all over 52 passing tests), but no passing CI test reaches 30 of the 32 bins of constellation by rate, with 6 of the 8 rate bins and 3 of the 4 constellation bins (see the item on constellations below), or the margin retrain cause, which only the failing ``link_margin`` reaches.
+* ``test-link_agc_step_master`` fails on the 3 dB drop of the far-end level. The monitor now releases g from the burst freeze, and the master follows the 3 dB rise, but after the drop most PAM-4 decisions are wrong while the FBF still cancels the postcursors at the old scale, so the released g does not find its way back and the master retrains on its margin (cause 5). In the RTL run the rise moved the PGA code from 5 to 1 and g from 2.25 to 1.60 within about 1,500 symbols, and the MSE was back under the margin threshold about 3,500 symbols after the rise. After the drop g moved the wrong way (1.57 to 1.17 over 3,000 symbols) and the master retrained about 4,000 symbols after it. The model link (``make model-link`` with ``+traffic=40000 +far_gain_master=1.4125``) shows the same.
+* ``test-link_agc_step_slave`` fails in the same way at the slave. The rise moved the PGA code from 4 to 2 and g from 2.20 to 1.57, with the MSE back under the margin threshold within about 2,000 symbols, and after the drop g fell from 1.56 to 1.05 and the slave retrained about 4,000 symbols later.
+* ``mutant-m31`` survives (``gdf_agc_norm.sv``, reset value of ``s1_valid_r``). The one spurious sample it makes after a reset carries a zero magnitude into a power average that is zero after reset, so it is equivalent from every reset, but eqy has not proved it. The equivalence holds only in states reachable from a reset, while eqy's partitions give unmatched registers arbitrary start values, so every register of the unit has to sit in one partition started from zero, and abc pdr on that partition (about 1,100 flops with the partial squares) did not finish within 45 minutes on the shared machine. No test can kill it, because the ports never differ.
+* ``coverage`` fails on the test plan's cover points alone. Every unit is at 96.6% or more of its lines and branches (99.3% and 98.9% in all over 52 passing tests), but the cover points miss bins that no passing test reaches (31 of the 32 bins of constellation by rate, because every CI test runs PAM-4 at 4 MBd, and the margin retrain cause), and four step-tap and dither bins wait in ``dv/coverage/exclusions.tsv`` for cover code on nets that now exist (``i_step_dir`` in both directions, ``o_dither_done`` and the step-tap saturation).
 
 Missed targets
 --------------
@@ -62,8 +66,9 @@ Design weaknesses
 
 * The slave's frequency estimate is held during its receive-alone travel at the value M&M acquisition reached by the handover. If acquisition has not finished (a low rate, or a crystal 100 ppm off), the slave carries the error as a standing phase error, its flywheel in phase 2 drifts, and its pull-back in full duplex moves the master's received phase (design review R23, open). The 100 ppm runs above retrain this way or nearly so.
 * The master's loop is proportional only, so the slave's flywheel error in phase 2 leaves it offset by that error over the loop gain (design review R24).
-* An AGC index move in tracking ramps beta with the slave's integrator running, which overshoots by about a quarter step (R27). A decision-error burst during a beta ramp lets the proportional path move the phase without feedback (R29). The beta index can move during the travel, because g changes with the sampling phase (R30).
-* A step of the far-end level in data mode reads as a decision-error burst, and the burst freeze holds g at its old value, so the burst does not end and the link retrains.
+* An AGC index move in tracking ramps beta with the slave's integrator running, which overshoots by about a quarter step (R27). A decision-error burst during a beta ramp lets the proportional path move the phase without feedback (R29). A level step in data mode now moves the index once g has followed it, and on the model link the index moved from 4 to 3 within 600 symbols of a 3 dB drop, during the burst.
+* The gain release is decision-directed. A level drop that leaves most decisions wrong (3 dB in PAM-4 on reference loop 1) is not followed, a step of 0.4 to 1.5 dB raises no burst and so no release while the margin can stay low, and past PAM-4 the release is off, so a level step there retrains at the burst limit. A decision-free estimate of the gain error (the average of abs(g u) before the FBF against its value at the start of the burst) would cover all three and is not built.
+* A pure level step moves the attenuation estimate with g, so the beta index can move although c[-1] and the optimal phase did not change.
 * The canceller places a master step by the rule that the front end moves every ADC strobe after the cycle of ``i_phase_ack``. The interface's front end section says only that a step moves every later strobe, so a front end that also moves the strobe of the acknowledge cycle makes the compensation one symbol late in some cases.
 * A snapshot hold defers a master step's compensation to the first pass after the hold.
 * Nothing compensates a slave's own steps. The loop model puts their echo error at -37 to -39 dB of the echo for four symbols after each step, about -52 dB on average at 100 ppm (canceller specification, step taps).

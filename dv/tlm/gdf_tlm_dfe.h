@@ -45,7 +45,7 @@ class DfeModel {
     bool decides = false;
   };
   Start residual(int64_t cycle, int64_t r, int idx, int norm_shift, const Mode& mode, const Cfg& cfg,
-                 bool freeze, bool snap_hold);
+                 bool freeze, bool snap_hold, bool g_release = false);
   // The decision of the last pass that made one, sliced with every pulse up
   // to two cycles before its o_dec_valid.
   DfeDecision take();
@@ -84,6 +84,8 @@ class DfeModel {
   bool prev_decided_ = false;
   int64_t prev_err_ = 0;
   bool prev_large_ = false;
+  bool prev_outside_ = false;  // z of the last decision beyond the outer decision boundary
+  static constexpr int kGainRelativeShift = 9;  // a released g steps by 2^-9 of itself
   int64_t prev_u_ = 0;
   int leak_count_ = 0;
   bool armed_ = false;
