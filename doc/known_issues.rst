@@ -24,7 +24,7 @@ Missed targets
 --------------
 
 * Slicer SNR on reference loop 1 at 4 MBd: master 30.12 dB and slave 32.51 dB over 100,000 symbols of data against the model's 33.93 dB within 0.5 dB (``make test-link_cold_start``). An earlier run of the same design with the harness of the previous link tests measured 32.0 and 32.5 dB.
-* Cold start on loops 2 to 4 at their own rates (``make link-loops``): no end reaches data mode within 300,000 symbols on loop2 at 2 MBd or loop3 at 1 MBd, and the first 150,000 symbols of loop4 at 0.5 MBd show the same timeouts, so the cold start, SNR and echo targets of these loops are missed with no figure. The slave's AGC stops at PGA code 63 in the quiet state and loss of signal never clears (see the loss-of-signal item of the design weaknesses). The gated run of loop4 was not run to its end. With the loss-of-signal level lowered for diagnosis, loop4 reaches phase 3B at both ends, where the full-duplex 2-PAM SNR is 22.25 to 23.25 dB at the slave and 16.5 to 21.75 dB at the master against the model's 28.89 dB, and the slave's phase 3B times out.
+* Cold start on loops 2 to 4 at their own rates (``make link-loops``): no end reaches data mode within 300,000 symbols on loop2 at 2 MBd, loop3 at 1 MBd or loop4 at 0.5 MBd, so the cold start, SNR and echo targets of these loops are missed with no figure. The slave's AGC stops at PGA code 63 in the quiet state and loss of signal never clears (see the loss-of-signal item of the design weaknesses). With the loss-of-signal level lowered for diagnosis, loop4 reaches phase 3B at both ends, where the full-duplex 2-PAM SNR is 22.25 to 23.25 dB at the slave and 16.5 to 21.75 dB at the master against the model's 28.89 dB, and the slave's phase 3B times out.
 * Echo return loss enhancement in the link: 28.0 dB at the master and 44.0 dB at the slave against 50 dB (``make test-link_cold_start``). On the canceller's own testbench the step taps hold 52.9 to 55.2 dB after every master step, but only with gear 3 at shift 7 (``make test-ec_step_taps``). At the reset shift of 8 the canceller's rounding makes no update for errors below 128 line LSB.
 * Mean sampling phase against the model's MMSE-optimal phase on loop 1: -6.6/128 UI at the master and -5.1/128 UI at the slave over 100,000 symbols, against 2/128 over 500,000 symbols, with an RMS jitter of 1.2 and 0.4/128 UI. In ``make link-targets`` (crystals at +50 and -50 ppm) both ends reach data mode at 152,000 symbols, the master retrains on its margin (cause 5) at 160,000 symbols as in ``link_ppm_plus``, and after the second activation the scoreboard finds no alignment of the slave's beats at the master within the allowed skip (2,990 beats), which ends the run at about 314,000 symbols with 190 symbols of phase measured (master +4.28/128 UI, slave -6.34/128 UI, jitter 0.29/128 UI). We have not found whether that alignment failure is lost data or a limit of the scoreboard after a margin retrain.
 * The Mueller and Mueller drift printed by ``make link-targets`` (``link_track_mm``, not gated) is -3.05/128 UI at the master and -19.66/128 UI at the slave from the first to the last tenth of 500,000 symbols, with mean phases of +28.43 and +26.88/128 UI from the model's optimum and RMS jitter of 1.10 and 6.25/128 UI. That run holds data mode for the whole window with no retrain (SNR 31.26 and 31.97 dB, echo return loss enhancement 32.7 and 43.3 dB), but it fails one check, because 6,423 of the slave's beats are marked suspect at the master and one 50,000-symbol block delivers 43,577 in order.
@@ -58,4 +58,4 @@ Not built or not run
 
 * The netlist replay ran on the netlist before the step taps and the receive-alone handover.
 * No layout of the whole block, no equivalence check of the whole block, no LVS and no full sign-off DRC (see the physical design notes). The monitor's layout was taken with one snapshot macro, and it now has two.
-* ``make link-loop4`` was not run to its end, and the constellation tests of ``make link-extended`` were not run on this design.
+* The constellation tests of ``make link-extended`` were not run on this design.

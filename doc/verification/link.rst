@@ -251,16 +251,15 @@ A symbol at 0.5 MBd takes eight times the clocks of one at 4 MBd.
      - 12 minutes (747 s at 77,000 cycles a second)
    * - ``make link-loop4``
      - 0.5 mm, 4,000 m, 0.5 MBd (192 clocks a symbol)
-     - 24 minutes (1,408 s at 82,000 cycles a second)
+     - 28 minutes (1,689 s at 68,000 cycles a second)
 
 These are the times of runs that use the whole 300,000-symbol budget without reaching data mode, which is every run so far.
-The loop4 time is that of the diagnosis run below, which has the same budget.
 A run that reaches data mode adds 110,000 symbols of data, so ``make link-loops`` takes from 45 minutes to a little over an hour, depending on the load.
 
 Results on loops 2 to 4
 ~~~~~~~~~~~~~~~~~~~~~~~
 
-We ran ``make link-loop2`` and ``make link-loop3`` to their ends, and ``make link-loop4`` for its first 150,000 symbols.
+We ran ``make link-loop2``, ``make link-loop3`` and ``make link-loop4`` to their ends.
 No loop reaches data mode, so no SNR, echo or phase figure was measured at these rates.
 
 .. list-table::
@@ -276,8 +275,8 @@ No loop reaches data mode, so no SNR, echo or phase figure was measured at these
      - no data mode in 300,000 symbols at either end
      - the same timeouts as on loop2, at 104,250 and 208,250 symbols (slave) and 144,250 and 288,250 symbols (master)
    * - loop4 at 0.5 MBd
-     - none in the first 150,000 symbols, not run to the end
-     - the same timeouts, at 104,125 symbols (slave) and 144,125 symbols (master)
+     - no data mode in 300,000 symbols at either end
+     - the same timeouts, at 104,125 and 209,125 symbols (slave) and 144,125 and 289,125 symbols (master)
 
 The state below comes from runs with the same arguments and ``+trace``, over the first 110,000 symbols of loop2 and the first 8,000 symbols of loops 3 and 4.
 In the quiet state the slave's AGC acquires on the background noise alone, which is lower at these rates, and it reaches the top PGA code (63) before loss of signal rises and stops it.
