@@ -1,0 +1,97 @@
+#!/usr/bin/env python3
+import argparse
+import os
+import subprocess
+import sys
+import tempfile
+
+sys.dont_write_bytecode = True
+sys.path.insert(0, os.path.join(os.path.dirname(os.path.abspath(__file__)), "..", "model"))
+
+import numpy as np  # noqa: E402
+
+import channel  # noqa: E402
+import noise  # noqa: E402
+import receiver  # noqa: E402
+
+# SCHEDULE OF THE DRIVER
+PAM2_SYMBOLS = 20000
+DATA_GEAR2_SYMBOLS = 10000
+PAM2_LEVELS = np.array([-16.0, 16.0])
+PAM4_LEVELS = np.array([-24.0, -8.0, 8.0, 24.0])
+NORM_MEAN_SQUARE = 2048.0 * 2.0**14  # the AGC's reset normalization target
+
+
+def colored_noise(acf, count, rng):
+    """Gaussian samples whose autocorrelation is acf, through the root of its spectrum."""
+    points = receiver.BOUND_POINTS
+    padding = np.zeros(points - 2 * acf.size + 1)
+    spectrum = np.real(np.fft.fft(np.concatenate((acf, padding, acf[:0:-1]))))
+    root = np.fft.fftshift(np.real(np.fft.ifft(np.sqrt(np.maximum(spectrum, 0.0)))))
+    white = rng.standard_normal(count + root.size - 1)
+    return np.convolve(white, root, mode="valid")
+
+
+def main(argv=None):
+    parser = argparse.ArgumentParser(description="Equalizer model alone on the receiver model's sampled loop.")
+    parser.add_argument("--driver", required=True, help="dfe_channel binary")
+    parser.add_argument("--loop", default="loop1")
+    parser.add_argument("--scenario", default="white+next")
+    parser.add_argument("--phase", type=int, default=None, help="1/128 UI from the peak, the MMSE optimum if left out")
+    parser.add_argument("--symbols", type=int, default=160000)
+    parser.add_argument("--seed", type=int, default=1)
+    parser.add_argument("--noise-scale", type=float, default=1.0, help="amplitude factor on the line noise")
+    parser.add_argument("--norm-scale", type=float, default=1.0, help="mean-square factor on the normalized input")
+    parser.add_argument("--white", action="store_true", help="white noise of the same power instead")
+    parser.add_argument("driver_args", nargs="*")
+    args = parser.parse_args(argv)
+
+    # SAMPLED LOOP AND MMSE SOLUTION
+    rx = receiver.load_receiver()
+    loop = next(item for item in channel.LOOPS if item.name == args.loop)
+    scenario = next(item for item in receiver.SCENARIOS if item.name == args.scenario)
+    rate = channel.SYMBOL_RATES[loop.rate_step]
+    pulses = channel.loop_pulses(loop, rate)
+    setup = receiver.setup_loop(loop, rate, rx, scenario, pulses)
+    setup.noise_acf[0] -= setup.residual_echo
+    setup.noise_acf *= args.noise_scale**2
+    if args.white:
+        setup.noise_acf[1:] = 0.0
+    if args.phase is None:
+        phases = range(-64, 33)
+        best = min(receiver.sweep_phases(setup, rx, phases), key=lambda s: s.mmse)
+    else:
+        best = receiver.solve(setup, args.phase, rx)
+    before = setup.peak // channel.POINTS_PER_SYMBOL + 2
+    after = (setup.response.size - setup.peak) // channel.POINTS_PER_SYMBOL + 2
+    h = receiver.sampled_response(setup, best.phase, before, after)
+
+    # FAR-END SYMBOLS AND LINE SAMPLES
+    rng = np.random.default_rng(args.seed)
+    count = args.symbols
+    levels = np.where(
+        np.arange(count) < PAM2_SYMBOLS, rng.choice(PAM2_LEVELS, count), rng.choice(PAM4_LEVELS, count)
+    )
+    per_level = h / np.sqrt(noise.level_power(1))
+    samples = np.convolve(levels, per_level)[before : before + count]
+    samples += colored_noise(setup.noise_acf, count, rng)
+
+    # The AGC sets the normalization on the 2-PAM power, so we scale on the first symbols.
+    training = samples[1000:PAM2_SYMBOLS]
+    scale = np.sqrt(NORM_MEAN_SQUARE * args.norm_scale / np.mean(training**2))
+    residuals = np.round(samples * scale).astype(np.int32)
+
+    with tempfile.TemporaryDirectory() as folder:
+        path = os.path.join(folder, "residuals.bin")
+        np.stack((residuals, levels.astype(np.int32)), axis=1).tofile(path)
+        run = subprocess.run([args.driver, path] + args.driver_args, capture_output=True, text=True)
+    print(f"loop {args.loop} {args.scenario} phase {best.phase} mmse_snr_dB {best.snr_db:.3f} c_m1 {best.c_m1:.5f}")
+    print(f"x_rms_data {np.sqrt(np.mean(residuals[PAM2_SYMBOLS:].astype(float) ** 2)):.0f}")
+    print(run.stdout.strip())
+    if run.returncode != 0:
+        print(run.stderr.strip())
+    return run.returncode
+
+
+if __name__ == "__main__":
+    sys.exit(main())
