@@ -123,20 +123,20 @@ Formats
      - unsigned Q4.20
      - g visible is g stored >> 8
    * - b visible
-     - 16
-     - integer, z LSB per level unit
+     - 18
+     - 2 fractional bits, quarter z LSB per level unit
      - used by the filter, snapshot
    * - b stored
      - 24
-     - 8 fractional bits below b visible
-     - b visible is b stored >> 8
+     - 6 fractional bits below b visible
+     - b visible is b stored >> 6
    * - FFE accumulator
      - 36
      - 14 fractional bits below x LSB
      - internal
    * - F (FBF sum)
-     - 28
-     - integer, z LSB
+     - 30, then 28
+     - quarter z LSB, then integer z LSB after rounding
      - internal
    * - z, e
      - 16
@@ -149,7 +149,10 @@ Formats
 
 In this section ``>>`` is an arithmetic shift right, which is floor division by a power of two (truncation toward minus infinity).
 sat16(v) clamps v to -32768 .. 32767.
-Every visible coefficient is the upper 16 bits of its stored word, so the filter truncates toward minus infinity.
+Every visible coefficient is the upper 16 bits (18 for b) of its stored word, so the filter truncates toward minus infinity.
+
+b keeps two bits below the z LSB because the FBF's resolution sets a floor under the slicer error.
+Rounding the receiver model's MMSE FBF on reference loop 1 (white and NEXT noise) to whole z LSB costs 0.35 dB of slicer SNR, and rounding it to quarter LSB costs 0.02 dB.
 
 Datapath
 --------
@@ -172,8 +175,8 @@ FFE and gain:
 
 FBF:
 
-- F = sum over j = 1..96 of b[j] * a[n-j], with b[j] visible. The sum is exact in 28 bits.
-- The 95 older terms (j = 2..96) are summed first. b[1] * a[n-1] is added last, so the newest decision enters three clocks before a[n] is ready.
+- F = (2 + sum over j = 1..96 of b[j] * a[n-j]) >> 2, with b[j] visible. The sum is exact in 30 bits, and the shift rounds it half up into z LSB.
+- The 95 older terms (j = 2..96) are summed first, starting from the 2. b[1] * a[n-1] is added last, so the newest decision enters three clocks before a[n] is ready.
 
 Equalizer output:
 
@@ -369,7 +372,7 @@ The monitor presents a unit-local address, which is the snapshot word address mi
      - visible Q2.14, sign-extended
    * - 23 .. 118
      - b[1] .. b[96]
-     - visible, sign-extended
+     - visible in quarter z LSB, sign-extended
    * - 119
      - g
      - visible unsigned Q4.12, zero-extended

@@ -477,7 +477,7 @@ void dfe_converge(DfeBench& bench) {
                       "g " + std::to_string(g) + " against the channel's 1 / " + std::to_string(bench.channel.gain));
   double cm1 = bench.model().c_visible(1) / 16384.0;
   bench.checks.expect(cm1 > 0.1 && cm1 < 0.2, "c[-1] " + std::to_string(cm1) + " against 0.15 that cancels the precursor -0.15");
-  double b1 = bench.model().b_visible(1) / (kLevelScale);
+  double b1 = bench.model().b_visible(1) / (kLevelScale * (1 << kFbfFrac));
   bench.checks.expect(std::fabs(b1 - 0.4) < 0.1, "b[1] " + std::to_string(b1) + " against the postcursor 0.4");
 
   for (int constellation = kPam4; constellation <= kPam32; ++constellation) {

@@ -131,9 +131,10 @@ DfeModel::Start DfeModel::residual(int64_t cycle, int64_t r, int idx, int norm_s
   int64_t gain = g_visible();
   int64_t gu = asr(gain * u + 2048, 12);
 
-  // FBF, newest decision last
-  int64_t feedback = 0;
+  // FBF, newest decision last, rounded into z LSB
+  int64_t feedback = int64_t{1} << (kFbfFrac - 1);
   for (int j = 1; j <= kFbfTaps; ++j) feedback += b_visible(j) * decisions_[j - 1];
+  feedback = asr(feedback, kFbfFrac);
   int64_t z = sat_signed(gu - feedback, 16, out.sat_z);
 
   out.valid = true;

@@ -10,6 +10,8 @@
 
 namespace gdf_tlm {
 
+constexpr int kFbfFrac = 2;  // visible b bits below one z LSB
+
 struct DfeDecision {
   bool valid = false;  // false for the first 23 residuals after reset
   int level = 0;
@@ -52,7 +54,7 @@ class DfeModel {
 
   // Visible coefficients: c[-i] for i = 1..23, b[j] for j = 1..96, and g.
   int64_t c_visible(int i) const { return asr(c_[i], 8); }
-  int64_t b_visible(int j) const { return asr(b_[j], 8); }
+  int64_t b_visible(int j) const { return asr(b_[j], 8 - kFbfFrac); }
   int64_t g_visible() const { return g_ >> 8; }
   // Word of the unit-local snapshot address, as the read port returns it.
   uint32_t snap_word(int address) const;

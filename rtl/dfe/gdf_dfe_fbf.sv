@@ -273,15 +273,17 @@ module gdf_dfe_fbf
   end
 
   // ACCUMULATOR
-  logic signed [DFE_FBF_SUM_W-1:0] acc_r;
+  // The first slot starts from half a z LSB, so that the final shift rounds F half up.
+  localparam logic signed [DFE_FBF_ACC_W-1:0] ROUND_HALF = DFE_FBF_ACC_W'(1) <<< (DFE_FBF_FRAC - 1);
+
+  logic signed [DFE_FBF_ACC_W-1:0] acc_base;
+  logic signed [DFE_FBF_ACC_W-1:0] acc_r;
+
+  assign acc_base = tree_first_r ? ROUND_HALF : acc_r;
 
   always_ff @(posedge i_clk) begin
     if (tree_valid_r) begin
-      if (tree_first_r) begin
-        acc_r <= DFE_FBF_SUM_W'(tree_r);
-      end else begin
-        acc_r <= acc_r + DFE_FBF_SUM_W'(tree_r);
-      end
+      acc_r <= acc_base + DFE_FBF_ACC_W'(tree_r);
     end
   end
 
@@ -293,11 +295,15 @@ module gdf_dfe_fbf
     newest_prod = $signed(coef_r[0][DFE_COEF_ACC_W-1-:B_W]) * hist_r[0];
   end
 
+  logic signed [DFE_FBF_ACC_W-1:0] sum_r;
+
   always_ff @(posedge i_clk) begin
     if (i_newest_go) begin
-      o_sum <= acc_r + DFE_FBF_SUM_W'(newest_prod);
+      sum_r <= acc_r + DFE_FBF_ACC_W'(newest_prod);
     end
   end
+
+  assign o_sum = DFE_FBF_SUM_W'(sum_r >>> DFE_FBF_FRAC);
 
   // OUTPUTS
   always_comb begin

@@ -20,25 +20,26 @@ module gdf_dfe_snap
   localparam int SNAP_SLOTS = SNAP_GROUPS << SNAP_IN_GROUP_W;
   localparam int SNAP_G_LOCAL = SNAP_G_ADDR - SNAP_FFE_BASE;
   localparam int SNAP_FBF_LOCAL = SNAP_FBF_BASE - SNAP_FFE_BASE;
+  localparam int WORD_W = B_W;  // widest coefficient, b with its fraction bits
 
-  logic                             snap_rd_r;
-  logic [ SNAP_ADDR_W-1:0]          snap_addr_r;
-  logic [  SNAP_SLOTS-1:0][C_W-1:0] snap_words;
-  logic                             snap_group_valid_r;
-  logic [ SNAP_GROUPS-1:0][C_W-1:0] snap_group_r;
-  logic [SNAP_GROUP_W-1:0]          snap_group_sel_r;
-  logic                             snap_zero_r;
-  logic                             snap_unsigned_r;
+  logic                                snap_rd_r;
+  logic [ SNAP_ADDR_W-1:0]             snap_addr_r;
+  logic [  SNAP_SLOTS-1:0][WORD_W-1:0] snap_words;
+  logic                                snap_group_valid_r;
+  logic [ SNAP_GROUPS-1:0][WORD_W-1:0] snap_group_r;
+  logic [SNAP_GROUP_W-1:0]             snap_group_sel_r;
+  logic                                snap_zero_r;
+  logic                                snap_unsigned_r;
 
   always_comb begin
     snap_words = '0;
     for (int p = 0; p < FFE_TAPS - 1; p++) begin
-      snap_words[p] = i_ffe_coef[p];
+      snap_words[p] = WORD_W'($signed(i_ffe_coef[p]));
     end
     for (int m = 0; m < FBF_TAPS; m++) begin
       snap_words[SNAP_FBF_LOCAL+m] = i_fbf_coef[m];
     end
-    snap_words[SNAP_G_LOCAL] = i_g;
+    snap_words[SNAP_G_LOCAL] = WORD_W'(i_g);
   end
 
   always_ff @(posedge i_clk) begin
@@ -61,7 +62,7 @@ module gdf_dfe_snap
     end
   end
 
-  logic [SNAP_GROUPS-1:0][C_W-1:0] group_word;
+  logic [SNAP_GROUPS-1:0][WORD_W-1:0] group_word;
 
   always_comb begin
     group_word = '0;

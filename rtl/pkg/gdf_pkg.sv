@@ -72,8 +72,9 @@ package gdf_pkg;
   localparam int Z_FRAC = 9;
   typedef logic signed [Z_W-1:0] z_t;
 
-  // FBF coefficients in z LSB per level unit.
-  localparam int B_W = 16;
+  // FBF coefficients in quarter z LSB per level unit.
+  localparam int DFE_FBF_FRAC = 2;  // b bits below one z LSB
+  localparam int B_W = 16 + DFE_FBF_FRAC;
   typedef logic signed [B_W-1:0] fbf_coef_t;
 
   // Timing error at the loop filter input.
@@ -133,6 +134,7 @@ package gdf_pkg;
   localparam int DFE_SLOT_W = 4;
   localparam int DFE_GAIN_PROD_W = G_W + X_W + 1;  // g u before rounding
   localparam int DFE_FBF_SUM_W = 28;
+  localparam int DFE_FBF_ACC_W = DFE_FBF_SUM_W + DFE_FBF_FRAC;  // F before rounding into z LSB
   localparam int DFE_FBF_LANES = 8;
   localparam int DFE_DEC_LATENCY = 21;  // clocks from i_res_valid to o_dec_valid
   localparam int DFE_PASS_CLOCKS = 21;  // shortest residual spacing the equalizer takes
