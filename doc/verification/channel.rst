@@ -1010,6 +1010,72 @@ Slave step transient
 ``slave_step.py --model DIR`` computes the echo error that a slave's own phase step leaves for the symbols after it, from the echo responses of the loop model, the shaping filter and the matched filter, over the sampling phases of one UI.
 On loops 1 and 5 at 4 MBd it is -37 to -39 dB of the echo power for the first four symbols and below -49 dB from the sixth on, which the canceller specification quotes.
 
+Equalizer against the model
+~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+``make dfe-channel`` runs the bit-exact equalizer model alone on the receiver model's sampled loop, so the front end, the canceller and the timing loop play no part.
+The far end sends 2-PAM for 20,000 symbols (gears 0, 1 and 2 for 4,000, 4,000 and 12,000 symbols), then PAM-4 at gear 2 for 10,000 symbols and at gear 3 to the end.
+The input is scaled so that its 2-PAM mean square is the reset normalization target (2048 times 2^14), and the noise has the model's own autocorrelation at the sampling phase.
+The run fails on any wrong decision in its window.
+
+On loop 1 at 4 MBd with the reference noise and no residual echo the MMSE optimum is at -25/128 UI with 34.01 dB.
+Each row below ran 1,000,000 symbols with seed 1 and measured the last 200,000, and the SNR is the PAM-4 symbol power over the mean square slicer error.
+
+.. list-table::
+   :header-rows: 1
+
+   * - equalizer
+     - SNR, dB
+     - against the model, dB
+     - ``DFE_CHANNEL_ARGS``
+   * - b in whole z LSB (the previous format), reset registers
+     - 32.75
+     - -1.26
+     - ``--symbols 1000000 -- window=200000``
+   * - b in quarter z LSB, reset registers
+     - 33.11
+     - -0.90
+     - as above
+   * - leakage off
+     - 33.35
+     - -0.66
+     - ``... -- leak=0 window=200000``
+   * - leakage shift 20 instead of 16
+     - 33.34
+     - -0.67
+     - ``... -- leak=64,20 window=200000``
+   * - leakage off, gear-3 shifts one slower (7, 11 and 11)
+     - 33.65
+     - -0.36
+     - ``... -- ffe=1,1,2,7 fbf=4,5,6,11 g=4,5,6,11 leak=0 window=200000``
+   * - leakage off, gear-3 shifts two slower, 2,000,000 symbols
+     - 33.37
+     - -0.64
+     - ``--symbols 2000000 -- ffe=1,1,2,8 fbf=4,5,6,12 g=4,5,6,12 leak=0 window=400000``
+
+The equalizer alone loses what the model link loses with its ideal canceller (1.06 to 1.19 dB), so that remainder of the link's loss budget is the equalizer's own.
+We split the 1.26 dB as follows:
+
+* The FBF's resolution took 0.36 dB. Rounding the model's MMSE FBF to whole z LSB costs 0.35 dB, and to quarter LSB 0.02 dB, so b now keeps two bits below the z LSB.
+* Leakage at the reset setting (every 64 symbols, shift 16) takes 0.24 dB. At shift 20 it takes 0.01 dB.
+* The sign-error steps of gear 3 take about 0.3 dB, which one shift slower recovers once leakage is off. With leakage on, the slower steps lose 0.47 dB instead, because the same leakage then pulls harder against a smaller step.
+* The last 0.36 dB stays with sign-error adaptation. Two shifts slower does not converge within 2,000,000 symbols, so a smaller step cannot take it.
+
+The other word lengths and the noise's colour were ruled out with 260,000-symbol runs of the previous format (32.81 dB at the reset registers).
+Rounding c to Q2.14 costs 0.00 dB against the MMSE solution, twice the input mean square (``--norm-scale 2``) gave 32.88 dB, and white noise of the same power (``--white``) lost 1.27 dB against its own MMSE solution.
+Half the input mean square (``--norm-scale 0.5``) gave 25.5 dB and was still climbing, because the equalizer converges far more slowly when g starts at 2.0 against a final value of about 2.9.
+
+In the model link with the ideal canceller, the quarter-LSB FBF raised the monitor's SNR from 32.74 to 33.02 dB at the master and from 32.87 to 33.12 dB at the slave (``make model-link MODEL_LINK_ARGS=+ideal_canceller=1``).
+With the real canceller it gave 30.45 and 32.88 dB, where the previous format gave 30.12 and 32.51 dB.
+Leakage shift 20 made both ends retrain early in the window of the model link (``+cfg=CFG_DFE_LEAK.LEAK_SHIFT=20``), so the reset leakage stays, and its 0.24 dB stays in the difference below.
+Together with gear-3 shifts one slower (``CFG_FFE_MU.MU_SHIFT_3=7``, ``CFG_FBF_MU.MU_SHIFT_3=11`` and ``CFG_G_MU.MU_SHIFT_3=11``) it held data mode and gave 29.87 dB at the master and 33.49 dB at the slave, one seed only.
+
+The leakage's 0.24 dB and the last 0.36 dB are a known difference from the model, which takes exact MMSE coefficients where the block adapts by sign-error LMS with fixed steps and leakage.
+The target stays as it is.
+
+The monitor's SNR and the SNR from the decision words measure the same error over the same symbols.
+The driver's two figures agree within 0.02 dB, but in the model link the monitor reads 0.15 to 0.18 dB above the decision words with the ideal canceller, and more at the master with the real one, so part of the monitor's figure comes from its own arithmetic.
+
 Checks
 ------
 
@@ -1054,7 +1120,6 @@ Limits
 * Beta and the optima are for the reset values of the transmit gain, the constellation and the AGC power target. ``--tx-gain`` and ``--constellation`` rerun the model for other settings.
 * The residual echo floor assumes the required 50 dB of echo return loss enhancement. A canceller that does better sees less.
 * The SNR is the MMSE bound of the block's equalizer structure, with exact coefficients.
-  The block rounds its coefficients (c in Q2.14, b in whole z LSB) and adapts them by sign-error LMS, and both count against the 0.5 dB window.
-  At the reset gear-3 shift of 14, a c step is at most one stored LSB (2^-22) while the equalizer input stays below 2^14, against a visible LSB of 2^-14, so the rounding is the larger of the two.
+  The block rounds its coefficients (c in Q2.14, b in quarter z LSB) and adapts them by sign-error LMS, and both count against the 0.5 dB window (section Equalizer against the model).
 * Feasibility takes g at the normalization that makes it largest. A phase that fails only there may still fit at the shift a given training latches.
 * The path uses the MMSE solution at each step, not an LMS equalizer that follows the phase as it moves.

@@ -410,6 +410,7 @@ The model's figure is 33.93 dB, and the design reads 30.12 dB at the master and 
      - the remainder of ``+ideal_canceller=1`` against the model
 
 The last row is a steady loss, since 100,000 symbols of settling instead of 10,000 (``+settle=100000``) gave 32.70 / 32.71 dB with the ideal canceller and 32.53 / 32.40 dB with the step taps' learning off.
+The equalizer run alone on the receiver model's loop loses the same, and Channel, noise and receiver models (section Equalizer against the model) splits it by cause.
 With the ideal canceller a normalization target of 512 gave no data mode at all, so together with the loss at 4096 the equalizer's words leave little room either way.
 
 Step taps.
