@@ -43,14 +43,15 @@ $(foreach test,$(DFE_TESTS),$(eval $(call dfe_test,$(test))))
 # The bit-exact model alone on the receiver model's sampled loop, against its MMSE solution.
 # DFE_CHANNEL_ARGS takes the script's options, then after -- the driver's register overrides.
 DFE_CHANNEL_DIR   = $(TEST_BUILD)/dfe-channel
-DFE_CHANNEL_SRC  := dv/dfe/dfe_channel.cpp dv/tlm/gdf_tlm_dfe.cpp dv/tlm/gdf_tlm_pkg.cpp dv/tlm/gdf_tlm_types.cpp
+DFE_CHANNEL_SRC  := dv/dfe/dfe_channel.cpp dv/replay/replay_regs.cpp dv/tlm/gdf_tlm_dfe.cpp dv/tlm/gdf_tlm_pkg.cpp
+DFE_CHANNEL_SRC  += dv/tlm/gdf_tlm_types.cpp
 DFE_CHANNEL_ARGS ?=
 
 .PHONY: dfe-channel
 
-$(DFE_CHANNEL_DIR)/dfe_channel: $(DFE_CHANNEL_SRC) $(wildcard dv/tlm/*.h)
+$(DFE_CHANNEL_DIR)/dfe_channel: $(DFE_CHANNEL_SRC) $(wildcard dv/tlm/*.h) dv/replay/replay_regs.h sw/gdf_regs.h
 	@mkdir -p $(DFE_CHANNEL_DIR)
-	@$(CXX) -std=c++17 -O2 -Idv/tlm -o $@ $(DFE_CHANNEL_SRC) > $(DFE_CHANNEL_DIR)/build.log 2>&1 || { \
+	@$(CXX) -std=c++17 -O2 -Idv/tlm -Idv/replay -Isw -o $@ $(DFE_CHANNEL_SRC) > $(DFE_CHANNEL_DIR)/build.log 2>&1 || { \
 	  echo "equalizer driver: build failed, see $(DFE_CHANNEL_DIR)/build.log"; tail -n 20 $(DFE_CHANNEL_DIR)/build.log; exit 1; }
 
 dfe-channel: $(DFE_CHANNEL_DIR)/dfe_channel

@@ -8,6 +8,7 @@
 #include <vector>
 
 #include "gdf_tlm_dfe.h"
+#include "replay_regs.h"
 
 using namespace gdf_tlm;
 
@@ -46,14 +47,7 @@ int main(int argc, char** argv) {
   }
 
   // REGISTER RESET VALUES
-  Cfg cfg;
-  cfg.dfe.ffe_mu_shift = {1, 1, 2, 6};
-  cfg.dfe.fbf_mu_shift = {4, 5, 6, 10};
-  cfg.dfe.g_mu_shift = {4, 5, 6, 10};
-  cfg.dfe.leak_shift = 16;
-  cfg.dfe.leak_interval = 64;
-  cfg.dfe.g_init = 0x2000;
-  cfg.dfe.err_large = 0x1000;
+  Cfg cfg = replay::RegShadow().cfg();
   Schedule schedule;
 
   for (int i = 2; i < argc; ++i) {
