@@ -256,9 +256,9 @@ The pass of symbol k uses the error of symbol m = k - D.
      - v = (z - a) scaled back to the residual, from ``i_dfe_err`` of index m
 
 Both delays are the shortest that the pipelines allow at the shortest spacing.
-Residual m leaves 32 clocks after its receive symbol, and its error is ready a clock later, which is after pass m + 1 has started but before pass m + 2.
-The decision of index m leaves gdf_dfe 21 clocks after residual m + 23 enters it, so its error arrives 53 clocks after receive symbol m + 23 and is stored 3 clocks later.
-At the 22-clock spacing pass m + 25 can start 44 clocks after m + 23, which is too early, and pass m + 26 66 clocks after, which leaves 11 clocks in hand.
+Residual m leaves 33 clocks after its receive symbol, and its error is ready a clock later, which is after pass m + 1 has started but before pass m + 2.
+The decision of index m leaves gdf_dfe 21 clocks after residual m + 23 enters it, so its error arrives 54 clocks after receive symbol m + 23 and is stored 3 clocks later.
+At the 22-clock spacing pass m + 25 can start 44 clocks after m + 23, which is too early, and pass m + 26 66 clocks after, which leaves 9 clocks in hand.
 
 DFE error scaling.
 gdf_dfe gives e = a - z in z LSB, with x = sat16((r 2^s + 8) >> 4) and z = g u / 2^12 in the x LSB.
@@ -454,15 +454,18 @@ Clocks are counted from the cycle of ``i_rx_valid`` (T).
    * - T + 6 .. T + 25
      - lanes update the coefficients and step taps, one slot a clock, and form the move of the next slot
    * - T + 7 .. T + 26
+     - radix-4 digits selected and registered
+   * - T + 8 .. T + 27
      - products
-   * - T + 8 .. T + 29
+   * - T + 9 .. T + 30
      - adder tree and accumulator
-   * - T + 30, T + 31
+   * - T + 31, T + 32
      - carry, rounding, subtraction and saturation
-   * - T + 32
+   * - T + 33
      - ``o_res_valid`` with the residual, its index and the pass's saturation pulses
 
-The latency from ``i_rx_valid`` to ``o_res_valid`` is exactly 32 clocks (``EC_RES_LATENCY``).
+The latency from ``i_rx_valid`` to ``o_res_valid`` is exactly 33 clocks (``EC_RES_LATENCY``).
+The selected copies of the coefficient are registered before they are added, because the select and the three-operand add do not fit one 10.42 ns clock at the slow corner.
 The unit takes a new receive symbol every 22 clocks or more, for ever, and the block's shortest spacing is 23.
 
 Lanes

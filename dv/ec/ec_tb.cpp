@@ -33,6 +33,8 @@ constexpr int kLineMax = (1 << 19) - 1;
 constexpr int kStepLearnWindow = 4096;
 constexpr int kStepLearnShift = 2;
 constexpr int kDitherSteps = 8;
+// Clocks from receive symbol m + 23 to the DFE error of symbol m in the block
+constexpr int kDfeErrorArrival = 54;
 
 // Shortest receive spacing of the block at N clocks a symbol.
 int block_spacing(int clocks) {
@@ -626,7 +628,7 @@ class EcBench {
     bool hit = false;
     int64_t e = error_fixed ? fixed_error : sat_signed(-z_minus_a, 16, hit);
     int64_t magnitude = e < 0 ? -e : e;
-    uint64_t at = cycle_ + 53 + std::uniform_int_distribution<int>(0, 3)(rng_);
+    uint64_t at = cycle_ + kDfeErrorArrival + std::uniform_int_distribution<int>(0, 3)(rng_);
     error_queue_.push_back({at, static_cast<int>(m & 0xff), e, magnitude > large_bound});
   }
 

@@ -562,6 +562,8 @@ module gdf_ec
   logic [SLOT_W-1:0] lane_slot_r;
   logic              prod_valid_r;
   logic [SLOT_W-1:0] prod_slot_r;
+  logic              part_valid_r;
+  logic [SLOT_W-1:0] part_slot_r;
   logic              sum_valid_r;
   logic [SLOT_W-1:0] sum_slot_r;
 
@@ -578,6 +580,8 @@ module gdf_ec
       lane_slot_r  <= '0;
       prod_valid_r <= 1'b0;
       prod_slot_r  <= '0;
+      part_valid_r <= 1'b0;
+      part_slot_r  <= '0;
       sum_valid_r  <= 1'b0;
       sum_slot_r   <= '0;
     end else begin
@@ -597,8 +601,10 @@ module gdf_ec
       lane_slot_r  <= rd_slot_r;
       prod_valid_r <= lane_valid_r;
       prod_slot_r  <= lane_slot_r;
-      sum_valid_r  <= prod_valid_r;
-      sum_slot_r   <= prod_slot_r;
+      part_valid_r <= prod_valid_r;
+      part_slot_r  <= prod_slot_r;
+      sum_valid_r  <= part_valid_r;
+      sum_slot_r   <= part_slot_r;
     end
   end
 

@@ -32,7 +32,7 @@ module gdf_ec_lane
     input logic                      i_step_leak_en,
     input logic        [SHIFT_W-1:0] i_step_leak_shift,
 
-    // Product stage, one clock after the update
+    // Product, two clocks after the update
     output logic signed [PROD_W-1:0] o_product,
     output logic                     o_sat,
     output logic                     o_sat_step,
@@ -201,16 +201,20 @@ module gdf_ec_lane
 
   // SHIFT-ADD PRODUCT
   // Radix-4 recoding of the level gives three digits in -2..2, so the product is three
-  // selected and shifted copies of the coefficient.
+  // selected and shifted copies of the coefficient. The selected copies are registered before
+  // they are added, because the recoding, the select and the add miss the clock in one stage.
+  localparam int PART_W = COEF_W + 2;
+
   logic        [ LEVEL_W:0] level_ext;
-  logic signed [PROD_W-1:0] partial   [DIGITS];
-  logic signed [PROD_W-1:0] product;
-  logic signed [PROD_W-1:0] coef_ext;
+  logic signed [PART_W-1:0] partial         [DIGITS];
+  logic signed [PART_W-1:0] partial_r       [DIGITS];
+  logic signed [PART_W-1:0] coef_ext;
+  logic                     part_sat_r;
+  logic                     part_step_sat_r;
 
   always_comb begin
     level_ext = {level_r, 1'b0};
-    coef_ext  = PROD_W'(ring_r[SLOTS-1]);
-    product   = '0;
+    coef_ext  = PART_W'(ring_r[SLOTS-1]);
     for (int d = 0; d < DIGITS; d++) begin
       case (level_ext[2*d+:3])
         3'b001, 3'b010: partial[d] = coef_ext;
@@ -219,7 +223,31 @@ module gdf_ec_lane
         3'b101, 3'b110: partial[d] = -coef_ext;
         default: partial[d] = '0;
       endcase
-      product = product + (partial[d] <<< (2 * d));
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      part_sat_r      <= 1'b0;
+      part_step_sat_r <= 1'b0;
+      for (int d = 0; d < DIGITS; d++) begin
+        partial_r[d] <= '0;
+      end
+    end else begin
+      part_sat_r      <= sat_r;
+      part_step_sat_r <= step_sat_r;
+      for (int d = 0; d < DIGITS; d++) begin
+        partial_r[d] <= rotated_r ? partial[d] : '0;
+      end
+    end
+  end
+
+  logic signed [PROD_W-1:0] product;
+
+  always_comb begin
+    product = '0;
+    for (int d = 0; d < DIGITS; d++) begin
+      product = product + (PROD_W'(partial_r[d]) <<< (2 * d));
     end
   end
 
@@ -229,9 +257,9 @@ module gdf_ec_lane
       o_sat      <= 1'b0;
       o_sat_step <= 1'b0;
     end else begin
-      o_product  <= rotated_r ? product : '0;
-      o_sat      <= sat_r;
-      o_sat_step <= step_sat_r;
+      o_product  <= product;
+      o_sat      <= part_sat_r;
+      o_sat_step <= part_step_sat_r;
     end
   end
 

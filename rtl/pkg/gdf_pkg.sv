@@ -102,7 +102,7 @@ package gdf_pkg;
   localparam int EC_PAIR_MARGIN = 0;  // symbols between the newest written and tap 0 at pairing
   localparam int EC_OWN_ERR_DELAY = 2;  // symbols from the residual to the pass using it
   localparam int EC_DFE_ERR_DELAY = 26;  // symbols from the DFE error index to the pass using it
-  localparam int EC_RES_LATENCY = 32;  // clocks from i_rx_valid to o_res_valid
+  localparam int EC_RES_LATENCY = 33;  // clocks from i_rx_valid to o_res_valid
   localparam int EC_MIN_SPACING = 22;  // clocks between receive symbols the unit accepts
   localparam int EC_STEP_W = 24;
   localparam int EC_STEP_FRAC = 4;  // step tap LSB is 2^-4 coefficient LSB
