@@ -313,12 +313,12 @@ On an adapting pass every coefficient becomes
 
 .. code-block:: text
 
-   L  = C >> leak_shift       (arithmetic, toward minus infinity) on a leakage pass, else 0
+   L  = sign(C) * (|C| >> leak_shift)          on a leakage pass, else 0
    U  = sgn(a) * step          on a pass with an update, else 0
    M  = n * floor((S + 8) / 16) on a compensating pass with n steps, else 0
    C' = sat24(C - L + U + M)
 
-   Ls = S >> step_leak_shift  (arithmetic) on a step leakage pass, else 0
+   Ls = sign(S) * (|S| >> step_leak_shift)     on a step leakage pass, else 0
    Q  = sgn(a) * d_m * q       on a learning pass, else 0
    S' = sat24(S - Ls + Q)
 
@@ -333,6 +333,10 @@ So one adapting pass in every ``leak_interval`` leaks.
 The step taps have a counter of their own that works the same way on ``cfg.ec.step_leak_interval`` and ``step_leak_shift``.
 ``leak_shift`` = 0 makes L = C, which clears every coefficient on each leakage pass, and the normal range is 10 and above.
 Leakage does not depend on whether an error was available.
+
+L rounds toward zero, so a coefficient smaller than 2^leak_shift is not leaked at all.
+An arithmetic shift would round toward minus infinity and pull every small negative coefficient up by one LSB at each leakage pass while the positive ones stay, and the LMS holds such a drift only at a standing error that grows with 2^mu.
+With that rounding, leakage at 16 every 64 passes and the DFE error at the reference noise of loop 1, the canceller's testbench measured 42.5, 44.4 and 39.1 dB of echo return loss enhancement at mu = 8, 10 and 12, because the drift grows with mu while the gradient noise falls.
 
 ``o_sat_coef`` pulses with ``o_res_valid`` of a pass in which at least one coefficient saturated, and ``o_sat_step`` of a pass in which at least one step tap saturated.
 

@@ -6,6 +6,16 @@
 
 namespace gdf_tlm {
 
+namespace {
+
+// Leakage rounds toward zero, so that it pulls coefficients of both signs alike.
+int64_t toward_zero(int64_t value, int shift) {
+  if (shift >= 63) return 0;
+  return value < 0 ? -((-value) >> shift) : value >> shift;
+}
+
+}  // namespace
+
 constexpr int kCoefBits = 24;
 constexpr int kLineBits = 20;
 
@@ -251,8 +261,8 @@ EcPass EcModel::receive(int64_t cycle, int64_t sample, const Mode& mode, const C
     for (int j = 0; j < kEcTaps; ++j) {
       int64_t c = coef_[j];
       int64_t s = step_[j];
-      int64_t leak = out.leak ? asr(c, cfg.leak_shift) : 0;
-      int64_t s_leak = step_leak ? asr(s, cfg.step_leak_shift) : 0;
+      int64_t leak = out.leak ? toward_zero(c, cfg.leak_shift) : 0;
+      int64_t s_leak = step_leak ? toward_zero(s, cfg.step_leak_shift) : 0;
       int64_t update = 0;
       int64_t learn = 0;
       if (have) {

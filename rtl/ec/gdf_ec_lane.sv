@@ -51,6 +51,8 @@ module gdf_ec_lane
   localparam logic signed [TAP_SUM_W-1:0] TAP_MAX = TAP_SUM_W'((64'(1) << (TAP_W - 1)) - 1);
   localparam logic signed [TAP_SUM_W-1:0] TAP_MIN = -(TAP_SUM_W'(64'(1) << (TAP_W - 1)));
   localparam int DIGITS = LEVEL_W / 2;
+  localparam logic [SUM_W-1:0] ALL_ONES = '1;
+  localparam logic [TAP_SUM_W-1:0] TAP_ONES = '1;
 
   // RINGS
   // Slot t sits at ring_r[(t - rotations) mod SLOTS], and the last entry takes the updated value.
@@ -106,12 +108,18 @@ module gdf_ec_lane
   logic signed [TAP_SUM_W-1:0] step_leak;
   logic signed [TAP_SUM_W-1:0] learn;
   logic signed [TAP_SUM_W-1:0] step_sum;
+  logic                        leak_round;
+  logic                        step_leak_round;
 
   always_comb begin
-    coef_in = (i_clear || i_zero) ? '0 : SUM_W'(ring_r[0]);
-    leak    = '0;
+    // Leakage rounds toward zero, so a negative coefficient takes one more than the shift gives
+    // when bits are shifted out.
+    coef_in    = (i_clear || i_zero) ? '0 : SUM_W'(ring_r[0]);
+    leak       = '0;
+    leak_round = 1'b0;
     if (i_leak_en) begin
-      leak = coef_in >>> i_leak_shift;
+      leak       = coef_in >>> i_leak_shift;
+      leak_round = coef_in[SUM_W-1] && ((coef_in & ~(ALL_ONES << i_leak_shift)) != '0);
     end
 
     delta = '0;
@@ -125,7 +133,7 @@ module gdf_ec_lane
     end
 
     move = (i_clear || i_zero) ? '0 : SUM_W'(move_r);
-    sum  = coef_in - leak + delta + move;
+    sum  = coef_in - leak - SUM_W'(leak_round) + delta + move;
 
     if (i_clear) begin
       coef_new = '0;
@@ -141,12 +149,14 @@ module gdf_ec_lane
       sat_new  = 1'b0;
     end
 
-    step_in   = (i_clear || i_zero) ? '0 : TAP_SUM_W'(step_ring_r[0]);
-    step_leak = '0;
+    step_in         = (i_clear || i_zero) ? '0 : TAP_SUM_W'(step_ring_r[0]);
+    step_leak       = '0;
+    step_leak_round = 1'b0;
     if (i_step_leak_en) begin
       step_leak = step_in >>> i_step_leak_shift;
+      step_leak_round = step_in[TAP_SUM_W-1] && ((step_in & ~(TAP_ONES << i_step_leak_shift)) != '0);
     end
-    step_sum = step_in - step_leak + learn;
+    step_sum = step_in - step_leak - TAP_SUM_W'(step_leak_round) + learn;
 
     if (i_clear) begin
       step_new     = '0;
