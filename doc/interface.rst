@@ -384,7 +384,7 @@ Register list
    * - 0x11C
      - CFG_EC_CLIP
      - RW
-     - echo canceller error clip
+     - echo canceller error clip and data-mode settling
    * - 0x120
      - CFG_FFE_MU
      - RW
@@ -865,17 +865,17 @@ The configuration path names the field of ``cfg_t`` that the register drives.
    * - CFG_EC_LEAK
      - 4:0
      - LEAK_SHIFT
-     - 0x10
+     - 0x12
      - leakage shift (``cfg.ec.leak_shift``)
    * - CFG_EC_LEAK
      - 15:8
      - LEAK_INTERVAL
-     - 0x40
+     - 0xFF
      - symbols between leakage steps, 0 off (``cfg.ec.leak_interval``)
    * - CFG_EC_LEAK
      - 23:16
      - BOOST_COUNT
-     - 0xFF
+     - 0
      - symbols at the boost gear after a master phase step (``cfg.ec.step_boost_count``)
    * - CFG_EC_LEAK
      - 25:24
@@ -887,6 +887,16 @@ The configuration path names the field of ``cfg_t`` that the register drives.
      - ERR_CLIP
      - 0x8000
      - error magnitude bound, line LSB (``cfg.ec.err_clip``)
+   * - CFG_EC_CLIP
+     - 18:16
+     - SETTLE_MAX
+     - 4
+     - shift added to gear 3 on the DFE error at most, 0 off (``cfg.ec.settle_max``)
+   * - CFG_EC_CLIP
+     - 31:24
+     - SETTLE_TIME
+     - 0x10
+     - passes at the first settle shift, in 256s, doubling at each (``cfg.ec.settle_time``)
    * - CFG_FFE_MU
      - 4:0
      - MU_SHIFT_0

@@ -303,7 +303,7 @@ Update
 
 The gear is n = ``mode.ec_gear``, or min(``mode.ec_gear``, ``cfg.ec.step_boost_gear``) on a boosted pass.
 Gears count toward smaller steps, so the boost can only make the step larger.
-The shift is mu = ``cfg.ec.mu_shift_<n>``.
+The shift is mu = ``cfg.ec.mu_shift_<n>``, plus the settle shift x on a settling pass (next paragraphs).
 
 - step = e for mu = 0, and step = floor((e + 2^(mu - 1)) / 2^mu) for mu > 0 (round half up). step is 0 for mu >= 17.
 - For each logical tap j the regressor is the transmit symbol that the same coefficient multiplied in pass m: a[m + O_m - j'] with j' = (j - R_k + R_m) mod 240, where R_k and R_m are the realign positions of passes k and m. Without a realign between m and k, j' = j.
@@ -345,6 +345,17 @@ A step shift mu moves a coefficient by 2^-(mu + 8) line LSB per level unit for e
 Each increase of mu by one doubles that time constant and halves the excess error that the updates leave.
 As a guide, mu = 6, 8, 10 and 12 give 1,000, 4,000, 16,000 and 65,000 symbols.
 A clipped error slows the first part of the acquisition, because the step no longer grows with the error.
+
+Settling.
+In full duplex the DFE error carries the far-end noise, and the updates leave an excess error of about 240 E[a^2] / E|a| 2^-(mu + 9) of the error power, which is -14.4 dB at mu = 8 for PAM-4.
+On reference loop 1 under the reference noise that error is about 29.5 dB below the echo, so mu = 8 stops near 43 dB of echo return loss enhancement, and 50 dB needs mu = 12.
+A pass is a settling pass when it is adapting and not boosted, ``mode.ec_err_dfe`` is high and ``mode.ec_gear`` is 3.
+It uses mu = ``cfg.ec.mu_shift_3`` + x, where x is the settle shift (reset and clear set x = 0 and its count to 0).
+While x is below ``cfg.ec.settle_max`` the pass then counts up by one, and when the count reaches T 2^x with T = 256 ``cfg.ec.settle_time``, x goes up by one and the count returns to 0.
+Each level therefore lasts twice as long as the one before, in step with the doubling time constant.
+Any other adapting pass that is not boosted sets x and its count to 0, so the shift starts again from gear 3 whenever the sequencer leaves the DFE error or lowers the gear.
+Holding and boosted passes leave both unchanged.
+A shift of 32 or more is taken as 31, which makes no update.
 
 Step boost.
 A boost counter B is loaded with ``cfg.ec.step_boost_count`` by every ``i_step_done`` while ``mode.master`` is high.
@@ -551,14 +562,21 @@ Configuration
      - learning shift v, 0 to 31
    * - ``cfg.ec.step_leak_shift``, ``step_leak_interval``
      - step tap leakage, interval 0 turns it off
+   * - ``cfg.ec.settle_max``
+     - settle shift x at most, 0 to 7, 0 turns settling off
+   * - ``cfg.ec.settle_time``
+     - settling passes at x = 0 in units of 256, doubling at each level
 
 The reset values of the steps follow from the update's time constant, about 2^(mu + 4) symbols, and its misadjustment, about 240 2^-(mu + 5) of the error power.
 
 * ``mu_shift`` = 6, 7, 8, 8 converge the own-residual phases (master phase 1, slave phase 2) to the noise floor within the phase timers.
   In phase 3A the master's residual still holds the far-end signal, and gear 2 leaves the residual echo about 15 dB below it by the end of the phase.
   Gear 3 then converges on the DFE error within phase 3B.
+* ``settle_max`` = 4 and ``settle_time`` = 16 take gear 3 from mu = 8 to 12 on the DFE error, in levels of 4,096, 8,192, 16,384 and 32,768 passes, so mu = 12 is reached about 61,000 symbols after the DFE error takes over. Each level lasts about one time constant of its shift, so a canceller that meets the DFE error far from convergence still gets most of the way to each level's floor before the step shrinks. The time constant at mu = 12 is about 65,000 symbols, which only a change of the echo path itself would feel, because master steps are carried by the step taps and the pairing follows a realign.
+* ``leak_shift`` = 18 and ``leak_interval`` = 255 leak only coefficients above 2^18 LSB (1,024 line LSB per level unit), which on loop 1 are the few largest taps, by about 2^-26 of their value a symbol. The LMS holds that at a bias of 2^(mu - 22) of the tap, about -60 dB at mu = 12, while a stronger leak would bias every large tap at the settled shift (16 every 64 passes gives 2^(mu - 18), -36 dB at mu = 12).
+* ``step_boost_count`` = 0 turns the boost off. A master in full duplex that steps every few hundred symbols would otherwise spend most of data mode at gear 1, whose excess error is 12 dB above that of mu = 8 and 24 dB above the settled one, while the step taps already carry each step.
 * ``err_clip`` = 32768 bounds impulse errors at half the line word. A clip near the slicer's half spacing would turn the update into a sign-sign update with a far smaller step while the DFE error is still large.
-* ``step_learn_window`` = 4096 covers about one time constant of the update at gear 3 (2^(8 + 4) symbols), after the 255 boosted passes that follow each master step. One window then takes in most of what the coefficients still move after a compensation, and a longer one would only stretch the dither. S converges without bias for any window length, so the window sets the rate of learning, not its end point. ``cfg.tloop.dither_interval`` must be at least this window, so that every dither step's window closes before the next step.
+* ``step_learn_window`` = 4096 covers about one time constant of the update at gear 3 before settling (2^(8 + 4) symbols). One window then takes in most of what the coefficients still move after a compensation, and a longer one would only stretch the dither. S converges without bias for any window length, so the window sets the rate of learning, not its end point. ``cfg.tloop.dither_interval`` must be at least this window, so that every dither step's window closes before the next step.
 * ``step_learn_shift`` = 2 passes a quarter of each window's movement to S. The coefficient noise then reaches S at a quarter of its size, and eight dither steps still bring S close enough that a later step leaves the residual within 3 dB.
 * ``step_leak_interval`` = 0 keeps S without leakage, and ``step_leak_shift`` = 16 is there for a loop that needs it.
 

@@ -126,6 +126,8 @@ void RegShadow::decode() {
   c.ec.step_leak_interval = FIELD(CFG_EC_STEP, LEAK_INTERVAL);
   c.ec.step_learn_window = FIELD(CFG_EC_STEP_WINDOW, VALUE);
   c.ec.err_clip = FIELD(CFG_EC_CLIP, ERR_CLIP);
+  c.ec.settle_max = FIELD(CFG_EC_CLIP, SETTLE_MAX);
+  c.ec.settle_time = FIELD(CFG_EC_CLIP, SETTLE_TIME);
 
   // EQUALIZER
   c.dfe.ffe_mu_shift = {FIELD(CFG_FFE_MU, MU_SHIFT_0), FIELD(CFG_FFE_MU, MU_SHIFT_1), FIELD(CFG_FFE_MU, MU_SHIFT_2),

@@ -34,6 +34,8 @@ void EcModel::reset() {
   pending_ = false;
   leak_count_ = 0;
   step_leak_count_ = 0;
+  settle_ = 0;
+  settle_count_ = 0;
   boost_ = 0;
   steps_due_.clear();
   step_passes_.fill(0);
@@ -137,6 +139,8 @@ EcPass EcModel::receive(int64_t cycle, int64_t sample, const Mode& mode, const C
     realign_ = 0;
     leak_count_ = 0;
     step_leak_count_ = 0;
+    settle_ = 0;
+    settle_count_ = 0;
     step_passes_.fill(0);
     steps = 0;
     held_steps_ = 0;
@@ -233,9 +237,25 @@ EcPass EcModel::receive(int64_t cycle, int64_t sample, const Mode& mode, const C
       }
     }
 
+    // Settling adds to the gear 3 shift on the DFE error, and any other adapting pass that is
+    // not boosted starts it again.
     int gear = mode.ec_gear;
     if (out.boosted) gear = std::min(gear, cfg.step_boost_gear);
     int mu = cfg.mu_shift[gear];
+    out.settle = 0;
+    if (!out.boosted) {
+      if (mode.ec_err_dfe && mode.ec_gear == 3) {
+        out.settle = settle_;
+        mu += settle_;
+        if (settle_ < cfg.settle_max && ++settle_count_ >= (int64_t{cfg.settle_time} << (8 + settle_))) {
+          ++settle_;
+          settle_count_ = 0;
+        }
+      } else {
+        settle_ = 0;
+        settle_count_ = 0;
+      }
+    }
     int64_t step = 0;
     if (mu == 0) {
       step = error;

@@ -24,6 +24,7 @@ struct EcPass {
   bool updated = false;
   bool leak = false;
   bool boosted = false;
+  int settle = 0;  // shift added by data-mode settling
   int compensation = 0;  // master steps added to the coefficients
   bool learned = false;  // the step taps took this pass's increments
   int64_t estimate = 0;
@@ -112,6 +113,8 @@ class EcModel {
   bool pending_later_ = false;
   int leak_count_ = 0;
   int step_leak_count_ = 0;
+  int settle_ = 0;
+  int64_t settle_count_ = 0;
   int boost_ = 0;
   struct StepDue {
     int64_t cycle;  // first i_rx_valid cycle whose symbol was sampled after the step

@@ -47,6 +47,8 @@ Bits pack(const Package& package, const Cfg& cfg) {
   field("ec.step_learn_shift", cfg.ec.step_learn_shift);
   field("ec.step_leak_shift", cfg.ec.step_leak_shift);
   field("ec.step_leak_interval", cfg.ec.step_leak_interval);
+  field("ec.settle_max", cfg.ec.settle_max);
+  field("ec.settle_time", cfg.ec.settle_time);
 
   // EQUALIZER
   for (int gear = 0; gear < 4; ++gear) {
@@ -177,6 +179,8 @@ Cfg unpack_cfg(const Package& package, const Bits& bits) {
   cfg.ec.step_learn_shift = get("ec.step_learn_shift");
   cfg.ec.step_leak_shift = get("ec.step_leak_shift");
   cfg.ec.step_leak_interval = get("ec.step_leak_interval");
+  cfg.ec.settle_max = get("ec.settle_max");
+  cfg.ec.settle_time = get("ec.settle_time");
   // EQUALIZER
   for (int gear = 0; gear < 4; ++gear) {
     cfg.dfe.ffe_mu_shift[gear] = get("dfe.ffe_mu_shift_" + std::to_string(gear));

@@ -69,54 +69,67 @@ module gdf_ec
   localparam int RECIP_SHIFT = 11;
   localparam int SPACE_W = 5;
   localparam int LEARN_W = ERR_W + EC_STEP_FRAC;
+  localparam int SETTLE_W = EC_SETTLE_W;
+  localparam int SETTLE_TIME_LSB = EC_SETTLE_UNIT;
+  localparam int SETTLE_COUNT_W = 8 + EC_SETTLE_UNIT + (1 << EC_SETTLE_W) - 1;
 
   typedef logic signed [3:0] pos_t;
   typedef logic signed [EC_STEPS_W-1:0] steps_t;
 
   // PASS START
-  logic               quiet;
-  logic               tx_seen;
-  logic [ ADDR_W-1:0] last_addr;
+  logic                      quiet;
+  logic                      tx_seen;
+  logic [        ADDR_W-1:0] last_addr;
 
-  logic               paired_r;
-  logic [ ADDR_W-1:0] pair_addr_r;
-  pos_t               realign_pos_r;
-  logic [COUNT_W-1:0] pass_count_r;
-  logic               pend_r;
-  logic               pend_up_r;
-  logic [        7:0] boost_r;
-  logic [        7:0] leak_count_r;
-  logic [        7:0] step_leak_count_r;
-  pos_t               record_r          [RECORDS];
-  logic               record_en_r       [RECORDS];  // the pass subtracted its estimate
-  logic               record_ahead_r    [RECORDS];  // tap 0 of the pass was not sent yet
+  logic                      paired_r;
+  logic [        ADDR_W-1:0] pair_addr_r;
+  pos_t                      realign_pos_r;
+  logic [       COUNT_W-1:0] pass_count_r;
+  logic                      pend_r;
+  logic                      pend_up_r;
+  logic [               7:0] boost_r;
+  logic [               7:0] leak_count_r;
+  logic [               7:0] step_leak_count_r;
+  logic [      SETTLE_W-1:0] settle_r;
+  logic [SETTLE_COUNT_W-1:0] settle_count_r;
+  pos_t                      record_r          [RECORDS];
+  logic                      record_en_r       [RECORDS];  // the pass subtracted its estimate
+  logic                      record_ahead_r    [RECORDS];  // tap 0 of the pass was not sent yet
 
-  logic               pend;
-  logic               pend_up;
-  logic               pass_clear;
-  logic               pass_set;
-  logic               pass_paired;
-  logic               realign_try;
-  pos_t               realign_next;
-  logic               realign_ok;
-  logic               overrun;
-  pos_t               pos_new;
-  logic [ ADDR_W-1:0] addr_new;
-  logic [   ADDR_W:0] addr_sum;
-  logic [COUNT_W-1:0] count_new;
-  logic [ ADDR_W-1:0] next_addr;
-  logic               ahead;
-  logic               boost_load;
-  logic [        7:0] boost_eff;
-  logic               boosted;
-  logic [ GEAR_W-1:0] gear;
-  logic [SHIFT_W-1:0] mu_shift;
-  logic               adapt;
-  logic               leak_on;
-  logic               leak_pass;
-  logic               step_leak_on;
-  logic               step_leak_pass;
-  logic [        4:0] delay;
+  logic                      pend;
+  logic                      pend_up;
+  logic                      pass_clear;
+  logic                      pass_set;
+  logic                      pass_paired;
+  logic                      realign_try;
+  pos_t                      realign_next;
+  logic                      realign_ok;
+  logic                      overrun;
+  pos_t                      pos_new;
+  logic [        ADDR_W-1:0] addr_new;
+  logic [          ADDR_W:0] addr_sum;
+  logic [       COUNT_W-1:0] count_new;
+  logic [        ADDR_W-1:0] next_addr;
+  logic                      ahead;
+  logic                      boost_load;
+  logic [               7:0] boost_eff;
+  logic                      boosted;
+  logic [        GEAR_W-1:0] gear;
+  logic [       SHIFT_W-1:0] mu_gear;
+  logic [         SHIFT_W:0] mu_sum;
+  logic [       SHIFT_W-1:0] mu_shift;
+  logic                      settle_pass;
+  logic                      settle_restart;
+  logic                      settle_counting;
+  logic [SETTLE_COUNT_W-1:0] settle_count;
+  logic [SETTLE_COUNT_W-1:0] settle_limit;
+  logic                      settle_up;
+  logic                      adapt;
+  logic                      leak_on;
+  logic                      leak_pass;
+  logic                      step_leak_on;
+  logic                      step_leak_pass;
+  logic [               4:0] delay;
 
   assign quiet   = i_mode.phase == PHASE_QUIET;
   assign pend    = pend_r || i_realign;
@@ -168,14 +181,27 @@ module gdf_ec
       gear = i_cfg.ec.step_boost_gear;
     end
     unique case (gear)
-      2'd0: mu_shift = i_cfg.ec.mu_shift_0;
-      2'd1: mu_shift = i_cfg.ec.mu_shift_1;
-      2'd2: mu_shift = i_cfg.ec.mu_shift_2;
-      2'd3: mu_shift = i_cfg.ec.mu_shift_3;
+      2'd0: mu_gear = i_cfg.ec.mu_shift_0;
+      2'd1: mu_gear = i_cfg.ec.mu_shift_1;
+      2'd2: mu_gear = i_cfg.ec.mu_shift_2;
+      2'd3: mu_gear = i_cfg.ec.mu_shift_3;
     endcase
 
-    // adaptation and leakage
+    // adaptation, settling and leakage
     adapt = !pass_clear && i_mode.ec_enable && i_mode.ec_adapt && !i_freeze && !i_snap_hold;
+
+    settle_pass = adapt && !boosted && i_mode.ec_err_dfe && i_mode.ec_gear == GEAR_W'(3);
+    settle_restart = adapt && !boosted && !settle_pass;
+    settle_count = settle_count_r + 1'b1;
+    settle_limit = SETTLE_COUNT_W'(i_cfg.ec.settle_time) << (SETTLE_TIME_LSB + 32'(settle_r));
+    settle_counting = settle_pass && settle_r < i_cfg.ec.settle_max;
+    settle_up = settle_counting && settle_count >= settle_limit;
+    mu_sum = (SHIFT_W + 1)'(mu_gear);
+    if (settle_pass) begin
+      mu_sum = mu_sum + (SHIFT_W + 1)'(settle_r);
+    end
+    mu_shift = mu_sum[SHIFT_W] ? '1 : mu_sum[SHIFT_W-1:0];
+
     leak_on = adapt && i_cfg.ec.leak_interval != '0;
     leak_pass = leak_on && (leak_count_r >= i_cfg.ec.leak_interval - 8'd1);
     step_leak_on = adapt && i_cfg.ec.step_leak_interval != '0;
@@ -195,6 +221,8 @@ module gdf_ec
       boost_r           <= '0;
       leak_count_r      <= '0;
       step_leak_count_r <= '0;
+      settle_r          <= '0;
+      settle_count_r    <= '0;
     end else if (i_rx_valid) begin
       pend_r  <= 1'b0;
       boost_r <= boosted ? boost_eff - 8'd1 : boost_eff;
@@ -204,6 +232,8 @@ module gdf_ec
         pass_count_r      <= '0;
         leak_count_r      <= '0;
         step_leak_count_r <= '0;
+        settle_r          <= '0;
+        settle_count_r    <= '0;
       end else begin
         paired_r      <= 1'b1;
         pair_addr_r   <= addr_new;
@@ -214,6 +244,16 @@ module gdf_ec
         end
         if (step_leak_on) begin
           step_leak_count_r <= step_leak_pass ? '0 : step_leak_count_r + 8'd1;
+        end
+        if (settle_up || settle_restart) begin
+          settle_count_r <= '0;
+        end else if (settle_counting) begin
+          settle_count_r <= settle_count;
+        end
+        if (settle_restart) begin
+          settle_r <= '0;
+        end else if (settle_up) begin
+          settle_r <= settle_r + 1'b1;
         end
       end
     end else begin

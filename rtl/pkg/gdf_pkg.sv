@@ -109,6 +109,8 @@ package gdf_pkg;
   localparam int EC_STEP_RX_DELAY = 13;  // clocks from an ADC strobe to its symbol's i_rx_valid
   localparam int EC_STEP_PASS_DELAY = 2;  // passes from the first new-phase symbol to compensation
   localparam int EC_STEPS_W = 3;  // net master steps of one compensation, -3 to 3
+  localparam int EC_SETTLE_W = 3;  // shift that data-mode settling adds at most
+  localparam int EC_SETTLE_UNIT = 8;  // settle_time counts 2^8 passes
 
   // Snapshot word order: EC taps, FFE precursor taps c[-23]..c[-1], FBF taps b[1]..b[96], g,
   // EC step taps.
@@ -297,6 +299,8 @@ package gdf_pkg;
     logic [SHIFT_W-1:0] step_learn_shift;    // coefficient increments reach the step taps this far down
     logic [SHIFT_W-1:0] step_leak_shift;
     logic [7:0]         step_leak_interval;  // step-tap leakage, 0 turns it off
+    logic [EC_SETTLE_W-1:0] settle_max;      // data-mode settling, 0 turns it off
+    logic [7:0]         settle_time;         // passes at the first settle shift, 256 each
   } cfg_ec_t;
 
   typedef struct packed {

@@ -408,6 +408,8 @@ module gdf_regs
     o_cfg.ec.step_boost_count      = cfg_word_r[CFG_EC_LEAK_WORD][CFG_EC_LEAK_BOOST_COUNT_LSB+:CFG_EC_LEAK_BOOST_COUNT_W];
     o_cfg.ec.step_boost_gear       = cfg_word_r[CFG_EC_LEAK_WORD][CFG_EC_LEAK_BOOST_GEAR_LSB+:CFG_EC_LEAK_BOOST_GEAR_W];
     o_cfg.ec.err_clip              = cfg_word_r[CFG_EC_CLIP_WORD][CFG_EC_CLIP_ERR_CLIP_LSB+:CFG_EC_CLIP_ERR_CLIP_W];
+    o_cfg.ec.settle_max            = cfg_word_r[CFG_EC_CLIP_WORD][CFG_EC_CLIP_SETTLE_MAX_LSB+:CFG_EC_CLIP_SETTLE_MAX_W];
+    o_cfg.ec.settle_time           = cfg_word_r[CFG_EC_CLIP_WORD][CFG_EC_CLIP_SETTLE_TIME_LSB+:CFG_EC_CLIP_SETTLE_TIME_W];
     o_cfg.ec.step_learn_shift = cfg_word_r[CFG_EC_STEP_WORD][CFG_EC_STEP_LEARN_SHIFT_LSB+:CFG_EC_STEP_LEARN_SHIFT_W];
     o_cfg.ec.step_leak_shift = cfg_word_r[CFG_EC_STEP_WORD][CFG_EC_STEP_LEAK_SHIFT_LSB+:CFG_EC_STEP_LEAK_SHIFT_W];
     o_cfg.ec.step_leak_interval = cfg_word_r[CFG_EC_STEP_WORD][CFG_EC_STEP_LEAK_INTERVAL_LSB+:CFG_EC_STEP_LEAK_INTERVAL_W];
