@@ -47,6 +47,7 @@ TESTS += ec_reset
 TESTS += ec_random
 TESTS += ec_bounds
 TESTS += ec_step_taps
+TESTS += ec_data_mode
 include dv/ec/ec.mk
 
 TESTS += dfe_converge

@@ -114,6 +114,11 @@ The echo return loss enhancement is taken against the noiseless echo through the
      - own residuals of 65534, +-65535 and +-65536 from zero coefficients, and DFE errors with v of 999, +-1000 and +-1001 against an ``err_clip`` of 1000, each with its count of clip pulses; then every regressor at +16 and a step of -2^15, so a coefficient lands exactly on -2^23 with no saturation pulse before the one past it; then the same update learned by the step taps at a shift of 0 after one master step, so a step tap lands exactly on -2^23 after 16 updates, again with no pulse before the one past it
    * - ``ec_step_taps``
      - the loop model's echo at moving phases: 24,000 symbols of convergence, a window without a step for scale, the dither of 8 alternating steps 4,096 symbols apart (first one later), six single steps both ways, a step later and one earlier each with a realign in its step_done cycle, and a step after 40,000 step-free symbols with the coefficient leakage running; after every step past the dither the residual power over the 4,096 symbols after the step must be within 3 dB of that over the 4,096 before it, with an echo return loss enhancement of at least 50 dB; the step tap settings are the register reset values, and gear 3 uses shift 7
+   * - ``ec_data_mode``
+     - the same echo at the register reset values with the far-end signal and the noise of loop 1 under the reference noise added to the receive samples: 40,000 symbols on the own residual alone, 16,000 symbols of phase 3A with the far end present and the dither of four steps, then 40,000 symbols on the DFE error through settling, four single steps, a step later and one earlier each with a realign, and a step after 20,000 step-free symbols; the echo return loss enhancement must be at least 50 dB at the end of the settling and over the 4,096 symbols after every step
+
+In ``ec_data_mode`` the far-end signal is PAM-4 at the receiver model's far-end over echo power (+5.7 dB), and the noise is Gaussian at the model's slicer SNR bound (33.93 dB) on the cursor's share of the far-end energy (0.749), so the DFE error that the testbench forms from the residual carries the noise and the residual echo but not the far-end symbols.
+The testbench forms z - a from the residual with g and the normalization shift as the equalizer would, and delivers it 54 to 57 clocks after receive symbol m + 23.
 
 ``ec_step_taps`` on seed 1 gave the figures below, each over the 4,096 symbols after the event against the 4,096 before it.
 The first dither step meets step taps that are still zero, so it shows an uncompensated step.
@@ -144,6 +149,44 @@ The first dither step meets step taps that are still zero, so it shows an uncomp
      - 54.9 dB
 
 The unit and the model agreed on all 137,728 residuals and on every coefficient and step tap read at the end.
+
+``ec_data_mode`` on seed 1 gave the figures below, the step windows again over the 4,096 symbols after the event against the 4,096 before it.
+The unit and the model agreed on all 169,056 residuals.
+The test fails on five of its step windows (known issues).
+
+.. list-table::
+   :header-rows: 1
+
+   * - event
+     - residual echo change
+     - echo return loss enhancement
+   * - own residual alone, end of gear 3
+     -
+     - 56.8 dB
+   * - after the dither of four steps
+     -
+     - 49.3 dB
+   * - DFE error, 16,000, 32,000 and 48,000 symbols in
+     -
+     - 46.8, 48.3 and 50.0 dB
+   * - DFE error, end of the 64,000 symbols
+     -
+     - 50.8 dB
+   * - two steps later, from phase 0 to 2
+     - +7.5 dB, +5.0 dB
+     - 43.2 dB, 38.3 dB
+   * - two steps earlier, back to phase 0
+     - -6.1 dB, -6.1 dB
+     - 44.2 dB, 50.4 dB
+   * - step later with a realign, step earlier with a realign
+     - +5.6 dB, -5.8 dB
+     - 44.8 dB, 50.6 dB
+   * - step after 20,000 step-free symbols
+     - +6.8 dB
+     - 44.6 dB
+
+A step away from the phase where the canceller settled leaves what the step taps miss, and at the settled shift the LMS takes about 65,000 symbols to remove it, where ``ec_step_taps`` at shift 7 removes it within the window.
+A step back cancels exactly, because the step taps did not change in between.
 
 Equalizer tests
 ---------------
@@ -239,5 +282,5 @@ Running
 
 ``make test-ec_converge`` builds the harness under ``build/test/ec`` and runs one test, and ``make test-tlm_ted`` one model check.
 ``EC_SEED`` and ``DFE_SEED`` change the seed, and ``EC_CYCLES`` and ``DFE_CYCLES`` the watchdog budget.
-Every test runs in well under a minute, except ``ec_step_taps`` (3.3 million clocks, about 70 seconds).
+Every test runs in well under a minute, except ``ec_step_taps`` (3.3 million clocks, about 70 seconds) and ``ec_data_mode`` (4.1 million clocks, about 5 minutes on a loaded machine).
 The harnesses also build with the project simulator's Verilator-compatible front end (``SIM`` in the Makefile), which counts no coverage.

@@ -3,7 +3,7 @@
 # Every test runs the same binary, built once a build folder under a lock.
 
 EC_TESTS := ec_rates ec_spacing ec_converge ec_realign ec_error_source
-EC_TESTS += ec_impulse ec_controls ec_reset ec_random ec_bounds ec_step_taps
+EC_TESTS += ec_impulse ec_controls ec_reset ec_random ec_bounds ec_step_taps ec_data_mode
 
 EC_DIR      = $(TEST_BUILD)/ec
 EC_FILES   := dv/ec/ec_tb.cpp dv/tlm/gdf_tlm_ec.cpp dv/tlm/gdf_tlm_pkg.cpp dv/tlm/gdf_tlm_types.cpp
@@ -14,6 +14,10 @@ EC_TIMEOUT ?= 300
 EC_FLAGS    = -CFLAGS "-std=c++17 -O2 -I$(CURDIR)/dv/tlm"
 EC_MODEL    = $(EC_DIR)/model
 EC_PYTHON  ?= python3
+
+# The full-duplex test runs about 160,000 passes.
+EC_CYCLES_ec_data_mode  = 6000000
+EC_TIMEOUT_ec_data_mode = 1800
 
 .PHONY: ec-build ec-model
 
@@ -42,12 +46,13 @@ build-$(1): ec-build
 
 test-$(1): build-$(1)
 	@mkdir -p $(TEST_BUILD)/$(1)
-	@sh dv/common/run_test.sh $(1) $(TEST_BUILD)/$(1) $(EC_TIMEOUT) $(EC_DIR)/obj/sim \
+	@sh dv/common/run_test.sh $(1) $(TEST_BUILD)/$(1) $(or $(EC_TIMEOUT_$(1)),$(EC_TIMEOUT)) $(EC_DIR)/obj/sim \
 	  +verilator+rand+reset+2 +verilator+seed+$(EC_SEED) \
-	  +verilator+coverage+file+$(TEST_BUILD)/$(1)/coverage.dat +max_cycles=$(EC_CYCLES) \
+	  +verilator+coverage+file+$(TEST_BUILD)/$(1)/coverage.dat +max_cycles=$(or $(EC_CYCLES_$(1)),$(EC_CYCLES)) \
 	  +test=$(1) +seed=$(EC_SEED) +package=$(RTL_DIR)/pkg/gdf_pkg.sv +channel=$(EC_MODEL)
 endef
 
 $(foreach test,$(EC_TESTS),$(eval $(call ec_test,$(test))))
 
 build-ec_step_taps: ec-model
+build-ec_data_mode: ec-model

@@ -1,5 +1,6 @@
 // Unit testbench of gdf_ec against the transaction-level model.
 #include <algorithm>
+#include <array>
 #include <cmath>
 #include <cstdio>
 #include <cstring>
@@ -33,6 +34,16 @@ constexpr int kLineMax = (1 << 19) - 1;
 constexpr int kStepLearnWindow = 4096;
 constexpr int kStepLearnShift = 2;
 constexpr int kDitherSteps = 8;
+// Loop 1 at 4 MBd under the reference noise, from the receiver model: far-end over echo power
+// at the matched filter, the cursor's share of the far-end energy and the slicer SNR bound
+constexpr double kFarOverEchoDb = 5.7;
+constexpr double kCursorShare = 0.749;
+constexpr double kReferenceSnrDb = 33.93;
+// Register reset values of the canceller's steps, settling and the master's dither
+constexpr std::array<int, 4> kMuShiftReset = {6, 7, 8, 8};
+constexpr int kSettleMaxReset = 4;
+constexpr int kSettleTimeReset = 16;
+constexpr int kDitherStepsReset = 4;
 // Clocks from receive symbol m + 23 to the DFE error of symbol m in the block
 constexpr int kDfeErrorArrival = 54;
 
@@ -284,6 +295,8 @@ class EcBench {
   int64_t fixed_sample = 0;
   bool error_fixed = false;  // DFE error fixed_error in place of the residual's
   int64_t fixed_error = 0;
+  std::vector<int64_t> far_end;    // far-end signal of each pass, which the DFE error leaves out
+  std::vector<int64_t> far_noise;  // noise of each pass, which the DFE error keeps
 
   void default_cfg() {
     cfg = Cfg();
@@ -364,6 +377,8 @@ class EcBench {
       rx_idx_ = 0;
       history_.clear();
       residuals_.clear();
+      far_end.clear();
+      far_noise.clear();
       echoes_.clear();
       seen_.clear();
     } else {
@@ -511,9 +526,14 @@ class EcBench {
   }
   double residual_power(int from, int to) const {
     double power = 0.0;
-    for (int i = from; i < to; ++i) power += static_cast<double>(residuals_[i]) * residuals_[i];
+    for (int i = from; i < to; ++i) {
+      double left = static_cast<double>(residuals_[i] - far_part(i) - noise_part(i));
+      power += left * left;
+    }
     return power / std::max(1, to - from);
   }
+  int64_t far_part(size_t pass) const { return pass < far_end.size() ? far_end[pass] : 0; }
+  int64_t noise_part(size_t pass) const { return pass < far_noise.size() ? far_noise[pass] : 0; }
   // The same figure from the unit's own residuals.
   double erle_seen(int count) const {
     double echo_power = 0.0, residual_power = 0.0;
@@ -622,7 +642,7 @@ class EcBench {
   // The equalizer error of index m, made from the model's residual so that
   // the canceller sees a DFE error of the right sign and scale.
   void schedule_error(uint64_t m) {
-    int64_t r = residuals_[m];
+    int64_t r = residuals_[m] - far_part(m);
     int64_t g = (int64_t{1} << g_exp) + (m * 37) % (int64_t{1} << g_exp);
     int64_t z_minus_a = asr(r * (int64_t{1} << norm_shift) * g, 16);
     bool hit = false;
@@ -1161,6 +1181,9 @@ class PhaseRun {
  public:
   PhaseRun(EcBench& bench, PhaseEcho& echo) : bench_(bench), echo_(echo) {}
 
+  double far_rms = 0.0;    // far-end signal at the residual, line LSB
+  double noise_rms = 0.0;  // noise that the DFE error carries, line LSB
+
   void start() {
     bench_.reset();
     base_ = static_cast<int64_t>(bench_.cycle()) + 4;
@@ -1187,6 +1210,17 @@ class PhaseRun {
         p.rx = true;
         p.rx_sample = echo_.receive(next_rx_, clean);
         clean_.push_back(clean);
+        if (far_rms > 0.0) {
+          // PAM-4 far-end symbols, already equalized, and the slicer noise
+          static constexpr int kPam4[4] = {-3, -1, 1, 3};
+          int64_t far = std::llround(kPam4[level_(rng_)] / std::sqrt(5.0) * far_rms);
+          int64_t noise = std::llround(normal_(rng_) * noise_rms);
+          bench_.far_end.resize(static_cast<size_t>(next_rx_), 0);
+          bench_.far_noise.resize(static_cast<size_t>(next_rx_), 0);
+          bench_.far_end.push_back(far);
+          bench_.far_noise.push_back(noise);
+          p.rx_sample += far + noise;
+        }
         ++next_rx_;
       }
       auto event = events_.find(c);
@@ -1225,6 +1259,8 @@ class PhaseRun {
   };
   EcBench& bench_;
   PhaseEcho& echo_;
+  std::uniform_int_distribution<int> level_{0, 3};
+  std::normal_distribution<double> normal_{0.0, 1.0};
   int64_t base_ = 0;
   int64_t next_tx_ = 0;
   int64_t next_rx_ = 0;
@@ -1328,6 +1364,112 @@ void ec_step_taps(EcBench& bench) {
   bench.snap_hold = false;
 }
 
+// Full duplex on the loop model's echo at the register reset values. The canceller converges
+// on its own residual and learns its step taps by the master's dither, then the far-end signal
+// and the reference noise of loop 1 join the receive samples and the DFE error takes over:
+// settling, single steps, steps with a realign and a step after a long step-free spell. The
+// echo return loss enhancement must be at the target at the end of the settling and over
+// every window after a step. The dither runs before the far end joins, unlike phase 3A.
+void ec_data_mode(EcBench& bench) {
+  PhaseEcho echo;
+  std::string error;
+  if (bench.options().channel.empty() ||
+      !echo.load(bench.options().channel + "/loop1_rate0_echo.f64", error)) {
+    bench.checks.expect(false, "loop model echo pulse: " + (error.empty() ? "no +channel folder" : error));
+    return;
+  }
+  const int window = kStepLearnWindow;
+  bench.cfg.ec.mu_shift = kMuShiftReset;
+  bench.cfg.ec.leak_shift = 18;
+  bench.cfg.ec.leak_interval = 255;
+  bench.cfg.ec.err_clip = 32768;
+  bench.cfg.ec.step_boost_count = 0;
+  bench.cfg.ec.step_boost_gear = 1;
+  bench.cfg.ec.step_learn_window = window;
+  bench.cfg.ec.step_learn_shift = kStepLearnShift;
+  bench.cfg.ec.step_leak_shift = 16;
+  bench.cfg.ec.step_leak_interval = 0;
+  bench.cfg.ec.settle_max = kSettleMaxReset;
+  bench.cfg.ec.settle_time = kSettleTimeReset;
+  bench.g_exp = 12;
+  bench.norm_shift = 4;
+  bench.large_bound = 32767;
+  bench.mode.phase = kPhase1;
+
+  // Own residual alone, gears at the sequencer's default times
+  PhaseRun run(bench, echo);
+  run.start();
+  auto gear_at = [](int symbols) { return symbols < 4000 ? 0 : symbols < 12000 ? 1 : symbols < 32000 ? 2 : 3; };
+  const int own_symbols = 40000;
+  run.run(own_symbols, [&](int i) { bench.mode.ec_gear = gear_at(i); });
+  size_t now = bench.pass_count();
+  double echo_rms = std::sqrt(run.echo_power(now - 4000, now));
+  bench.checks.note("own residual alone: ERLE " + fixed(run.erle(now - 4000, now)) + " dB, echo " +
+                    fixed(echo_rms) + " line LSB RMS");
+
+  // Dither on the own residual
+  bench.mode.phase = kPhase3a;
+  bench.mode.ec_step_en = 1;
+  for (int i = 0; i < kDitherStepsReset; ++i) {
+    run.step(i % 2 == 0);
+    run.run(window);
+  }
+  now = bench.pass_count();
+  bench.checks.note("after the dither: ERLE " + fixed(run.erle(now - window, now)) + " dB");
+
+  // The far end joins
+  run.far_rms = echo_rms * std::pow(10.0, kFarOverEchoDb / 20.0);
+  run.noise_rms = std::sqrt(kCursorShare) * run.far_rms * std::pow(10.0, -kReferenceSnrDb / 20.0);
+
+  // Phase 3B and data mode on the DFE error
+  bench.mode.phase = kPhase3b;
+  bench.mode.ec_err_dfe = 1;
+  bench.mode.ec_gear = 3;
+  bench.mode.burst_arm = 1;
+  bench.dfe_errors = true;
+  const int settle_symbols = 64000;
+  int entry = static_cast<int>(bench.pass_count());
+  run.run(settle_symbols, [&](int i) {
+    if (i > entry && (i - entry) % 16000 == 0)
+      bench.checks.note("DFE error, " + std::to_string(i - entry) + " symbols: ERLE " + fixed(run.erle(i - 4000, i)) +
+                        " dB");
+  });
+  now = bench.pass_count();
+  double settled = run.erle(now - window, now);
+  bench.checks.note("DFE error at the reference noise: ERLE " + fixed(settled) + " dB");
+  // A missed target must not stop the run, so the targets are checked at the end.
+  std::vector<std::pair<std::string, bool>> targets;
+  targets.push_back({"ERLE on the DFE error at the target", settled >= kErleTarget});
+
+  // Each window after a step against the window before it
+  auto measure = [&](const std::string& what, size_t at) {
+    run.run(window);
+    size_t end = bench.pass_count();
+    double before = bench.residual_power(at - window, at);
+    double after = bench.residual_power(at, end);
+    double rise = 10.0 * std::log10(std::max(after, 1e-9) / std::max(before, 1e-9));
+    double erle = run.erle(at, end);
+    bench.checks.note(what + ": residual echo " + fixed(rise) + " dB against the window before, ERLE " + fixed(erle) +
+                      " dB, phase " + std::to_string(echo.phase()));
+    targets.push_back({what + ": ERLE at the target", erle >= kErleTarget});
+  };
+  const bool singles[] = {true, true, false, false};
+  for (bool later : singles) {
+    size_t at = run.step(later);
+    measure(std::string("single step ") + (later ? "later" : "earlier"), at);
+  }
+  size_t at = run.step(true, true);
+  measure("step later with a realign", at);
+  at = run.step(false, true);
+  measure("step earlier with a realign", at);
+  run.run(20000);
+  at = run.step(true);
+  measure("step after 20,000 step-free symbols", at);
+  bench.checks.expect(bench.compensations() > 0, "compensating passes seen");
+  bench.checks.expect(bench.learned_passes() > 0, "learning passes seen");
+  for (const auto& target : targets) bench.checks.expect(target.second, target.first);
+}
+
 // Random valid timing, modes, controls and realigns over a long run.
 void ec_random(EcBench& bench) {
   bench.echo.random(bench.rng(), 2500.0);
@@ -1428,6 +1570,7 @@ int main(int argc, char** argv) {
       {"ec_realign", ec_realign},   {"ec_error_source", ec_error_source},
       {"ec_impulse", ec_impulse},   {"ec_controls", ec_controls}, {"ec_reset", ec_reset},
       {"ec_random", ec_random},     {"ec_bounds", ec_bounds},   {"ec_step_taps", ec_step_taps},
+      {"ec_data_mode", ec_data_mode},
   };
   auto found = tests.find(options.test);
   if (found == tests.end()) {
