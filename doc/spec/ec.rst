@@ -201,7 +201,7 @@ A pass is one of three kinds.
      - effect
    * - clear
      - ``mode.phase`` is PHASE_QUIET, or no pairing exists and no transmit symbol has been written since reset
-     - every coefficient and step tap becomes 0, the pairing is dropped, the realign position goes to 0, both leak counters to 0, a pending realign, every step not yet compensated and the learning window are dropped
+     - every coefficient and step tap becomes 0, the pairing is dropped, the realign position goes to 0, both leak counters, the settle shift and its count to 0, a pending realign, every step not yet compensated and the learning window are dropped
    * - adapting
      - not clear, and ``ec_enable``, ``ec_adapt`` high, ``i_freeze`` and ``i_snap_hold`` low
      - update and leakage as below
@@ -516,7 +516,7 @@ Reset
 -----
 
 The unit has one synchronous reset, the datapath reset of the block (hard or soft).
-Reset clears every coefficient and step tap, the history, the pairing, R, the pending realign, both leak counters, the boost counter, every step not yet compensated, the learning window and its marks, the stored errors, the snapshot output and every output.
+Reset clears every coefficient and step tap, the history, the pairing, R, the pending realign, both leak counters, the settle shift and its count, the boost counter, every step not yet compensated, the learning window and its marks, the stored errors, the snapshot output and every output.
 While reset is asserted, ``i_rx_valid``, ``i_tx_valid``, ``i_dfe_err_valid``, ``i_realign``, ``i_step_done`` and ``i_snap_rd`` are ignored and a pass in flight is dropped without ``o_res_valid``.
 A receive symbol in the first cycle after reset starts a pass, a clear one if no transmit symbol has come yet.
 A transmit symbol in the first cycle after reset is written as t = 0.
@@ -574,7 +574,7 @@ The reset values of the steps follow from the update's time constant, about 2^(m
   Gear 3 then converges on the DFE error within phase 3B.
 * ``settle_max`` = 4 and ``settle_time`` = 16 take gear 3 from mu = 8 to 12 on the DFE error, in levels of 4,096, 8,192, 16,384 and 32,768 passes, so mu = 12 is reached about 61,000 symbols after the DFE error takes over. Each level lasts about one time constant of its shift, so a canceller that meets the DFE error far from convergence still gets most of the way to each level's floor before the step shrinks. The time constant at mu = 12 is about 65,000 symbols, which only a change of the echo path itself would feel, because master steps are carried by the step taps and the pairing follows a realign.
 * ``leak_shift`` = 18 and ``leak_interval`` = 255 leak only coefficients above 2^18 LSB (1,024 line LSB per level unit), which on loop 1 are the few largest taps, by about 2^-26 of their value a symbol. The LMS holds that at a bias of 2^(mu - 22) of the tap, about -60 dB at mu = 12, while a stronger leak would bias every large tap at the settled shift (16 every 64 passes gives 2^(mu - 18), -36 dB at mu = 12).
-* ``step_boost_count`` = 0 turns the boost off. A master in full duplex that steps every few hundred symbols would otherwise spend most of data mode at gear 1, whose excess error is 12 dB above that of mu = 8 and 24 dB above the settled one, while the step taps already carry each step.
+* ``step_boost_count`` = 0 turns the boost off. A master in full duplex steps every few hundred symbols, so with 255 boosted passes after each step it would spend most of data mode at gear 1 (mu = 7), 15 dB of excess error above the settled shift, and its boosted passes would never let the settling advance. The step taps already carry each step.
 * ``err_clip`` = 32768 bounds impulse errors at half the line word. A clip near the slicer's half spacing would turn the update into a sign-sign update with a far smaller step while the DFE error is still large.
 * ``step_learn_window`` = 4096 covers about one time constant of the update at gear 3 before settling (2^(8 + 4) symbols). One window then takes in most of what the coefficients still move after a compensation, and a longer one would only stretch the dither. S converges without bias for any window length, so the window sets the rate of learning, not its end point. ``cfg.tloop.dither_interval`` must be at least this window, so that every dither step's window closes before the next step.
 * ``step_learn_shift`` = 2 passes a quarter of each window's movement to S. The coefficient noise then reaches S at a quarter of its size, and eight dither steps still bring S close enough that a later step leaves the residual within 3 dB.
