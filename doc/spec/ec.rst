@@ -349,11 +349,12 @@ A clipped error slows the first part of the acquisition, because the step no lon
 Settling.
 In full duplex the DFE error carries the far-end noise, and the updates leave an excess error of about 240 E[a^2] / E|a| 2^-(mu + 9) of the error power, which is -14.4 dB at mu = 8 for PAM-4.
 On reference loop 1 under the reference noise that error is about 29.5 dB below the echo, so mu = 8 stops near 43 dB of echo return loss enhancement, and 50 dB needs mu = 12.
-A pass is a settling pass when it is adapting and not boosted, ``mode.ec_err_dfe`` is high and ``mode.ec_gear`` is 3.
+A pass is a settling pass when it is adapting and not boosted, ``mode.phase`` is PHASE_4 (data mode), ``mode.ec_err_dfe`` is high and ``mode.ec_gear`` is 3.
+Phase 3B is left out because a master meets it with the canceller that phase 3A left on a residual full of the far-end signal, and a smaller step there delays the ready flags until the phase times out.
 It uses mu = ``cfg.ec.mu_shift_3`` + x, where x is the settle shift (reset and clear set x = 0 and its count to 0).
 While x is below ``cfg.ec.settle_max`` the pass then counts up by one, and when the count reaches T 2^x with T = 256 ``cfg.ec.settle_time``, x goes up by one and the count returns to 0.
 Each level therefore lasts twice as long as the one before, in step with the doubling time constant.
-Any other adapting pass that is not boosted sets x and its count to 0, so the shift starts again from gear 3 whenever the sequencer leaves the DFE error or lowers the gear.
+Any other adapting pass that is not boosted sets x and its count to 0, so the shift starts again from gear 3 whenever the sequencer leaves data mode or the DFE error or lowers the gear.
 Holding and boosted passes leave both unchanged.
 A shift of 32 or more is taken as 31, which makes no update.
 

@@ -1421,8 +1421,8 @@ void ec_data_mode(EcBench& bench) {
   run.far_rms = echo_rms * std::pow(10.0, kFarOverEchoDb / 20.0);
   run.noise_rms = std::sqrt(kCursorShare) * run.far_rms * std::pow(10.0, -kReferenceSnrDb / 20.0);
 
-  // Phase 3B and data mode on the DFE error
-  bench.mode.phase = kPhase3b;
+  // Data mode on the DFE error
+  bench.mode.phase = kPhase4;
   bench.mode.ec_err_dfe = 1;
   bench.mode.ec_gear = 3;
   bench.mode.burst_arm = 1;

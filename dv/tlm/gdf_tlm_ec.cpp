@@ -237,14 +237,14 @@ EcPass EcModel::receive(int64_t cycle, int64_t sample, const Mode& mode, const C
       }
     }
 
-    // Settling adds to the gear 3 shift on the DFE error, and any other adapting pass that is
-    // not boosted starts it again.
+    // Settling adds to the gear 3 shift on the DFE error in data mode, and any other adapting
+    // pass that is not boosted starts it again.
     int gear = mode.ec_gear;
     if (out.boosted) gear = std::min(gear, cfg.step_boost_gear);
     int mu = cfg.mu_shift[gear];
     out.settle = 0;
     if (!out.boosted) {
-      if (mode.ec_err_dfe && mode.ec_gear == 3) {
+      if (mode.ec_err_dfe && mode.ec_gear == 3 && mode.phase == kPhase4) {
         out.settle = settle_;
         mu += settle_;
         if (settle_ < cfg.settle_max && ++settle_count_ >= (int64_t{cfg.settle_time} << (8 + settle_))) {

@@ -190,7 +190,8 @@ module gdf_ec
     // adaptation, settling and leakage
     adapt = !pass_clear && i_mode.ec_enable && i_mode.ec_adapt && !i_freeze && !i_snap_hold;
 
-    settle_pass = adapt && !boosted && i_mode.ec_err_dfe && i_mode.ec_gear == GEAR_W'(3);
+    settle_pass = adapt && !boosted && i_mode.ec_err_dfe && i_mode.ec_gear == GEAR_W'(3) &&
+        i_mode.phase == PHASE_4;
     settle_restart = adapt && !boosted && !settle_pass;
     settle_count = settle_count_r + 1'b1;
     settle_limit = SETTLE_COUNT_W'(i_cfg.ec.settle_time) << (SETTLE_TIME_LSB + 32'(settle_r));
