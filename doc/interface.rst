@@ -865,17 +865,17 @@ The configuration path names the field of ``cfg_t`` that the register drives.
    * - CFG_EC_LEAK
      - 4:0
      - LEAK_SHIFT
-     - 0x12
+     - 0x10
      - leakage shift (``cfg.ec.leak_shift``)
    * - CFG_EC_LEAK
      - 15:8
      - LEAK_INTERVAL
-     - 0xFF
+     - 0x40
      - symbols between leakage steps, 0 off (``cfg.ec.leak_interval``)
    * - CFG_EC_LEAK
      - 23:16
      - BOOST_COUNT
-     - 0
+     - 0xFF
      - symbols at the boost gear after a master phase step (``cfg.ec.step_boost_count``)
    * - CFG_EC_LEAK
      - 25:24
@@ -890,8 +890,8 @@ The configuration path names the field of ``cfg_t`` that the register drives.
    * - CFG_EC_CLIP
      - 18:16
      - SETTLE_MAX
-     - 4
-     - shift added to gear 3 on the DFE error at most, 0 off (``cfg.ec.settle_max``)
+     - 0
+     - shift added to gear 3 on the DFE error in data mode at most, 0 off (``cfg.ec.settle_max``)
    * - CFG_EC_CLIP
      - 31:24
      - SETTLE_TIME

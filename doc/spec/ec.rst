@@ -349,13 +349,14 @@ A clipped error slows the first part of the acquisition, because the step no lon
 Settling.
 In full duplex the DFE error carries the far-end noise, and the updates leave an excess error of about 240 E[a^2] / E|a| 2^-(mu + 9) of the error power, which is -14.4 dB at mu = 8 for PAM-4.
 On reference loop 1 under the reference noise that error is about 29.5 dB below the echo, so mu = 8 stops near 43 dB of echo return loss enhancement, and 50 dB needs mu = 12.
-A pass is a settling pass when it is adapting and not boosted, ``mode.phase`` is PHASE_4 (data mode), ``mode.ec_err_dfe`` is high and ``mode.ec_gear`` is 3.
+A pass is a settling pass when it is adapting, not boosted and not compensating, ``mode.phase`` is PHASE_4 (data mode), ``mode.ec_err_dfe`` is high and ``mode.ec_gear`` is 3.
 Phase 3B is left out because a master meets it with the canceller that phase 3A left on a residual full of the far-end signal, and a smaller step there delays the ready flags until the phase times out.
 It uses mu = ``cfg.ec.mu_shift_3`` + x, where x is the settle shift (reset and clear set x = 0 and its count to 0).
 While x is below ``cfg.ec.settle_max`` the pass then counts up by one, and when the count reaches T 2^x with T = 256 ``cfg.ec.settle_time``, x goes up by one and the count returns to 0.
 Each level therefore lasts twice as long as the one before, in step with the doubling time constant.
 Any other adapting pass that is not boosted sets x and its count to 0, so the shift starts again from gear 3 whenever the sequencer leaves data mode or the DFE error or lowers the gear.
-Holding and boosted passes leave both unchanged.
+A compensating pass also sets them to 0, whatever its kind, so after every master step the canceller removes what the step taps missed at the gear 3 shift and then settles again.
+Other holding and boosted passes leave both unchanged.
 A shift of 32 or more is taken as 31, which makes no update.
 
 Step boost.
@@ -573,11 +574,11 @@ The reset values of the steps follow from the update's time constant, about 2^(m
 * ``mu_shift`` = 6, 7, 8, 8 converge the own-residual phases (master phase 1, slave phase 2) to the noise floor within the phase timers.
   In phase 3A the master's residual still holds the far-end signal, and gear 2 leaves the residual echo about 15 dB below it by the end of the phase.
   Gear 3 then converges on the DFE error within phase 3B.
-* ``settle_max`` = 4 and ``settle_time`` = 16 take gear 3 from mu = 8 to 12 on the DFE error, in levels of 4,096, 8,192, 16,384 and 32,768 passes, so mu = 12 is reached about 61,000 symbols after the DFE error takes over. Each level lasts about one time constant of its shift, so a canceller that meets the DFE error far from convergence still gets most of the way to each level's floor before the step shrinks. The time constant at mu = 12 is about 65,000 symbols, which only a change of the echo path itself would feel, because master steps are carried by the step taps and the pairing follows a realign.
-* ``leak_shift`` = 18 and ``leak_interval`` = 255 leak only coefficients above 2^18 LSB (1,024 line LSB per level unit), which on loop 1 are the few largest taps, by about 2^-26 of their value a symbol. The LMS holds that at a bias of 2^(mu - 22) of the tap, about -60 dB at mu = 12, while a stronger leak would bias every large tap at the settled shift (16 every 64 passes gives 2^(mu - 18), -36 dB at mu = 12).
-* ``step_boost_count`` = 0 turns the boost off. A master in full duplex steps every few hundred symbols, so with 255 boosted passes after each step it would spend most of data mode at gear 1 (mu = 7), 15 dB of excess error above the settled shift, and its boosted passes would never let the settling advance. The step taps already carry each step.
+* ``settle_max`` = 0 leaves settling off by reset, and ``settle_time`` = 16 gives levels of 4,096, 8,192, 16,384 and 32,768 passes when it is turned on, about one time constant of each shift. With ``settle_max`` = 4 the canceller's own testbench reaches 50.8 dB on the DFE error of loop 1 at the reference noise (``ec_data_mode``), where gear 3 alone stops near 43 dB. In the two-end model of loop 1 at 4 MBd, however, the master then retrains on its margin soon after data mode on every seed tried, because its step taps, learned by the dither in phase 3A on a residual that holds the far-end signal, miss most of each master step, and every step costs it 10 dB or more of echo return loss enhancement until the LMS has removed the rest. Settling waits for step taps that carry the steps.
+* ``leak_shift`` = 16 and ``leak_interval`` = 64 leak every coefficient above 2^16 LSB by about 2^-22 of its value a symbol, which the LMS holds at a bias of 2^(mu - 18) of the tap, -60 dB at mu = 8. With settling on, a weaker leak is needed (18 every 255 passes gives 2^(mu - 22), -60 dB at mu = 12).
+* ``step_boost_count`` = 255 at ``step_boost_gear`` = 1 lets the canceller follow what the step taps miss after each master step at mu = 7. Boosted passes neither advance nor restart the settling.
 * ``err_clip`` = 32768 bounds impulse errors at half the line word. A clip near the slicer's half spacing would turn the update into a sign-sign update with a far smaller step while the DFE error is still large.
-* ``step_learn_window`` = 4096 covers about one time constant of the update at gear 3 before settling (2^(8 + 4) symbols). One window then takes in most of what the coefficients still move after a compensation, and a longer one would only stretch the dither. S converges without bias for any window length, so the window sets the rate of learning, not its end point. ``cfg.tloop.dither_interval`` must be at least this window, so that every dither step's window closes before the next step.
+* ``step_learn_window`` = 4096 covers about one time constant of the update at gear 3 (2^(8 + 4) symbols), after the 255 boosted passes that follow each master step. One window then takes in most of what the coefficients still move after a compensation, and a longer one would only stretch the dither. S converges without bias for any window length, so the window sets the rate of learning, not its end point. ``cfg.tloop.dither_interval`` must be at least this window, so that every dither step's window closes before the next step.
 * ``step_learn_shift`` = 2 passes a quarter of each window's movement to S. The coefficient noise then reaches S at a quarter of its size, and eight dither steps still bring S close enough that a later step leaves the residual within 3 dB.
 * ``step_leak_interval`` = 0 keeps S without leakage, and ``step_leak_shift`` = 16 is there for a loop that needs it.
 

@@ -39,9 +39,9 @@ constexpr int kDitherSteps = 8;
 constexpr double kFarOverEchoDb = 5.7;
 constexpr double kCursorShare = 0.749;
 constexpr double kReferenceSnrDb = 33.93;
-// Register reset values of the canceller's steps, settling and the master's dither
+// Register reset values of the canceller's steps and the master's dither, and settling turned on
 constexpr std::array<int, 4> kMuShiftReset = {6, 7, 8, 8};
-constexpr int kSettleMaxReset = 4;
+constexpr int kSettleMax = 4;
 constexpr int kSettleTimeReset = 16;
 constexpr int kDitherStepsReset = 4;
 // Clocks from receive symbol m + 23 to the DFE error of symbol m in the block
@@ -1364,7 +1364,8 @@ void ec_step_taps(EcBench& bench) {
   bench.snap_hold = false;
 }
 
-// Full duplex on the loop model's echo at the register reset values. The canceller converges
+// Full duplex on the loop model's echo with settling on, the weaker leak it needs and the boost
+// off, other settings at their register reset values. The canceller converges
 // on its own residual and learns its step taps by the master's dither, then the far-end signal
 // and the reference noise of loop 1 join the receive samples and the DFE error takes over:
 // settling, single steps, steps with a realign and a step after a long step-free spell. The
@@ -1389,7 +1390,7 @@ void ec_data_mode(EcBench& bench) {
   bench.cfg.ec.step_learn_shift = kStepLearnShift;
   bench.cfg.ec.step_leak_shift = 16;
   bench.cfg.ec.step_leak_interval = 0;
-  bench.cfg.ec.settle_max = kSettleMaxReset;
+  bench.cfg.ec.settle_max = kSettleMax;
   bench.cfg.ec.settle_time = kSettleTimeReset;
   bench.g_exp = 12;
   bench.norm_shift = 4;

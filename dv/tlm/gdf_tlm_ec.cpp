@@ -193,6 +193,12 @@ EcPass EcModel::receive(int64_t cycle, int64_t sample, const Mode& mode, const C
   record.learn_dir = window_dir_;
   if (window_ != 0) --window_;
 
+  // A master step starts the settling again, so the canceller follows what the step taps miss.
+  if (out.compensation != 0) {
+    settle_ = 0;
+    settle_count_ = 0;
+  }
+
   // UPDATE
   out.adapting = !out.clear && mode.ec_enable && mode.ec_adapt && !freeze && !snap_hold;
   bool step_leak = false;
@@ -243,7 +249,7 @@ EcPass EcModel::receive(int64_t cycle, int64_t sample, const Mode& mode, const C
     if (out.boosted) gear = std::min(gear, cfg.step_boost_gear);
     int mu = cfg.mu_shift[gear];
     out.settle = 0;
-    if (!out.boosted) {
+    if (!out.boosted && out.compensation == 0) {
       if (mode.ec_err_dfe && mode.ec_gear == 3 && mode.phase == kPhase4) {
         out.settle = settle_;
         mu += settle_;

@@ -77,59 +77,60 @@ module gdf_ec
   typedef logic signed [EC_STEPS_W-1:0] steps_t;
 
   // PASS START
-  logic                      quiet;
-  logic                      tx_seen;
-  logic [        ADDR_W-1:0] last_addr;
+  logic                        quiet;
+  logic                        tx_seen;
+  logic   [        ADDR_W-1:0] last_addr;
 
-  logic                      paired_r;
-  logic [        ADDR_W-1:0] pair_addr_r;
-  pos_t                      realign_pos_r;
-  logic [       COUNT_W-1:0] pass_count_r;
-  logic                      pend_r;
-  logic                      pend_up_r;
-  logic [               7:0] boost_r;
-  logic [               7:0] leak_count_r;
-  logic [               7:0] step_leak_count_r;
-  logic [      SETTLE_W-1:0] settle_r;
-  logic [SETTLE_COUNT_W-1:0] settle_count_r;
-  pos_t                      record_r          [RECORDS];
-  logic                      record_en_r       [RECORDS];  // the pass subtracted its estimate
-  logic                      record_ahead_r    [RECORDS];  // tap 0 of the pass was not sent yet
+  logic                        paired_r;
+  logic   [        ADDR_W-1:0] pair_addr_r;
+  pos_t                        realign_pos_r;
+  logic   [       COUNT_W-1:0] pass_count_r;
+  logic                        pend_r;
+  logic                        pend_up_r;
+  logic   [               7:0] boost_r;
+  logic   [               7:0] leak_count_r;
+  logic   [               7:0] step_leak_count_r;
+  logic   [      SETTLE_W-1:0] settle_r;
+  logic   [SETTLE_COUNT_W-1:0] settle_count_r;
+  pos_t                        record_r          [RECORDS];
+  logic                        record_en_r       [RECORDS];  // the pass subtracted its estimate
+  logic                        record_ahead_r    [RECORDS];  // tap 0 of the pass was not sent yet
 
-  logic                      pend;
-  logic                      pend_up;
-  logic                      pass_clear;
-  logic                      pass_set;
-  logic                      pass_paired;
-  logic                      realign_try;
-  pos_t                      realign_next;
-  logic                      realign_ok;
-  logic                      overrun;
-  pos_t                      pos_new;
-  logic [        ADDR_W-1:0] addr_new;
-  logic [          ADDR_W:0] addr_sum;
-  logic [       COUNT_W-1:0] count_new;
-  logic [        ADDR_W-1:0] next_addr;
-  logic                      ahead;
-  logic                      boost_load;
-  logic [               7:0] boost_eff;
-  logic                      boosted;
-  logic [        GEAR_W-1:0] gear;
-  logic [       SHIFT_W-1:0] mu_gear;
-  logic [         SHIFT_W:0] mu_sum;
-  logic [       SHIFT_W-1:0] mu_shift;
-  logic                      settle_pass;
-  logic                      settle_restart;
-  logic                      settle_counting;
-  logic [SETTLE_COUNT_W-1:0] settle_count;
-  logic [SETTLE_COUNT_W-1:0] settle_limit;
-  logic                      settle_up;
-  logic                      adapt;
-  logic                      leak_on;
-  logic                      leak_pass;
-  logic                      step_leak_on;
-  logic                      step_leak_pass;
-  logic [               4:0] delay;
+  steps_t                      comp;
+  logic                        pend;
+  logic                        pend_up;
+  logic                        pass_clear;
+  logic                        pass_set;
+  logic                        pass_paired;
+  logic                        realign_try;
+  pos_t                        realign_next;
+  logic                        realign_ok;
+  logic                        overrun;
+  pos_t                        pos_new;
+  logic   [        ADDR_W-1:0] addr_new;
+  logic   [          ADDR_W:0] addr_sum;
+  logic   [       COUNT_W-1:0] count_new;
+  logic   [        ADDR_W-1:0] next_addr;
+  logic                        ahead;
+  logic                        boost_load;
+  logic   [               7:0] boost_eff;
+  logic                        boosted;
+  logic   [        GEAR_W-1:0] gear;
+  logic   [       SHIFT_W-1:0] mu_gear;
+  logic   [         SHIFT_W:0] mu_sum;
+  logic   [       SHIFT_W-1:0] mu_shift;
+  logic                        settle_pass;
+  logic                        settle_restart;
+  logic                        settle_counting;
+  logic   [SETTLE_COUNT_W-1:0] settle_count;
+  logic   [SETTLE_COUNT_W-1:0] settle_limit;
+  logic                        settle_up;
+  logic                        adapt;
+  logic                        leak_on;
+  logic                        leak_pass;
+  logic                        step_leak_on;
+  logic                        step_leak_pass;
+  logic   [               4:0] delay;
 
   assign quiet   = i_mode.phase == PHASE_QUIET;
   assign pend    = pend_r || i_realign;
@@ -190,9 +191,9 @@ module gdf_ec
     // adaptation, settling and leakage
     adapt = !pass_clear && i_mode.ec_enable && i_mode.ec_adapt && !i_freeze && !i_snap_hold;
 
-    settle_pass = adapt && !boosted && i_mode.ec_err_dfe && i_mode.ec_gear == GEAR_W'(3) &&
-        i_mode.phase == PHASE_4;
-    settle_restart = adapt && !boosted && !settle_pass;
+    settle_pass = adapt && !boosted && comp == '0 && i_mode.ec_err_dfe &&
+        i_mode.ec_gear == GEAR_W'(3) && i_mode.phase == PHASE_4;
+    settle_restart = comp != '0 || (adapt && !boosted && !settle_pass);
     settle_count = settle_count_r + 1'b1;
     settle_limit = SETTLE_COUNT_W'(i_cfg.ec.settle_time) << (SETTLE_TIME_LSB + 32'(settle_r));
     settle_counting = settle_pass && settle_r < i_cfg.ec.settle_max;
@@ -269,9 +270,8 @@ module gdf_ec
   end
 
   // MASTER STEPS
-  steps_t comp;
-  logic   err_learn;
-  logic   err_up;
+  logic err_learn;
+  logic err_up;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
