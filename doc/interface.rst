@@ -1185,8 +1185,8 @@ The configuration path names the field of ``cfg_t`` that the register drives.
    * - CFG_EC_STEP_WINDOW
      - 15:0
      - VALUE
-     - 0x1000
-     - receive symbols after a master step in which the step taps learn (``cfg.ec.step_learn_window``)
+     - 0
+     - receive symbols after a master step in which the step taps learn, 0 off (``cfg.ec.step_learn_window``)
    * - CFG_DITHER
      - 7:0
      - STEPS

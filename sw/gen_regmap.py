@@ -297,7 +297,7 @@ REGS = [
         f("LEAK_INTERVAL", 16, 8, 0, "symbols between step-tap leakage steps, 0 off", "ec.step_leak_interval"),
     ]),
     Reg("CFG_EC_STEP_WINDOW", 0x190, "RW", "step-tap learning window", [
-        f("VALUE", 0, 16, 4096, "receive symbols after a master step in which the step taps learn",
+        f("VALUE", 0, 16, 0, "receive symbols after a master step in which the step taps learn, 0 off",
           "ec.step_learn_window"),
     ]),
     Reg("CFG_DITHER", 0x194, "RW", "master phase dither at the end of phase 3a", [

@@ -30,7 +30,8 @@ constexpr int kClockSteps[] = {24, 32, 40, 48, 64, 96, 128, 192};
 constexpr int kUnitSpacing = 22;   // shortest receive spacing the unit takes
 constexpr double kErleTarget = 50.0;  // requirement, dB after activation
 constexpr int kLineMax = (1 << 19) - 1;
-// Step tap settings at their register reset values, and the dither of the timing loop
+// Step tap learning as a dither on the equalizer error would use it (off by reset), and the dither
+// of the timing loop
 constexpr int kStepLearnWindow = 4096;
 constexpr int kStepLearnShift = 2;
 constexpr int kDitherSteps = 8;
@@ -1364,8 +1365,8 @@ void ec_step_taps(EcBench& bench) {
   bench.snap_hold = false;
 }
 
-// Full duplex on the loop model's echo with settling on, the weaker leak it needs and the boost
-// off, other settings at their register reset values. The canceller converges
+// Full duplex on the loop model's echo with settling on, the weaker leak it needs, the boost off
+// and step tap learning on, other settings at their register reset values. The canceller converges
 // on its own residual and learns its step taps by the master's dither, then the far-end signal
 // and the reference noise of loop 1 join the receive samples and the DFE error takes over:
 // settling, single steps, steps with a realign and a step after a long step-free spell. The

@@ -578,7 +578,7 @@ package gdf_regs_map_pkg;
   localparam int CFG_EC_STEP_WINDOW_WORD = 36;
   localparam int CFG_EC_STEP_WINDOW_VALUE_LSB = 0;
   localparam int CFG_EC_STEP_WINDOW_VALUE_W = 16;
-  localparam int CFG_EC_STEP_WINDOW_VALUE_RESET = 'h1000;
+  localparam int CFG_EC_STEP_WINDOW_VALUE_RESET = 'h0;
 
   // CFG_DITHER
   localparam int CFG_DITHER_ADDR = 'h194;
@@ -781,7 +781,7 @@ package gdf_regs_map_pkg;
       32'h000007D0,
       32'h00000000,
       32'h00001002,
-      32'h00001000,
+      32'h00000000,
       32'h10400004,
       32'h00002EE0,
       32'h00000000,
