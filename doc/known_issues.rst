@@ -17,7 +17,7 @@ Failing checks
 * ``test-link_reset_soft_master`` fails. After the soft reset of the master in data mode both ends retrain, but the master's second phase 2 times out (cause 3) at about 302,000 symbols and again later, so data mode does not return within the test.
 * ``test-link_agc_step_master`` fails. The 3 dB step of the far-end level in data mode retrains the master with the burst cause (6) at about 165,000 symbols, because the larger slicer errors read as a decision-error burst and the burst freeze holds g at its old value.
 * ``test-link_agc_step_slave`` fails in the same way at the slave.
-* ``test-ec_data_mode`` fails on five of its windows after a master step. On the loop 1 echo with the far-end signal and the reference noise the canceller settles to 50.8 dB on the DFE error, but a step away from the phase where it settled leaves 38.3 to 44.8 dB over the next 4,096 symbols, because the step taps learned by the dither of four steps miss part of the step and the settled shift takes about 65,000 symbols to remove the rest.
+* ``test-ec_data_mode`` fails on all seven of its windows after a master step. With settling on, the canceller reaches 50.8 dB on the DFE error of loop 1 at the reference noise, but every master step restarts the settling, and the 4,096 symbols after each step at gear 3 give 41.2 to 43.3 dB. Reaching 50 dB there needs step taps that carry the step and fraction bits below the coefficient LSB so that settling can run through steps.
 * ``mutant-m31`` survives (``gdf_agc_norm.sv``, reset value of ``s1_valid_r``). The one spurious sample it makes after a reset carries a zero magnitude into a power average that is zero after reset, so it looks equivalent, but no proof was written.
 * ``coverage`` fails on the test plan's cover points alone. Every unit is at 96.6% or more of its lines and branches (99.3% and 98.9% in all over 52 passing tests), but the cover points miss bins that no passing test reaches (31 of the 32 bins of constellation by rate, because every CI test runs PAM-4 at 4 MBd, and the margin retrain cause), and four step-tap and dither bins wait in ``dv/coverage/exclusions.tsv`` for cover code on nets that now exist (``i_step_dir`` in both directions, ``o_dither_done`` and the step-tap saturation).
 

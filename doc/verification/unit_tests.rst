@@ -152,7 +152,7 @@ The unit and the model agreed on all 137,728 residuals and on every coefficient 
 
 ``ec_data_mode`` on seed 1 gave the figures below, the step windows again over the 4,096 symbols after the event against the 4,096 before it.
 The unit and the model agreed on all 169,056 residuals.
-The test fails on five of its step windows (known issues).
+The test fails on all seven of its step windows (known issues).
 
 .. list-table::
    :header-rows: 1
@@ -173,20 +173,20 @@ The test fails on five of its step windows (known issues).
      -
      - 50.8 dB
    * - two steps later, from phase 0 to 2
-     - +7.5 dB, +5.0 dB
-     - 43.2 dB, 38.3 dB
+     - +7.9 dB, +1.7 dB
+     - 42.8 dB, 41.2 dB
    * - two steps earlier, back to phase 0
-     - -6.1 dB, -6.1 dB
-     - 44.2 dB, 50.4 dB
+     - -2.2 dB, +2.0 dB
+     - 43.3 dB, 41.3 dB
    * - step later with a realign, step earlier with a realign
-     - +5.6 dB, -5.8 dB
-     - 44.8 dB, 50.6 dB
+     - -1.7 dB, +0.5 dB
+     - 43.1 dB, 42.6 dB
    * - step after 20,000 step-free symbols
-     - +6.8 dB
-     - 44.6 dB
+     - +5.6 dB
+     - 43.1 dB
 
-A step away from the phase where the canceller settled leaves what the step taps miss, and at the settled shift the LMS takes about 65,000 symbols to remove it, where ``ec_step_taps`` at shift 7 removes it within the window.
-A step back cancels exactly, because the step taps did not change in between.
+Every master step restarts the settling, so each window after a step runs at gear 3, whose gradient noise alone holds the canceller near 43 dB on this error.
+Without the restart the windows gave 38.3 to 50.6 dB, because a step away from the phase where the canceller settled leaves what the step taps miss for the settled shift to remove over about 65,000 symbols.
 
 Equalizer tests
 ---------------

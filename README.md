@@ -44,7 +44,7 @@ These failures and every missed target are listed in `doc/known_issues.rst`, and
 | slicer SNR in data mode, loop 1, 100,000 symbols | within 0.5 dB of the model (33.93 dB) | master 30.12 dB, slave 32.51 dB | `make test-link_cold_start` |
 | echo return loss enhancement in the link, loop 1, 100,000 symbols | at least 50 dB | master 28.0 dB, slave 44.0 dB before step tap learning was turned off by reset; master 43.2 and 43.6 dB, slave 44.0 and 44.3 dB in the two-end model on seeds 1 and 3 after | `make test-link_cold_start`, `make model-link` |
 | echo return loss enhancement, canceller unit on the loop 1 echo at moving phases | at least 50 dB | 52.9 to 55.2 dB after single master steps, 54.9 dB after 40,000 step-free symbols (gear 3 at shift 7) | `make test-ec_step_taps` |
-| echo return loss enhancement, canceller unit on the DFE error with the loop 1 far end and reference noise | at least 50 dB | 50.8 dB after 64,000 symbols of data mode with settling on (gear 3 alone about 43 dB), 38.3 to 50.6 dB over the windows after master steps | `make test-ec_data_mode` |
+| echo return loss enhancement, canceller unit on the DFE error with the loop 1 far end and reference noise | at least 50 dB | 50.8 dB after 64,000 symbols of data mode with settling on (gear 3 alone about 43 dB), 41.2 to 43.3 dB over the windows after master steps | `make test-ec_data_mode` |
 | mean sampling phase against the model's optimum, loop 1, 100,000 symbols | within 2/128 UI over 500,000 symbols | master -6.6/128 UI, slave -5.1/128 UI, RMS jitter 1.2 and 0.4/128 UI | `make test-link_cold_start`, and `make link-targets` for the 500,000-symbol run |
 | phase steps in data mode, 100,000 symbols | | master 5 net, slave -639 against -640 from the crystals | `make test-link_cold_start` |
 | RTL against the bit-exact model, one end against a model far end | symbol for symbol | see `doc/verification/replay.rst` | `make test-replay_slave test-replay_master` |
