@@ -865,12 +865,12 @@ The configuration path names the field of ``cfg_t`` that the register drives.
    * - CFG_EC_LEAK
      - 4:0
      - LEAK_SHIFT
-     - 0x10
+     - 0x12
      - leakage shift (``cfg.ec.leak_shift``)
    * - CFG_EC_LEAK
      - 15:8
      - LEAK_INTERVAL
-     - 0x40
+     - 0xFF
      - symbols between leakage steps, 0 off (``cfg.ec.leak_interval``)
    * - CFG_EC_LEAK
      - 23:16
@@ -890,7 +890,7 @@ The configuration path names the field of ``cfg_t`` that the register drives.
    * - CFG_EC_CLIP
      - 18:16
      - SETTLE_MAX
-     - 0
+     - 4
      - shift added to gear 3 on the DFE error in data mode at most, 0 off (``cfg.ec.settle_max``)
    * - CFG_EC_CLIP
      - 31:24

@@ -217,14 +217,14 @@ REGS = [
     Reg("CFG_EC_MU", 0x114, "RW", "echo canceller step shifts",
         shifts4("MU_SHIFT", "ec.mu_shift", [6, 7, 8, 8], "step shift")),
     Reg("CFG_EC_LEAK", 0x118, "RW", "echo canceller leakage and step boost", [
-        f("LEAK_SHIFT", 0, 5, 16, "leakage shift", "ec.leak_shift"),
-        f("LEAK_INTERVAL", 8, 8, 64, "symbols between leakage steps, 0 off", "ec.leak_interval"),
+        f("LEAK_SHIFT", 0, 5, 18, "leakage shift", "ec.leak_shift"),
+        f("LEAK_INTERVAL", 8, 8, 255, "symbols between leakage steps, 0 off", "ec.leak_interval"),
         f("BOOST_COUNT", 16, 8, 255, "symbols at the boost gear after a master phase step", "ec.step_boost_count"),
         f("BOOST_GEAR", 24, 2, 1, "boost gear", "ec.step_boost_gear"),
     ]),
     Reg("CFG_EC_CLIP", 0x11C, "RW", "echo canceller error clip and data-mode settling", [
         f("ERR_CLIP", 0, 16, 0x8000, "error magnitude bound, line LSB", "ec.err_clip"),
-        f("SETTLE_MAX", 16, 3, 0, "shift added to gear 3 on the DFE error in data mode at most, 0 off", "ec.settle_max"),
+        f("SETTLE_MAX", 16, 3, 4, "shift added to gear 3 on the DFE error in data mode at most, 0 off", "ec.settle_max"),
         f("SETTLE_TIME", 24, 8, 16, "passes at the first settle shift, in 256s, doubling at each", "ec.settle_time"),
     ]),
     Reg("CFG_FFE_MU", 0x120, "RW", "FFE step shifts",

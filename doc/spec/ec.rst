@@ -574,11 +574,11 @@ The reset values of the steps follow from the update's time constant, about 2^(m
 * ``mu_shift`` = 6, 7, 8, 8 converge the own-residual phases (master phase 1, slave phase 2) to the noise floor within the phase timers.
   In phase 3A the master's residual still holds the far-end signal, and gear 2 leaves the residual echo about 15 dB below it by the end of the phase.
   Gear 3 then converges on the DFE error within phase 3B.
-* ``settle_max`` = 0 leaves settling off by reset, and ``settle_time`` = 16 gives levels of 4,096, 8,192, 16,384 and 32,768 passes when it is turned on, about one time constant of each shift. With ``settle_max`` = 4 the canceller's own testbench reaches 50.8 dB on the DFE error of loop 1 at the reference noise (``ec_data_mode``), where gear 3 alone stops near 43 dB. In the two-end model of loop 1 at 4 MBd, however, the master then retrains on its margin soon after data mode on every seed tried, because its step taps, learned by the dither in phase 3A on a residual that holds the far-end signal, miss most of each master step, and every step costs it 10 dB or more of echo return loss enhancement until the LMS has removed the rest. Settling waits for step taps that carry the steps.
-* ``leak_shift`` = 16 and ``leak_interval`` = 64 leak every coefficient above 2^16 LSB by about 2^-22 of its value a symbol, which the LMS holds at a bias of 2^(mu - 18) of the tap, -60 dB at mu = 8. With settling on, a weaker leak is needed (18 every 255 passes gives 2^(mu - 22), -60 dB at mu = 12).
-* ``step_boost_count`` = 255 at ``step_boost_gear`` = 1 lets the canceller follow what the step taps miss after each master step at mu = 7. Boosted passes neither advance nor restart the settling.
+* ``settle_max`` = 4 and ``settle_time`` = 16 take gear 3 from mu = 8 to 12 in data mode, in levels of 4,096, 8,192, 16,384 and 32,768 passes, about one time constant of each shift. The canceller's own testbench reaches 50.8 dB on the DFE error of loop 1 at the reference noise (``ec_data_mode``), where gear 3 alone stops near 43 dB, and in the two-end model of loop 1 the slave reached 50.0 and 49.0 dB on seeds 1 and 3 against 44.0 and 44.3 dB without settling. With step tap learning on, settling made the master retrain on its margin on every seed tried, so the two go together.
+* ``leak_shift`` = 18 and ``leak_interval`` = 255 leak only coefficients above 2^18 LSB (1,024 line LSB per level unit), which on loop 1 are the few largest taps, by about 2^-26 of their value a symbol. The LMS holds that at a bias of 2^(mu - 22) of the tap, about -60 dB at mu = 12, while the leak of 16 every 64 passes would bias every large tap by 2^(mu - 18), -36 dB at mu = 12.
+* ``step_boost_count`` = 255 at ``step_boost_gear`` = 1 lets the canceller follow what the step taps miss after each master step at mu = 7. Boosted passes neither advance nor restart the settling, and the compensating pass has already restarted it.
 * ``err_clip`` = 32768 bounds impulse errors at half the line word. A clip near the slicer's half spacing would turn the update into a sign-sign update with a far smaller step while the DFE error is still large.
-* ``step_learn_window`` = 0 keeps learning off by reset, and with it the compensation, because the phase 3A dither learns on the master's own residual, which holds the far-end signal. The step taps it leaves hold about 18 dB more than a step's real change, and in the two-end model of loop 1 every master margin dip came with a master step. With learning off the master falls to about 39 dB of echo return loss enhancement at each step and recovers within about 4,000 symbols, and the model held data mode with no margin dip on seeds 1 and 3 (master 43.2 and 43.6 dB, slave 44.0 and 44.3 dB).
+* ``step_learn_window`` = 0 keeps learning off by reset, and with it the compensation, because the phase 3A dither learns on the master's own residual, which holds the far-end signal. The step taps it leaves hold about 18 dB more than a step's real change, and in the two-end model of loop 1 every master margin dip came with a master step. With learning off the master falls to about 39 dB of echo return loss enhancement at each step and recovers within about 4,000 symbols, and the model held data mode with no margin dip on seeds 1 and 3 (with settling, master 44.5 and 44.3 dB, slave 50.0 and 49.0 dB).
 * A window of 4096, for a dither that learns on the equalizer error, covers about one time constant of the update at gear 3 (2^(8 + 4) symbols), after the 255 boosted passes that follow each master step. One window then takes in most of what the coefficients still move after a compensation, and a longer one would only stretch the dither. S converges without bias for any window length, so the window sets the rate of learning, not its end point. ``cfg.tloop.dither_interval`` must be at least this window, so that every dither step's window closes before the next step.
 * ``step_learn_shift`` = 2 passes a quarter of each window's movement to S. The coefficient noise then reaches S at a quarter of its size, and eight dither steps still bring S close enough that a later step leaves the residual within 3 dB.
 * ``step_leak_interval`` = 0 keeps S without leakage, and ``step_leak_shift`` = 16 is there for a loop that needs it.

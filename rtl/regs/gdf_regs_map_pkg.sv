@@ -266,10 +266,10 @@ package gdf_regs_map_pkg;
   localparam int CFG_EC_LEAK_WORD = 6;
   localparam int CFG_EC_LEAK_LEAK_SHIFT_LSB = 0;
   localparam int CFG_EC_LEAK_LEAK_SHIFT_W = 5;
-  localparam int CFG_EC_LEAK_LEAK_SHIFT_RESET = 'h10;
+  localparam int CFG_EC_LEAK_LEAK_SHIFT_RESET = 'h12;
   localparam int CFG_EC_LEAK_LEAK_INTERVAL_LSB = 8;
   localparam int CFG_EC_LEAK_LEAK_INTERVAL_W = 8;
-  localparam int CFG_EC_LEAK_LEAK_INTERVAL_RESET = 'h40;
+  localparam int CFG_EC_LEAK_LEAK_INTERVAL_RESET = 'hFF;
   localparam int CFG_EC_LEAK_BOOST_COUNT_LSB = 16;
   localparam int CFG_EC_LEAK_BOOST_COUNT_W = 8;
   localparam int CFG_EC_LEAK_BOOST_COUNT_RESET = 'hFF;
@@ -285,7 +285,7 @@ package gdf_regs_map_pkg;
   localparam int CFG_EC_CLIP_ERR_CLIP_RESET = 'h8000;
   localparam int CFG_EC_CLIP_SETTLE_MAX_LSB = 16;
   localparam int CFG_EC_CLIP_SETTLE_MAX_W = 3;
-  localparam int CFG_EC_CLIP_SETTLE_MAX_RESET = 'h0;
+  localparam int CFG_EC_CLIP_SETTLE_MAX_RESET = 'h4;
   localparam int CFG_EC_CLIP_SETTLE_TIME_LSB = 24;
   localparam int CFG_EC_CLIP_SETTLE_TIME_W = 8;
   localparam int CFG_EC_CLIP_SETTLE_TIME_RESET = 'h10;
@@ -751,8 +751,8 @@ package gdf_regs_map_pkg;
       32'hFF020400,
       32'h00020800,
       32'h08080706,
-      32'h01FF4010,
-      32'h10008000,
+      32'h01FFFF12,
+      32'h10048000,
       32'h06020101,
       32'h0A060504,
       32'h0A060504,
