@@ -9,7 +9,7 @@ The figures below are from ``.ci/run`` on a fresh clone unless the line names an
 Failing checks
 --------------
 
-* ``test-link_cold_start`` fails. Before the canceller change of this round it failed on its targets alone: both ends reached data mode at about 152,800 symbols and held it for the whole window with no retrain and no wrong beat, but over 100,000 symbols the slicer SNR was 30.12 dB at the master and 32.51 dB at the slave against the model's 33.93 dB within 0.5 dB, the echo return loss enhancement was 28.0 dB at the master and 44.0 dB at the slave against 50 dB, and the master marked 8,610 of the slave's beats suspect in steady traffic, because its margin flag drops from time to time. In the two-end model with the canceller of this round and its reset values (residual one clock later, leakage rounded toward zero, settling in data mode, step tap learning off) both ends hold data mode on seeds 1 and 3 with no margin dip and no suspect beat, at a slicer SNR of 32.44 and 32.58 dB at the master and 32.73 and 32.67 dB at the slave. With learning on and settling off, the master retrained on its margin at about 158,000 symbols on seed 1 and 164,000 on seed 3.
+* ``test-link_cold_start`` fails. Before the canceller change of this round it failed on its targets alone: both ends reached data mode at about 152,800 symbols and held it for the whole window with no retrain and no wrong beat, but over 100,000 symbols the slicer SNR was 30.12 dB at the master and 32.51 dB at the slave against the model's 33.93 dB within 0.5 dB, the echo return loss enhancement was 28.0 dB at the master and 44.0 dB at the slave against 50 dB, and the master marked 8,610 of the slave's beats suspect in steady traffic, because its margin flag drops from time to time. In the two-end model with the canceller of this round and its reset values (residual one clock later, leakage rounded toward zero, settling in data mode, step tap learning off) both ends hold data mode on seeds 1, 2 and 3 with no margin dip and no suspect beat, at a slicer SNR of 32.44, 32.48 and 32.58 dB at the master and 32.73, 32.69 and 32.67 dB at the slave. With learning on and settling off, the master retrained on its margin at about 158,000 symbols on seed 1 and 164,000 on seed 3.
 * ``test-link_pam4`` fails because the master marks beats suspect in the same way: 41,390 of the slave's beats arrive unmarked over 50,000 symbols.
 * ``test-link_crossed_pair`` fails in the same way: 16,188 of the slave's beats arrive unmarked over 20,000 symbols. The crossed pair itself trains, with ``STATUS.RX_INVERT`` set at both ends.
 * ``test-link_ppm_plus`` fails. With the crystals at +50 and -50 ppm both ends reach data mode at about 151,900 symbols, and the master retrains on its margin (cause 5) at about 160,000 symbols. See the frequency estimate item of the design weaknesses.
@@ -26,7 +26,7 @@ Missed targets
 
 * Slicer SNR on reference loop 1 at 4 MBd: master 30.12 dB and slave 32.51 dB over 100,000 symbols of data against the model's 33.93 dB within 0.5 dB (``make test-link_cold_start``). An earlier run of the same design with the harness of the previous link tests measured 32.0 and 32.5 dB.
 * Cold start on loops 2 to 4 at their own rates (``make link-loops``): no end reaches data mode within 300,000 symbols on loop2 at 2 MBd, and the first 8,000 symbols of loop3 at 1 MBd and loop4 at 0.5 MBd show the same state, so the SNR and echo targets of these loops are missed with no figure. The slave's AGC stops at PGA code 63 in the quiet state and loss of signal never clears (see the loss-of-signal item of the design weaknesses). Loops 3 and 4 were not run to their ends.
-* Echo return loss enhancement in the link: 28.0 dB at the master and 44.0 dB at the slave against 50 dB before this round (``make test-link_cold_start``), and 44.5 and 44.3 dB at the master and 50.0 and 49.0 dB at the slave in the two-end model on seeds 1 and 3 with this round's reset values. Gear 3 alone holds the canceller near 44 dB through its gradient noise on a DFE error about 29.5 dB below the echo, and the settling in data mode lifts the slave to about 50 dB. The master falls to about 39 dB at each of its steps and settles again from gear 3 after each, which the step taps would avoid once the phase 3A dither learns them on the equalizer error instead of its own residual, which holds the far-end signal. With learning on, the master's taps from the dither miss most of each step, and it retrained on its margin on every seed tried with settling on, so learning stays off by reset.
+* Echo return loss enhancement in the link: 28.0 dB at the master and 44.0 dB at the slave against 50 dB before this round (``make test-link_cold_start``), and 44.5, 44.3 and 44.3 dB at the master and 50.0, 50.0 and 49.0 dB at the slave in the two-end model on seeds 1, 2 and 3 with this round's reset values. Gear 3 alone holds the canceller near 44 dB through its gradient noise on a DFE error about 29.5 dB below the echo, and the settling in data mode lifts the slave to about 50 dB. The master falls to about 39 dB at each of its steps and settles again from gear 3 after each, which the step taps would avoid once the phase 3A dither learns them on the equalizer error instead of its own residual, which holds the far-end signal. With learning on, the master's taps from the dither miss most of each step, and it retrained on its margin on every seed tried with settling on, so learning stays off by reset.
 * The canceller's coefficient LSB gives no update for errors below 2^(mu - 1) line LSB, which at the settled shift 12 is 2,048 line LSB, and on the long loops, where the DFE error lies about 60 dB below the echo, already at gear 3. Fraction bits below the coefficient LSB are not built.
 * Mean sampling phase against the model's MMSE-optimal phase on loop 1: -6.6/128 UI at the master and -5.1/128 UI at the slave over 100,000 symbols, against 2/128 over 500,000 symbols, with an RMS jitter of 1.2 and 0.4/128 UI. The 500,000-symbol run of ``make link-targets`` was not run on this design.
 * The Mueller and Mueller drift printed by ``make link-targets`` was last measured before the receive-alone handover (-23.0 and -17.2/128 UI over 500,000 symbols).
