@@ -9,7 +9,7 @@ The figures below are from ``.ci/run`` on a fresh clone unless the line names an
 Failing checks
 --------------
 
-* ``test-link_cold_start`` fails. Before the canceller change of this round it failed on its targets alone: both ends reached data mode at about 152,800 symbols and held it for the whole window with no retrain and no wrong beat, but over 100,000 symbols the slicer SNR was 30.12 dB at the master and 32.51 dB at the slave against the model's 33.93 dB within 0.5 dB, the echo return loss enhancement was 28.0 dB at the master and 44.0 dB at the slave against 50 dB, and the master marked 8,610 of the slave's beats suspect in steady traffic, because its margin flag drops from time to time. In the two-end model with the canceller of this round and its reset values (residual one clock later, leakage rounded toward zero, settling in data mode, step tap learning off) both ends hold data mode on seeds 1, 2 and 3 with no margin dip and no suspect beat, at a slicer SNR of 32.44, 32.48 and 32.58 dB at the master and 32.73, 32.69 and 32.67 dB at the slave. With learning on and settling off, the master retrained on its margin at about 158,000 symbols on seed 1 and 164,000 on seed 3.
+* ``test-link_cold_start`` fails on its targets alone. With this round's canceller both ends reach data mode at about 152,000 symbols and hold it with no retrain, no wrong beat and no suspect beat (110,640 and 110,563 beats), but the slicer SNR is 32.44 dB at the master and 32.73 dB at the slave against the model's 33.93 dB within 0.5 dB, and the echo return loss enhancement is 44.5 dB at the master and 50.0 dB at the slave, where the slave's figure rounds up to the target and the check fails. Before this round both ends reached data mode at about 152,800 symbols and held it for the whole window with no retrain and no wrong beat, but over 100,000 symbols the slicer SNR was 30.12 dB at the master and 32.51 dB at the slave against the model's 33.93 dB within 0.5 dB, the echo return loss enhancement was 28.0 dB at the master and 44.0 dB at the slave against 50 dB, and the master marked 8,610 of the slave's beats suspect in steady traffic, because its margin flag drops from time to time. In the two-end model with the canceller of this round and its reset values (residual one clock later, leakage rounded toward zero, settling in data mode, step tap learning off) both ends hold data mode on seeds 1, 2 and 3 with no margin dip and no suspect beat, at a slicer SNR of 32.44, 32.48 and 32.58 dB at the master and 32.73, 32.69 and 32.67 dB at the slave. With learning on and settling off, the master retrained on its margin at about 158,000 symbols on seed 1 and 164,000 on seed 3.
 * ``test-link_pam4`` fails because the master marks beats suspect in the same way: 41,390 of the slave's beats arrive unmarked over 50,000 symbols.
 * ``test-link_crossed_pair`` fails in the same way: 16,188 of the slave's beats arrive unmarked over 20,000 symbols. The crossed pair itself trains, with ``STATUS.RX_INVERT`` set at both ends.
 * ``test-link_ppm_plus`` fails. With the crystals at +50 and -50 ppm both ends reach data mode at about 151,900 symbols, and the master retrains on its margin (cause 5) at about 160,000 symbols. See the frequency estimate item of the design weaknesses.

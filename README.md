@@ -40,9 +40,9 @@ These failures and every missed target are listed in `doc/known_issues.rst`, and
 | figure | target | measured | make target |
 |---|---|---|---|
 | cold start to data mode, reference loop 1, 4 MBd | at most 300,000 symbols | 152,792 (master) and 152,738 (slave) symbols, PAM-4 | `make test-link_cold_start` |
-| data after data mode, 110,000 symbols both ways | error free | 110,017 and 101,328 beats in order, none wrong, 8,610 marked suspect at the master, no retrain | `make test-link_cold_start` |
-| slicer SNR in data mode, loop 1, 100,000 symbols | within 0.5 dB of the model (33.93 dB) | master 30.12 dB, slave 32.51 dB | `make test-link_cold_start` |
-| echo return loss enhancement in the link, loop 1, 100,000 symbols | at least 50 dB | master 28.0 dB, slave 44.0 dB before this round; master 44.3 to 44.5 dB, slave 49.0 to 50.0 dB in the two-end model on seeds 1 to 3 with settling on and step tap learning off by reset | `make test-link_cold_start`, `make model-link` |
+| data after data mode, 110,000 symbols both ways | error free | 110,640 and 110,563 beats in order, none wrong, none marked suspect, no retrain | `make test-link_cold_start` |
+| slicer SNR in data mode, loop 1, 100,000 symbols | within 0.5 dB of the model (33.93 dB) | master 32.44 dB, slave 32.73 dB | `make test-link_cold_start` |
+| echo return loss enhancement in the link, loop 1, 100,000 symbols | at least 50 dB | master 44.5 dB, slave 50.0 dB (just under the target); 44.3 to 44.5 dB and 49.0 to 50.0 dB in the two-end model on seeds 1 to 3 | `make test-link_cold_start`, `make model-link` |
 | echo return loss enhancement, canceller unit on the loop 1 echo at moving phases | at least 50 dB | 52.9 to 55.2 dB after single master steps, 54.9 dB after 40,000 step-free symbols (gear 3 at shift 7) | `make test-ec_step_taps` |
 | echo return loss enhancement, canceller unit on the DFE error with the loop 1 far end and reference noise | at least 50 dB | 50.8 dB after 64,000 symbols of data mode with settling on (gear 3 alone about 43 dB), 41.2 to 43.3 dB over the windows after master steps | `make test-ec_data_mode` |
 | mean sampling phase against the model's optimum, loop 1, 100,000 symbols | within 2/128 UI over 500,000 symbols | master -6.6/128 UI, slave -5.1/128 UI, RMS jitter 1.2 and 0.4/128 UI | `make test-link_cold_start`, and `make link-targets` for the 500,000-symbol run |
