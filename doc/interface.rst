@@ -384,7 +384,7 @@ Register list
    * - 0x11C
      - CFG_EC_CLIP
      - RW
-     - echo canceller error clip
+     - echo canceller error clip and data-mode settling
    * - 0x120
      - CFG_FFE_MU
      - RW
@@ -865,12 +865,12 @@ The configuration path names the field of ``cfg_t`` that the register drives.
    * - CFG_EC_LEAK
      - 4:0
      - LEAK_SHIFT
-     - 0x10
+     - 0x12
      - leakage shift (``cfg.ec.leak_shift``)
    * - CFG_EC_LEAK
      - 15:8
      - LEAK_INTERVAL
-     - 0x40
+     - 0xFF
      - symbols between leakage steps, 0 off (``cfg.ec.leak_interval``)
    * - CFG_EC_LEAK
      - 23:16
@@ -887,6 +887,16 @@ The configuration path names the field of ``cfg_t`` that the register drives.
      - ERR_CLIP
      - 0x8000
      - error magnitude bound, line LSB (``cfg.ec.err_clip``)
+   * - CFG_EC_CLIP
+     - 18:16
+     - SETTLE_MAX
+     - 4
+     - shift added to gear 3 on the DFE error in data mode at most, 0 off (``cfg.ec.settle_max``)
+   * - CFG_EC_CLIP
+     - 31:24
+     - SETTLE_TIME
+     - 0x10
+     - passes at the first settle shift, in 256s, doubling at each (``cfg.ec.settle_time``)
    * - CFG_FFE_MU
      - 4:0
      - MU_SHIFT_0
@@ -1175,8 +1185,8 @@ The configuration path names the field of ``cfg_t`` that the register drives.
    * - CFG_EC_STEP_WINDOW
      - 15:0
      - VALUE
-     - 0x1000
-     - receive symbols after a master step in which the step taps learn (``cfg.ec.step_learn_window``)
+     - 0
+     - receive symbols after a master step in which the step taps learn, 0 off (``cfg.ec.step_learn_window``)
    * - CFG_DITHER
      - 7:0
      - STEPS

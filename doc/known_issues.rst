@@ -9,7 +9,7 @@ The figures below are from ``.ci/run`` on a fresh clone unless the line names an
 Failing checks
 --------------
 
-* ``test-link_cold_start`` fails on its targets alone. Both ends reach data mode at about 152,800 symbols and hold it for the whole window with no retrain and no wrong beat, but over 100,000 symbols the slicer SNR is 30.12 dB at the master and 32.51 dB at the slave against the model's 33.93 dB within 0.5 dB, the echo return loss enhancement is 28.0 dB at the master and 44.0 dB at the slave against 50 dB, and the master marks 8,610 of the slave's beats suspect in steady traffic, because its margin flag drops from time to time.
+* ``test-link_cold_start`` fails on its targets alone. With this round's canceller both ends reach data mode at about 152,000 symbols and hold it with no retrain, no wrong beat and no suspect beat (110,640 and 110,563 beats), but the slicer SNR is 32.44 dB at the master and 32.73 dB at the slave against the model's 33.93 dB within 0.5 dB, and the echo return loss enhancement is 44.5 dB at the master and 50.0 dB at the slave, where the slave's figure rounds up to the target and the check fails. Before this round both ends reached data mode at about 152,800 symbols and held it for the whole window with no retrain and no wrong beat, but over 100,000 symbols the slicer SNR was 30.12 dB at the master and 32.51 dB at the slave against the model's 33.93 dB within 0.5 dB, the echo return loss enhancement was 28.0 dB at the master and 44.0 dB at the slave against 50 dB, and the master marked 8,610 of the slave's beats suspect in steady traffic, because its margin flag drops from time to time. In the two-end model with the canceller of this round and its reset values (residual one clock later, leakage rounded toward zero, settling in data mode, step tap learning off) both ends hold data mode on seeds 1, 2 and 3 with no margin dip and no suspect beat, at a slicer SNR of 32.44, 32.48 and 32.58 dB at the master and 32.73, 32.69 and 32.67 dB at the slave. With learning on and settling off, the master retrained on its margin at about 158,000 symbols on seed 1 and 164,000 on seed 3.
 * ``test-link_pam4`` fails because the master marks beats suspect in the same way: 41,390 of the slave's beats arrive unmarked over 50,000 symbols.
 * ``test-link_crossed_pair`` fails in the same way: 16,188 of the slave's beats arrive unmarked over 20,000 symbols. The crossed pair itself trains, with ``STATUS.RX_INVERT`` set at both ends.
 * ``test-link_ppm_plus`` fails. With the crystals at +50 and -50 ppm both ends reach data mode at about 151,900 symbols, and the master retrains on its margin (cause 5) at about 160,000 symbols. See the frequency estimate item of the design weaknesses.
@@ -18,6 +18,7 @@ Failing checks
 * ``test-link_agc_step_master`` fails. The 3 dB step of the far-end level in data mode retrains the master with the burst cause (6) at about 165,000 symbols, because the larger slicer errors read as a decision-error burst and the burst freeze holds g at its old value.
 * ``test-link_agc_step_slave`` fails in the same way at the slave.
 * ``test-link_margin`` fails on its traffic check after the retrain. The slave retrains with the margin cause (5) 4,000 symbols (``CFG_MARGIN_TIME``) after its margin threshold is set to half its MSE, the master follows on loss of signal, and both return to data mode 158,561 symbols after the threshold moved. The master's second training, however, ends with a slicer SNR of 22.95 dB and an echo return loss enhancement of 20.2 dB over the first 5,000 symbols of data, below the 24 dB that its margin threshold stands for, so it marks most of the slave's beats suspect and only 1,338 arrive unmarked and in order. Its first training in the same run reached data mode at symbol 152,792, as in ``test-link_cold_start``, and after the slave's hard reset in ``test-link_reset_hard_slave`` its second training gives 30.20 dB and 31.6 dB over the same window, so the loss belongs to this path and was not traced further. The coverage report leaves the failing test out, so the margin cause bin that it reaches still counts as missed.
+* ``test-ec_data_mode`` fails on all seven of its windows after a master step. With settling on, the canceller reaches 50.8 dB on the DFE error of loop 1 at the reference noise, but every master step restarts the settling, and the 4,096 symbols after each step at gear 3 give 41.2 to 43.3 dB. Reaching 50 dB there needs step taps that carry the step and fraction bits below the coefficient LSB so that settling can run through steps.
 * ``mutant-m31`` survives (``gdf_agc_norm.sv``, reset value of ``s1_valid_r``). The one spurious sample it makes after a reset carries a zero magnitude into a power average that is zero after reset, so it looks equivalent, but no proof was written.
 * ``coverage`` fails on the test plan's cover points alone. Every unit is at 96.6% or more of its lines and branches (99.3% and 98.9% in all over 52 passing tests), but no passing CI test reaches 30 of the 32 bins of constellation by rate, with 6 of the 8 rate bins and 3 of the 4 constellation bins (see the item on constellations below), or the margin retrain cause, which only the failing ``link_margin`` reaches.
 * ``test-link_agc_step_master`` fails on the 3 dB drop of the far-end level. The monitor now releases g from the burst freeze, and the master follows the 3 dB rise, but after the drop most PAM-4 decisions are wrong while the FBF still cancels the postcursors at the old scale, so the released g does not find its way back and the master retrains on its margin (cause 5). In the RTL run the rise moved the PGA code from 5 to 1 and g from 2.25 to 1.60 within about 1,500 symbols, and the MSE was back under the margin threshold about 3,500 symbols after the rise. After the drop g moved the wrong way (1.57 to 1.17 over 3,000 symbols) and the master retrained about 4,000 symbols after it. The model link (``make model-link`` with ``+traffic=40000 +far_gain_master=1.4125``) shows the same.
@@ -63,6 +64,12 @@ Missed targets
 * The Mueller and Mueller drift printed by ``make link-targets`` (``link_track_mm``, not gated) is -3.05/128 UI at the master and -19.66/128 UI at the slave from the first to the last tenth of 500,000 symbols, with mean phases of +28.43 and +26.88/128 UI from the model's optimum and RMS jitter of 1.10 and 6.25/128 UI. That run holds data mode for the whole window with no retrain (SNR 31.26 and 31.97 dB, echo return loss enhancement 32.7 and 43.3 dB), but it fails one check, because 6,423 of the slave's beats are marked suspect at the master and one 50,000-symbol block delivers 43,577 in order.
 * Whole block synthesis with the step taps (``make synth``): 183,715 cells, and the synthesis tool's estimate of the layout misses the 10.42 ns clock by 1.19 ns (worst slack -2.86 ns by ideal clocks) on the path from the last coefficient slot of a canceller lane through its shift-add product to ``o_product``. The layout of ``gdf_ec`` alone met both corners with 1.137 ns of setup slack at the slow corner after the flow's repair, so the product stage was not split in this round. Splitting it moves the canceller's residual by a clock, which the specification, the model and the sum stage must follow.
 * The CI run took 2,520 s for ``make ci`` on this 8-core machine against the half hour it aims at, before ten link cases were forked from the cold start. It has not been timed to its end since, because the machine was loaded to between 25 and 42 by other work, and under that load checks with wall-clock limits time out (the CI notes give the figures).
+* Echo return loss enhancement in the link: 28.0 dB at the master and 44.0 dB at the slave against 50 dB before this round (``make test-link_cold_start``), and 44.5, 44.3 and 44.3 dB at the master and 50.0, 50.0 and 49.0 dB at the slave in the two-end model on seeds 1, 2 and 3 with this round's reset values. Gear 3 alone holds the canceller near 44 dB through its gradient noise on a DFE error about 29.5 dB below the echo, and the settling in data mode lifts the slave to about 50 dB. The master falls to about 39 dB at each of its steps and settles again from gear 3 after each, which the step taps would avoid once the phase 3A dither learns them on the equalizer error instead of its own residual, which holds the far-end signal. With learning on, the master's taps from the dither miss most of each step, and it retrained on its margin on every seed tried with settling on, so learning stays off by reset.
+* The canceller's coefficient LSB gives no update for errors below 2^(mu - 1) line LSB, which at the settled shift 12 is 2,048 line LSB, and on the long loops, where the DFE error lies about 60 dB below the echo, already at gear 3. Fraction bits below the coefficient LSB are not built.
+* Mean sampling phase against the model's MMSE-optimal phase on loop 1: -6.6/128 UI at the master and -5.1/128 UI at the slave over 100,000 symbols, against 2/128 over 500,000 symbols, with an RMS jitter of 1.2 and 0.4/128 UI. The 500,000-symbol run of ``make link-targets`` was not run on this design.
+* The Mueller and Mueller drift printed by ``make link-targets`` was last measured before the receive-alone handover (-23.0 and -17.2/128 UI over 500,000 symbols).
+* Whole block synthesis (``make synth``): 185,741 cells, and the synthesis tool's estimate of the layout meets the 10.42 ns clock with 0.06 ns to spare after the canceller lane's product was split by a register. By ideal clocks before repair the worst slack is -2.55 ns, on the first stage of the canceller's adder tree (four lane products to a group sum), followed by paths in the equalizer's feedback filter and the front end near -2.27 ns. Splitting the adder tree would move the residual by one more clock.
+* The CI run takes 2,520 s for ``make ci`` on this 8-core machine against the half hour it aims at.
 
 Design weaknesses
 -----------------

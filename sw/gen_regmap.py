@@ -217,13 +217,15 @@ REGS = [
     Reg("CFG_EC_MU", 0x114, "RW", "echo canceller step shifts",
         shifts4("MU_SHIFT", "ec.mu_shift", [6, 7, 8, 8], "step shift")),
     Reg("CFG_EC_LEAK", 0x118, "RW", "echo canceller leakage and step boost", [
-        f("LEAK_SHIFT", 0, 5, 16, "leakage shift", "ec.leak_shift"),
-        f("LEAK_INTERVAL", 8, 8, 64, "symbols between leakage steps, 0 off", "ec.leak_interval"),
+        f("LEAK_SHIFT", 0, 5, 18, "leakage shift", "ec.leak_shift"),
+        f("LEAK_INTERVAL", 8, 8, 255, "symbols between leakage steps, 0 off", "ec.leak_interval"),
         f("BOOST_COUNT", 16, 8, 255, "symbols at the boost gear after a master phase step", "ec.step_boost_count"),
         f("BOOST_GEAR", 24, 2, 1, "boost gear", "ec.step_boost_gear"),
     ]),
-    Reg("CFG_EC_CLIP", 0x11C, "RW", "echo canceller error clip", [
+    Reg("CFG_EC_CLIP", 0x11C, "RW", "echo canceller error clip and data-mode settling", [
         f("ERR_CLIP", 0, 16, 0x8000, "error magnitude bound, line LSB", "ec.err_clip"),
+        f("SETTLE_MAX", 16, 3, 4, "shift added to gear 3 on the DFE error in data mode at most, 0 off", "ec.settle_max"),
+        f("SETTLE_TIME", 24, 8, 16, "passes at the first settle shift, in 256s, doubling at each", "ec.settle_time"),
     ]),
     Reg("CFG_FFE_MU", 0x120, "RW", "FFE step shifts",
         shifts4("MU_SHIFT", "dfe.ffe_mu_shift", [1, 1, 2, 6], "step shift")),
@@ -295,7 +297,7 @@ REGS = [
         f("LEAK_INTERVAL", 16, 8, 0, "symbols between step-tap leakage steps, 0 off", "ec.step_leak_interval"),
     ]),
     Reg("CFG_EC_STEP_WINDOW", 0x190, "RW", "step-tap learning window", [
-        f("VALUE", 0, 16, 4096, "receive symbols after a master step in which the step taps learn",
+        f("VALUE", 0, 16, 0, "receive symbols after a master step in which the step taps learn, 0 off",
           "ec.step_learn_window"),
     ]),
     Reg("CFG_DITHER", 0x194, "RW", "master phase dither at the end of phase 3a", [

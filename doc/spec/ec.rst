@@ -201,7 +201,7 @@ A pass is one of three kinds.
      - effect
    * - clear
      - ``mode.phase`` is PHASE_QUIET, or no pairing exists and no transmit symbol has been written since reset
-     - every coefficient and step tap becomes 0, the pairing is dropped, the realign position goes to 0, both leak counters to 0, a pending realign, every step not yet compensated and the learning window are dropped
+     - every coefficient and step tap becomes 0, the pairing is dropped, the realign position goes to 0, both leak counters, the settle shift and its count to 0, a pending realign, every step not yet compensated and the learning window are dropped
    * - adapting
      - not clear, and ``ec_enable``, ``ec_adapt`` high, ``i_freeze`` and ``i_snap_hold`` low
      - update and leakage as below
@@ -256,9 +256,9 @@ The pass of symbol k uses the error of symbol m = k - D.
      - v = (z - a) scaled back to the residual, from ``i_dfe_err`` of index m
 
 Both delays are the shortest that the pipelines allow at the shortest spacing.
-Residual m leaves 32 clocks after its receive symbol, and its error is ready a clock later, which is after pass m + 1 has started but before pass m + 2.
-The decision of index m leaves gdf_dfe 21 clocks after residual m + 23 enters it, so its error arrives 53 clocks after receive symbol m + 23 and is stored 3 clocks later.
-At the 22-clock spacing pass m + 25 can start 44 clocks after m + 23, which is too early, and pass m + 26 66 clocks after, which leaves 11 clocks in hand.
+Residual m leaves 33 clocks after its receive symbol, and its error is ready a clock later, which is after pass m + 1 has started but before pass m + 2.
+The decision of index m leaves gdf_dfe 21 clocks after residual m + 23 enters it, so its error arrives 54 clocks after receive symbol m + 23 and is stored 3 clocks later.
+At the 22-clock spacing pass m + 25 can start 44 clocks after m + 23, which is too early, and pass m + 26 66 clocks after, which leaves 9 clocks in hand.
 
 DFE error scaling.
 gdf_dfe gives e = a - z in z LSB, with x = sat16((r 2^s + 8) >> 4) and z = g u / 2^12 in the x LSB.
@@ -303,7 +303,7 @@ Update
 
 The gear is n = ``mode.ec_gear``, or min(``mode.ec_gear``, ``cfg.ec.step_boost_gear``) on a boosted pass.
 Gears count toward smaller steps, so the boost can only make the step larger.
-The shift is mu = ``cfg.ec.mu_shift_<n>``.
+The shift is mu = ``cfg.ec.mu_shift_<n>``, plus the settle shift x on a settling pass (next paragraphs).
 
 - step = e for mu = 0, and step = floor((e + 2^(mu - 1)) / 2^mu) for mu > 0 (round half up). step is 0 for mu >= 17.
 - For each logical tap j the regressor is the transmit symbol that the same coefficient multiplied in pass m: a[m + O_m - j'] with j' = (j - R_k + R_m) mod 240, where R_k and R_m are the realign positions of passes k and m. Without a realign between m and k, j' = j.
@@ -313,12 +313,12 @@ On an adapting pass every coefficient becomes
 
 .. code-block:: text
 
-   L  = C >> leak_shift       (arithmetic, toward minus infinity) on a leakage pass, else 0
+   L  = sign(C) * (|C| >> leak_shift)          on a leakage pass, else 0
    U  = sgn(a) * step          on a pass with an update, else 0
    M  = n * floor((S + 8) / 16) on a compensating pass with n steps, else 0
    C' = sat24(C - L + U + M)
 
-   Ls = S >> step_leak_shift  (arithmetic) on a step leakage pass, else 0
+   Ls = sign(S) * (|S| >> step_leak_shift)     on a step leakage pass, else 0
    Q  = sgn(a) * d_m * q       on a learning pass, else 0
    S' = sat24(S - Ls + Q)
 
@@ -334,6 +334,10 @@ The step taps have a counter of their own that works the same way on ``cfg.ec.st
 ``leak_shift`` = 0 makes L = C, which clears every coefficient on each leakage pass, and the normal range is 10 and above.
 Leakage does not depend on whether an error was available.
 
+L rounds toward zero, so a coefficient smaller than 2^leak_shift is not leaked at all.
+An arithmetic shift would round toward minus infinity and pull every small negative coefficient up by one LSB at each leakage pass while the positive ones stay, and the LMS holds such a drift only at a standing error that grows with 2^mu.
+With that rounding, leakage at 16 every 64 passes and the DFE error at the reference noise of loop 1, the canceller's testbench measured 42.5, 44.4 and 39.1 dB of echo return loss enhancement at mu = 8, 10 and 12, because the drift grows with mu while the gradient noise falls.
+
 ``o_sat_coef`` pulses with ``o_res_valid`` of a pass in which at least one coefficient saturated, and ``o_sat_step`` of a pass in which at least one step tap saturated.
 
 Step size.
@@ -341,6 +345,19 @@ A step shift mu moves a coefficient by 2^-(mu + 8) line LSB per level unit for e
 Each increase of mu by one doubles that time constant and halves the excess error that the updates leave.
 As a guide, mu = 6, 8, 10 and 12 give 1,000, 4,000, 16,000 and 65,000 symbols.
 A clipped error slows the first part of the acquisition, because the step no longer grows with the error.
+
+Settling.
+In full duplex the DFE error carries the far-end noise, and the updates leave an excess error of about 240 E[a^2] / E|a| 2^-(mu + 9) of the error power, which is -14.4 dB at mu = 8 for PAM-4.
+On reference loop 1 under the reference noise that error is about 29.5 dB below the echo, so mu = 8 stops near 43 dB of echo return loss enhancement, and 50 dB needs mu = 12.
+A pass is a settling pass when it is adapting, not boosted and not compensating, ``mode.phase`` is PHASE_4 (data mode), ``mode.ec_err_dfe`` is high and ``mode.ec_gear`` is 3.
+Phase 3B is left out because a master meets it with the canceller that phase 3A left on a residual full of the far-end signal, and a smaller step there delays the ready flags until the phase times out.
+It uses mu = ``cfg.ec.mu_shift_3`` + x, where x is the settle shift (reset and clear set x = 0 and its count to 0).
+While x is below ``cfg.ec.settle_max`` the pass then counts up by one, and when the count reaches T 2^x with T = 256 ``cfg.ec.settle_time``, x goes up by one and the count returns to 0.
+Each level therefore lasts twice as long as the one before, in step with the doubling time constant.
+Any other adapting pass that is not boosted sets x and its count to 0, so the shift starts again from gear 3 whenever the sequencer leaves data mode or the DFE error or lowers the gear.
+A compensating pass also sets them to 0, whatever its kind, so after every master step the canceller removes what the step taps missed at the gear 3 shift and then settles again.
+Other holding and boosted passes leave both unchanged.
+A shift of 32 or more is taken as 31, which makes no update.
 
 Step boost.
 A boost counter B is loaded with ``cfg.ec.step_boost_count`` by every ``i_step_done`` while ``mode.master`` is high.
@@ -454,15 +471,18 @@ Clocks are counted from the cycle of ``i_rx_valid`` (T).
    * - T + 6 .. T + 25
      - lanes update the coefficients and step taps, one slot a clock, and form the move of the next slot
    * - T + 7 .. T + 26
+     - radix-4 digits selected and registered
+   * - T + 8 .. T + 27
      - products
-   * - T + 8 .. T + 29
+   * - T + 9 .. T + 30
      - adder tree and accumulator
-   * - T + 30, T + 31
+   * - T + 31, T + 32
      - carry, rounding, subtraction and saturation
-   * - T + 32
+   * - T + 33
      - ``o_res_valid`` with the residual, its index and the pass's saturation pulses
 
-The latency from ``i_rx_valid`` to ``o_res_valid`` is exactly 32 clocks (``EC_RES_LATENCY``).
+The latency from ``i_rx_valid`` to ``o_res_valid`` is exactly 33 clocks (``EC_RES_LATENCY``).
+The selected copies of the coefficient are registered before they are added, because the select and the three-operand add do not fit one 10.42 ns clock at the slow corner.
 The unit takes a new receive symbol every 22 clocks or more, for ever, and the block's shortest spacing is 23.
 
 Lanes
@@ -498,7 +518,7 @@ Reset
 -----
 
 The unit has one synchronous reset, the datapath reset of the block (hard or soft).
-Reset clears every coefficient and step tap, the history, the pairing, R, the pending realign, both leak counters, the boost counter, every step not yet compensated, the learning window and its marks, the stored errors, the snapshot output and every output.
+Reset clears every coefficient and step tap, the history, the pairing, R, the pending realign, both leak counters, the settle shift and its count, the boost counter, every step not yet compensated, the learning window and its marks, the stored errors, the snapshot output and every output.
 While reset is asserted, ``i_rx_valid``, ``i_tx_valid``, ``i_dfe_err_valid``, ``i_realign``, ``i_step_done`` and ``i_snap_rd`` are ignored and a pass in flight is dropped without ``o_res_valid``.
 A receive symbol in the first cycle after reset starts a pass, a clear one if no transmit symbol has come yet.
 A transmit symbol in the first cycle after reset is written as t = 0.
@@ -544,18 +564,26 @@ Configuration
      - learning shift v, 0 to 31
    * - ``cfg.ec.step_leak_shift``, ``step_leak_interval``
      - step tap leakage, interval 0 turns it off
+   * - ``cfg.ec.settle_max``
+     - settle shift x at most, 0 to 7, 0 turns settling off
+   * - ``cfg.ec.settle_time``
+     - settling passes at x = 0 in units of 256, doubling at each level
 
 The reset values of the steps follow from the update's time constant, about 2^(mu + 4) symbols, and its misadjustment, about 240 2^-(mu + 5) of the error power.
 
 * ``mu_shift`` = 6, 7, 8, 8 converge the own-residual phases (master phase 1, slave phase 2) to the noise floor within the phase timers.
   In phase 3A the master's residual still holds the far-end signal, and gear 2 leaves the residual echo about 15 dB below it by the end of the phase.
   Gear 3 then converges on the DFE error within phase 3B.
+* ``settle_max`` = 4 and ``settle_time`` = 16 take gear 3 from mu = 8 to 12 in data mode, in levels of 4,096, 8,192, 16,384 and 32,768 passes, about one time constant of each shift. The canceller's own testbench reaches 50.8 dB on the DFE error of loop 1 at the reference noise (``ec_data_mode``), where gear 3 alone stops near 43 dB, and in the two-end model of loop 1 the slave reached 50.0 and 49.0 dB on seeds 1 and 3 against 44.0 and 44.3 dB without settling. With step tap learning on, settling made the master retrain on its margin on every seed tried, so the two go together.
+* ``leak_shift`` = 18 and ``leak_interval`` = 255 leak only coefficients above 2^18 LSB (1,024 line LSB per level unit), which on loop 1 are the few largest taps, by about 2^-26 of their value a symbol. The LMS holds that at a bias of 2^(mu - 22) of the tap, about -60 dB at mu = 12, while the leak of 16 every 64 passes would bias every large tap by 2^(mu - 18), -36 dB at mu = 12.
+* ``step_boost_count`` = 255 at ``step_boost_gear`` = 1 lets the canceller follow what the step taps miss after each master step at mu = 7. Boosted passes neither advance nor restart the settling, and the compensating pass has already restarted it.
 * ``err_clip`` = 32768 bounds impulse errors at half the line word. A clip near the slicer's half spacing would turn the update into a sign-sign update with a far smaller step while the DFE error is still large.
-* ``step_learn_window`` = 4096 covers about one time constant of the update at gear 3 (2^(8 + 4) symbols), after the 255 boosted passes that follow each master step. One window then takes in most of what the coefficients still move after a compensation, and a longer one would only stretch the dither. S converges without bias for any window length, so the window sets the rate of learning, not its end point. ``cfg.tloop.dither_interval`` must be at least this window, so that every dither step's window closes before the next step.
+* ``step_learn_window`` = 0 keeps learning off by reset, and with it the compensation, because the phase 3A dither learns on the master's own residual, which holds the far-end signal. The step taps it leaves hold about 18 dB more than a step's real change, and in the two-end model of loop 1 every master margin dip came with a master step. With learning off the master falls to about 39 dB of echo return loss enhancement at each step and recovers within about 4,000 symbols, and the model held data mode with no margin dip on seeds 1 and 3 (with settling, master 44.5 and 44.3 dB, slave 50.0 and 49.0 dB).
+* A window of 4096, for a dither that learns on the equalizer error, covers about one time constant of the update at gear 3 (2^(8 + 4) symbols), after the 255 boosted passes that follow each master step. One window then takes in most of what the coefficients still move after a compensation, and a longer one would only stretch the dither. S converges without bias for any window length, so the window sets the rate of learning, not its end point. ``cfg.tloop.dither_interval`` must be at least this window, so that every dither step's window closes before the next step.
 * ``step_learn_shift`` = 2 passes a quarter of each window's movement to S. The coefficient noise then reaches S at a quarter of its size, and eight dither steps still bring S close enough that a later step leaves the residual within 3 dB.
 * ``step_leak_interval`` = 0 keeps S without leakage, and ``step_leak_shift`` = 16 is there for a loop that needs it.
 
-Mode fields read: ``phase`` (PHASE_QUIET clears), ``master`` (boost), ``ec_enable``, ``ec_adapt``, ``ec_err_dfe``, ``ec_gear``, ``ec_step_en`` and ``burst_arm``.
+Mode fields read: ``phase`` (PHASE_QUIET clears, PHASE_4 settles), ``master`` (boost), ``ec_enable``, ``ec_adapt``, ``ec_err_dfe``, ``ec_gear``, ``ec_step_en`` and ``burst_arm``.
 
 Design review cases
 -------------------

@@ -6,6 +6,16 @@
 
 namespace gdf_tlm {
 
+namespace {
+
+// Leakage rounds toward zero, so that it pulls coefficients of both signs alike.
+int64_t toward_zero(int64_t value, int shift) {
+  if (shift >= 63) return 0;
+  return value < 0 ? -((-value) >> shift) : value >> shift;
+}
+
+}  // namespace
+
 constexpr int kCoefBits = 24;
 constexpr int kLineBits = 20;
 
@@ -24,6 +34,8 @@ void EcModel::reset() {
   pending_ = false;
   leak_count_ = 0;
   step_leak_count_ = 0;
+  settle_ = 0;
+  settle_count_ = 0;
   boost_ = 0;
   steps_due_.clear();
   step_passes_.fill(0);
@@ -127,6 +139,8 @@ EcPass EcModel::receive(int64_t cycle, int64_t sample, const Mode& mode, const C
     realign_ = 0;
     leak_count_ = 0;
     step_leak_count_ = 0;
+    settle_ = 0;
+    settle_count_ = 0;
     step_passes_.fill(0);
     steps = 0;
     held_steps_ = 0;
@@ -179,6 +193,12 @@ EcPass EcModel::receive(int64_t cycle, int64_t sample, const Mode& mode, const C
   record.learn_dir = window_dir_;
   if (window_ != 0) --window_;
 
+  // A master step starts the settling again, so the canceller follows what the step taps miss.
+  if (out.compensation != 0) {
+    settle_ = 0;
+    settle_count_ = 0;
+  }
+
   // UPDATE
   out.adapting = !out.clear && mode.ec_enable && mode.ec_adapt && !freeze && !snap_hold;
   bool step_leak = false;
@@ -223,9 +243,25 @@ EcPass EcModel::receive(int64_t cycle, int64_t sample, const Mode& mode, const C
       }
     }
 
+    // Settling adds to the gear 3 shift on the DFE error in data mode, and any other adapting
+    // pass that is not boosted starts it again.
     int gear = mode.ec_gear;
     if (out.boosted) gear = std::min(gear, cfg.step_boost_gear);
     int mu = cfg.mu_shift[gear];
+    out.settle = 0;
+    if (!out.boosted && out.compensation == 0) {
+      if (mode.ec_err_dfe && mode.ec_gear == 3 && mode.phase == kPhase4) {
+        out.settle = settle_;
+        mu += settle_;
+        if (settle_ < cfg.settle_max && ++settle_count_ >= (int64_t{cfg.settle_time} << (8 + settle_))) {
+          ++settle_;
+          settle_count_ = 0;
+        }
+      } else {
+        settle_ = 0;
+        settle_count_ = 0;
+      }
+    }
     int64_t step = 0;
     if (mu == 0) {
       step = error;
@@ -251,8 +287,8 @@ EcPass EcModel::receive(int64_t cycle, int64_t sample, const Mode& mode, const C
     for (int j = 0; j < kEcTaps; ++j) {
       int64_t c = coef_[j];
       int64_t s = step_[j];
-      int64_t leak = out.leak ? asr(c, cfg.leak_shift) : 0;
-      int64_t s_leak = step_leak ? asr(s, cfg.step_leak_shift) : 0;
+      int64_t leak = out.leak ? toward_zero(c, cfg.leak_shift) : 0;
+      int64_t s_leak = step_leak ? toward_zero(s, cfg.step_leak_shift) : 0;
       int64_t update = 0;
       int64_t learn = 0;
       if (have) {

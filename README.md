@@ -32,7 +32,7 @@ The specification is in `doc/spec/` (one section a unit, every word length, roun
 Both ends train from cold start to data mode over the loop model in about 153,000 symbols and hold it.
 In `make test-link_cold_start` the link stays in data mode for the whole 110,000-symbol window with no retrain and no wrong beat at either port.
 Each end hands over to equalizer-based tracking and travels to its tracking point while it alone receives, with the loop integrator held during the travel and in the master, so in full duplex the master's phase moved by 5 steps over 100,000 symbols.
-The slicer SNR, echo return loss enhancement and phase targets are still missed, the master marks some received beats suspect when its margin dips, the AGC step and the 100 ppm crystal offset retrain the link, and the master does not return to data mode after its own soft reset.
+The slicer SNR, echo return loss enhancement and phase targets are still missed, the AGC step and the 100 ppm crystal offset retrain the link, and the master does not return to data mode after its own soft reset.
 These failures and every missed target are listed in `doc/known_issues.rst`, and the run prints them as known.
 
 ## Measured results
@@ -40,15 +40,16 @@ These failures and every missed target are listed in `doc/known_issues.rst`, and
 | figure | target | measured | make target |
 |---|---|---|---|
 | cold start to data mode, reference loop 1, 4 MBd | at most 300,000 symbols | 152,792 (master) and 152,738 (slave) symbols, PAM-4 | `make test-link_cold_start` |
-| data after data mode, 110,000 symbols both ways | error free | 110,017 and 101,328 beats in order, none wrong, 8,610 marked suspect at the master, no retrain | `make test-link_cold_start` |
-| slicer SNR in data mode, loop 1, 100,000 symbols | within 0.5 dB of the model (33.93 dB) | master 30.12 dB, slave 32.51 dB | `make test-link_cold_start` |
-| echo return loss enhancement in the link, loop 1, 100,000 symbols | at least 50 dB | master 28.0 dB, slave 44.0 dB | `make test-link_cold_start` |
+| data after data mode, 110,000 symbols both ways | error free | 110,640 and 110,563 beats in order, none wrong, none marked suspect, no retrain | `make test-link_cold_start` |
+| slicer SNR in data mode, loop 1, 100,000 symbols | within 0.5 dB of the model (33.93 dB) | master 32.44 dB, slave 32.73 dB | `make test-link_cold_start` |
+| echo return loss enhancement in the link, loop 1, 100,000 symbols | at least 50 dB | master 44.5 dB, slave 50.0 dB (just under the target); 44.3 to 44.5 dB and 49.0 to 50.0 dB in the two-end model on seeds 1 to 3 | `make test-link_cold_start`, `make model-link` |
 | echo return loss enhancement, canceller unit on the loop 1 echo at moving phases | at least 50 dB | 52.9 to 55.2 dB after single master steps, 54.9 dB after 40,000 step-free symbols (gear 3 at shift 7) | `make test-ec_step_taps` |
+| echo return loss enhancement, canceller unit on the DFE error with the loop 1 far end and reference noise | at least 50 dB | 50.8 dB after 64,000 symbols of data mode with settling on (gear 3 alone about 43 dB), 41.2 to 43.3 dB over the windows after master steps | `make test-ec_data_mode` |
 | mean sampling phase against the model's optimum, loop 1, 100,000 symbols | within 2/128 UI over 500,000 symbols | master -6.6/128 UI, slave -5.1/128 UI, RMS jitter 1.2 and 0.4/128 UI | `make test-link_cold_start`, and `make link-targets` for the 500,000-symbol run |
 | phase steps in data mode, 100,000 symbols | | master 5 net, slave -639 against -640 from the crystals | `make test-link_cold_start` |
 | RTL against the bit-exact model, one end against a model far end | symbol for symbol | see `doc/verification/replay.rst` | `make test-replay_slave test-replay_master` |
 | synthesized netlist against the bit-exact model, slave end | equal at every port | equal at every cycle from cold start through data mode (symbol 149,971) and 3,096 received beats, on the netlist with the step taps | `make gate-replay` |
-| whole block synthesis, slow corner | 96 MHz | 183,715 cells with the step taps; the layout estimate misses the clock by 1.19 ns on the canceller lanes' product path, while the layout of the canceller alone meets it (see `doc/physical.rst`) | `make synth` |
+| whole block synthesis, slow corner | 96 MHz | 185,741 cells; the layout estimate meets the clock with 0.06 ns to spare now that the canceller lanes' product is split by a register (worst slack -2.55 ns by ideal clocks before repair, on the canceller's adder tree) | `make synth` |
 | unit layouts, slow and fast corners | no negative slack, no DRC | every unit met (see `doc/physical.rst`); the canceller with its step taps met with 1.137 ns of setup slack at the slow corner | `make pnr UNIT=...` |
 | register file line and branch coverage, register tests alone | 90% | 100% of 241 lines and 53 branches | `make coverage-report` after the `regs_*` tests |
 | link harness throughput, two ends, on a loaded machine | | 14,000 to 22,000 cycles a second with coverage, 37,000 to 43,000 without (see `doc/verification/link.rst`) | `make link-speed` |
