@@ -225,10 +225,13 @@ module gdf_tloop
   logic [DITHER_N_W-1:0] dither_count_r;  // dither steps raised
   logic [DITHER_W-1:0] dither_wait_r;  // receive symbols since the last ack, saturating
   logic dither_done_r;
+  logic [DITHER_N_W-1:0] dither_steps;
 
+  // An odd count is rounded down, so the dither always ends where it started.
+  assign dither_steps = {i_cfg.tloop.dither_steps[DITHER_N_W-1:1], 1'b0};
   assign dither = i_mode.tloop_dither;
   assign dither_up = !dither_count_r[0];
-  assign dither_raise = dither && (dither_count_r < i_cfg.tloop.dither_steps) &&
+  assign dither_raise = dither && (dither_count_r < dither_steps) &&
       (dither_wait_r >= i_cfg.tloop.dither_interval) && !req_r && tick_seen_r;
   assign dither_move = !dither_raise ? '0 : (dither_up ? STEP_W'(1) : '1);
 
@@ -238,7 +241,7 @@ module gdf_tloop
       dither_wait_r  <= '1;
       dither_done_r  <= 1'b0;
     end else begin
-      dither_done_r <= dither && (dither_count_r >= i_cfg.tloop.dither_steps) && !req_r &&
+      dither_done_r <= dither && (dither_count_r >= dither_steps) && !req_r &&
           (dither_wait_r >= i_cfg.tloop.dither_interval);
       if (!dither) begin
         dither_count_r <= '0;

@@ -43,9 +43,9 @@ int main(int argc, char** argv) {
     // Dither episodes, checked against the stated rules as well as the model
     bool episode = false;
     int episode_left = 0, dither_raised = 0, rx_since_ack = 0;
-    int p_minus_a_at_start = 0;
+    int p_minus_a_at_start = 0, count_at_start = 0;
     bool req_seen = false, done_seen = false, ack_in_episode = false;
-    uint64_t episodes_done = 0, dither_steps_seen = 0, next_episode = 20000;
+    uint64_t episodes_done = 0, odd_episodes = 0, dither_steps_seen = 0, next_episode = 20000;
 
     for (uint64_t cycle = 0; cycle < 500000; ++cycle) {
       if (max_cycles && cycle >= max_cycles) {
@@ -80,12 +80,15 @@ int main(int argc, char** argv) {
             ++dither_steps_seen;
           }
           if (dut->o_dither_done && !done_seen) {
-            checks.equal(dither_raised, cfg.tloop.dither_steps, "dither steps before done, " + at);
+            // An odd count is rounded down to even.
+            checks.equal(dither_raised, cfg.tloop.dither_steps & ~1, "dither steps before done, " + at);
+            checks.equal(static_cast<int>(model.count()), count_at_start, "dither ends on its starting phase, " + at);
             checks.equal(dut->o_phase_req, 0, "no request at dither done, " + at);
             int p_minus_a = static_cast<int>(((model.phase() >> 25) - static_cast<uint64_t>(model.count())) & 0xffff);
             checks.equal(p_minus_a, p_minus_a_at_start, "phase register moved with the dither, " + at);
             done_seen = true;
             ++episodes_done;
+            odd_episodes += cfg.tloop.dither_steps & 1;
           }
         }
         req_seen = dut->o_phase_req;
@@ -111,7 +114,7 @@ int main(int argc, char** argv) {
         episode = true;
         episode_left = 0;
         mode.tloop_dither = 1;
-        cfg.tloop.dither_steps = 2 * pick(0, 4);
+        cfg.tloop.dither_steps = pick(0, 9);
         cfg.tloop.dither_interval = pick(0, 30);
         dither_raised = 0;
         rx_since_ack = 0;
@@ -119,6 +122,7 @@ int main(int argc, char** argv) {
         done_seen = false;
         req_seen = false;
         p_minus_a_at_start = static_cast<int>(((model.phase() >> 25) - static_cast<uint64_t>(model.count())) & 0xffff);
+        count_at_start = static_cast<int>(model.count());
       } else if (episode && done_seen && ++episode_left > 200) {
         episode = false;
         mode.tloop_dither = 0;
@@ -199,6 +203,7 @@ int main(int argc, char** argv) {
                 (unsigned long long)dither_steps_seen);
     checks.expect(steps > 100 && realigns > 0, "steps and realigns happened");
     checks.expect(episodes_done >= 5 && dither_steps_seen > 0, "dither episodes completed");
+    checks.expect(odd_episodes > 0, "dither episodes with an odd count completed");
   } catch (const std::exception& error) {
     std::printf("FAIL: %s\n", error.what());
     return 1;
