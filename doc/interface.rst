@@ -509,6 +509,14 @@ Register list
      - CFG_SETTLE_TIME
      - RW
      - receive-alone tracking after the beta ramp before the stage may end
+   * - 0x1C0
+     - CFG_FREQ_HOLD
+     - RW
+     - steady frequency estimate before the handover
+   * - 0x1C4
+     - CFG_HANDOVER_LIMIT
+     - RW
+     - receive-alone adapt symbols after which the handover comes without a steady estimate
    * - 0x200 to 0x23C
      - CFG_BETA[0..15]
      - RW
@@ -1042,6 +1050,11 @@ The configuration path names the field of ``cfg_t`` that the register drives.
      - MIN_STEP_INTERVAL
      - 0x20
      - master minimum spacing of step requests in full duplex, 128 updates (``cfg.tloop.min_step_interval``)
+   * - CFG_TLOOP
+     - 30:16
+     - FREQ_LIMIT
+     - 0xD1B
+     - frequency estimate bound either side of zero, 2^-24 UI a symbol (3355 is 200 ppm) (``cfg.tloop.freq_limit``)
    * - CFG_QUIET_TIME
      - 19:0
      - VALUE
@@ -1181,7 +1194,7 @@ The configuration path names the field of ``cfg_t`` that the register drives.
      - 7:0
      - STEPS
      - 4
-     - alternating single steps, even, 0 off (``cfg.tloop.dither_steps``)
+     - alternating single steps, bit 0 ignored so the count is even, 0 off (``cfg.tloop.dither_steps``)
    * - CFG_DITHER
      - 31:16
      - INTERVAL
@@ -1192,6 +1205,21 @@ The configuration path names the field of ``cfg_t`` that the register drives.
      - VALUE
      - 0x2EE0
      - symbols (``cfg.seq.settle_time``)
+   * - CFG_FREQ_HOLD
+     - 15:0
+     - WINDOW
+     - 0x800
+     - receive symbols the estimate must stay within the band (``cfg.seq.freq_window``)
+   * - CFG_FREQ_HOLD
+     - 31:16
+     - BAND
+     - 0x431C
+     - band width, 2^-32 UI a symbol (17180 is 4 ppm) (``cfg.seq.freq_band``)
+   * - CFG_HANDOVER_LIMIT
+     - 19:0
+     - VALUE
+     - 0x55F0
+     - symbols (``cfg.seq.handover_limit``)
    * - CFG_BETA
      - 15:0
      - VALUE

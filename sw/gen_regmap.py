@@ -254,6 +254,8 @@ REGS = [
         f("DEAD_BAND", 0, 8, 96, "master phase error below this sends no step in full duplex, 1/64 step", "tloop.dead_band"),
         f("MIN_STEP_INTERVAL", 8, 8, 32, "master minimum spacing of step requests in full duplex, 128 updates",
           "tloop.min_step_interval"),
+        f("FREQ_LIMIT", 16, 15, 3355, "frequency estimate bound either side of zero, 2^-24 UI a symbol (3355 is 200 ppm)",
+          "tloop.freq_limit"),
     ]),
     timer("CFG_QUIET_TIME", 0x144, "seq.quiet_time", 4096, "quiet time before activation"),
     timer("CFG_P1_TIME", 0x148, "seq.p1_time", 60000, "master phase 1 length"),
@@ -299,11 +301,17 @@ REGS = [
           "ec.step_learn_window"),
     ]),
     Reg("CFG_DITHER", 0x194, "RW", "master phase dither at the end of phase 3a", [
-        f("STEPS", 0, 8, 4, "alternating single steps, even, 0 off", "tloop.dither_steps"),
+        f("STEPS", 0, 8, 4, "alternating single steps, bit 0 ignored so the count is even, 0 off", "tloop.dither_steps"),
         f("INTERVAL", 16, 16, 4160, "receive symbols from the ack of a dither step to the next", "tloop.dither_interval"),
     ]),
     timer("CFG_SETTLE_TIME", 0x198, "seq.settle_time", 12000,
           "receive-alone tracking after the beta ramp before the stage may end"),
+    Reg("CFG_FREQ_HOLD", 0x1C0, "RW", "steady frequency estimate before the handover", [
+        f("WINDOW", 0, 16, 2048, "receive symbols the estimate must stay within the band", "seq.freq_window"),
+        f("BAND", 16, 16, 17180, "band width, 2^-32 UI a symbol (17180 is 4 ppm)", "seq.freq_band"),
+    ]),
+    timer("CFG_HANDOVER_LIMIT", 0x1C4, "seq.handover_limit", 22000,
+          "receive-alone adapt symbols after which the handover comes without a steady estimate"),
     Reg("CFG_BETA", 0x200, "RW", "beta table, one entry a register", [
         f("VALUE", 0, 16, 0, "beta, Q2.14, reset of entries 0 to 15: "
           + " ".join(f"0x{value:04X}" for value in BETA_RESET), "ted.beta_table"),

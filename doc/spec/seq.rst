@@ -11,7 +11,7 @@ Everything the sequencer decides is decided at a receive tick.
 Every input is registered first, so the tick is evaluated in the cycle after ``i_rx_valid``, from the values the inputs had in the ``i_rx_valid`` cycle.
 ``o_mode`` is a register written at ticks only, so it changes two cycles after ``i_rx_valid`` and holds until two cycles after the next one.
 A unit that samples the mode with ``i_rx_valid`` therefore sees the new mode from the symbol after the deciding one.
-Inputs that are levels (``i_echo_conv``, ``i_margin_ok``, ``i_los``, ``i_tx_data_active``, ``i_tx_drained``, ``i_beta_settled``, ``i_dither_done``) are read in the ``i_rx_valid`` cycle.
+Inputs that are levels (``i_echo_conv``, ``i_margin_ok``, ``i_los``, ``i_tx_data_active``, ``i_tx_drained``, ``i_beta_settled``, ``i_dither_done``, ``i_freq``) are read in the ``i_rx_valid`` cycle.
 The index of the newest decoded bits is the ``i_rx_bits_idx`` of the last ``i_rx_bits_valid`` up to and including that cycle (0 after reset).
 Pulses (``i_retrain_cmd``, ``i_apply``, ``i_const_apply``, ``i_realign_overrun``, ``i_burst_limit``) are held until a tick consumes them, whether or not they apply to the phase.
 A pulse up to and including the ``i_rx_valid`` cycle is taken by that tick, and one in the cycle after it by the next tick.
@@ -77,21 +77,54 @@ Each end hands over to the equalizer detector and travels to its tracking point 
 In full duplex and in data mode the phase then moves only to track.
 
 * From the ticks after the entry to ADAPT with s >= ``gear_time_2``, ``atten_from_g`` is set, because the equalizer has converged and g gives the attenuation.
-* From the ticks after the entry with s >= ``handover_time``, ``ted_sel`` is the tracking detector (``TED_EQ``, or ``TED_MM_Z`` with ``track_mm_z``).
+* The stage hands over at the first tick in ADAPT (not its entry) with s >= ``handover_time`` at which the frequency estimate is steady (below), or with s >= ``handover_limit`` whether it is steady or not.
+  It stays handed over until it leaves ADAPT.
+* From the ticks after the handover, ``ted_sel`` is the tracking detector (``TED_EQ``, or ``TED_MM_Z`` with ``track_mm_z``).
   gdf_ted loads beta with -c[-1] at its first decision in that mode and ramps it to the table entry.
 * A settle count q is 0 at the entry to ADAPT.
-  At every later tick in ADAPT it is evaluated and then becomes q + 1 (saturating) when s >= ``handover_time`` and ``i_beta_settled`` is high, and 0 otherwise.
+  At every later tick in ADAPT it is evaluated and then becomes q + 1 (saturating) when the stage has handed over (at this tick or before) and ``i_beta_settled`` is high, and 0 otherwise.
   With ``track_mm_z`` set, ``i_beta_settled`` counts as high, because there is no ramp.
-* The stage is settled at a tick in ADAPT (not its entry) with s >= ``handover_time``, ``i_beta_settled`` high and q >= ``settle_time``, that is, once the ramp has ended and the loop has tracked ``settle_time`` more symbols on the final beta.
+* The stage is settled at a tick in ADAPT (not its entry) at which it has handed over, ``i_beta_settled`` is high and q >= ``settle_time``, that is, once the ramp has ended and the loop has tracked ``settle_time`` more symbols on the final beta.
   "Settled" then holds until the stage leaves ADAPT, so a beta index that moves afterwards, or a far end that falls silent before the loss-of-signal flag, does not undo it.
+* From the handover to the end of the stage, ``tloop_int_freeze`` is set, so only the proportional path moves the phase and the loop's frequency estimate keeps the value that M&M acquisition learned.
 
-* From the handover until the stage is settled, ``tloop_int_freeze`` is set, so only the proportional path moves the phase and the loop's frequency estimate keeps the value that M&M acquisition learned.
+The frequency estimate is ``i_freq`` (``o_freq`` of gdf_tloop, 2^-32 UI a symbol).
+The sequencer keeps a band, its lowest value L and highest value H, and a steady count f:
+
+* At a tick that does not leave the stage in ADAPT, or that enters ADAPT, L and H take the estimate and f becomes 0.
+* At every other tick, L and H are widened to include the estimate.
+  If H - L then exceeds ``freq_band``, or the estimate is at or beyond the integrator's bound (|``i_freq``| >= ``cfg.tloop.freq_limit`` x 256), L and H take the estimate and f becomes 0.
+  Otherwise f becomes f + 1 (saturating at 2^16 - 1).
+* The estimate is steady at a tick when f >= ``freq_window``, with f as the previous tick left it.
+
+So the estimate is steady once it has stayed within a band of width ``freq_band`` for ``freq_window`` symbols, away from its bound.
+An estimate held at its bound comes from a detector biased by wrong decisions and is never steady.
 
 The handover comes at gear 2 of the equalizer and the loop (``gear_time_2`` <= ``handover_time`` < ``gear_time_3``), after M&M has locked.
 At gear 3 the sign-LMS FFE moves c[-1] about 16 times more slowly, and link runs with the handover at gear 3 showed c[-1] lagging the travel, the loop overshooting by 30 to 70 steps and the slicer SNR falling to 6 to 11 dB.
 The travel is a phase ramp, which an integrating loop learns as a frequency.
 With the integrator running, link runs ended the travel with the slave's estimate 9 ppm off, which took tens of thousands of symbols at gear 3 to unwind and made the slave's flywheel in phase 2 drift.
+After the travel the FFE still converges at gear 3 and moves the zero of the equalizer detector, which the integrator would learn as a frequency as well (0.4 ppm over 20,000 symbols in a link run with crystals 100 ppm apart), so the integrator stays held until the stage ends.
 A phase whose count s reaches its limit before the stage settles times out as before.
+
+Frequency budget
+~~~~~~~~~~~~~~~~
+
+A slave's flywheel in phase 2 runs on the estimate held at the handover, and its integrator runs again (gear 3) from phase 3A.
+An error of e in that estimate moves the slave's phase by e x T2 over a phase 2 of T2 symbols, and the slave pulls that back in 3A, which moves the master's received phase by the same amount while the master's loop is frozen.
+The steady handover keeps the estimate from being taken while M&M is still pulling in, where it moves by several ppm a window, but it cannot make the estimate better than the wander of the M&M integrator at gear 2, which was about +-1.5 ppm over a few thousand symbols in link runs.
+The default band of 4 ppm over 2,048 symbols passes that wander at ``handover_time`` and holds the handover back only while the estimate still moves by more, as it does during pull-in.
+With the wander at the handover, e is up to about 1.5 ppm, so the drift is up to 1.5e-6 x T2: 0.06 UI (8 steps) for the 41,000 symbols of phase 2 seen on reference loop 1 and 0.12 UI (15 steps) at the phase 2 limit of 80,001 symbols.
+The timers count symbols and M&M has acquired the crystal offset by gear 2 (gear 1 pulls in 100 ppm within its 8,000 symbols), so the budget is the same at every rate and at 100 ppm.
+A handover forced by ``handover_limit`` gives no such bound.
+Tighter bands were tried on reference loop 1 and never met: at 0.1 ppm over 4,096 symbols with a limit of 28,000, and at 1 ppm over 2,048 symbols with a limit of 24,000, every slave handed over at the limit.
+Its travel then ran into gear 3 of the FFE, the slicer SNR fell to 12 to 20 dB, and the cold start failed in phase 3A or 3B.
+``handover_limit`` + B must therefore stay below ``gear_time_3``, so that the travel ends at gear 2.
+
+The master's loop has no integrator, so in phase 2 it follows the slave's flywheel with a standing error of e over its proportional gain.
+On the equalizer detector at gear 3 (slope about 2^11.6 te LSB a UI after ``eq_shift``, ``kp_shift`` 9) that gain is about 2^-13.4 a symbol, and 1.5 ppm leaves 1.5e-6 x 10,800 = 0.016 UI (2 steps), just beyond the master's dead band of 1.5 steps.
+The larger effect on the master is the slave's pull-back in 3A, which the master follows by stepping in full duplex.
+
 
 Phases
 ------
@@ -178,7 +211,7 @@ A master in phase 2 that loses the slave in any stage also goes back to WAIT.
 
 The master's 3A has two stages.
 For ``p3a_time`` + 1 symbols its canceller re-converges on its own residual at the receive phase it reached in phase 2.
-The tick with c >= ``p3a_time`` starts the dither stage, in which gdf_tloop sends ``cfg.tloop.dither_steps`` single steps of alternating sign, ``cfg.tloop.dither_interval`` receive symbols apart, and the canceller learns its step taps after each.
+The tick with c >= ``p3a_time`` starts the dither stage, in which gdf_tloop sends ``cfg.tloop.dither_steps`` (rounded down to even) single steps of alternating sign, ``cfg.tloop.dither_interval`` receive symbols apart, and the canceller learns its step taps after each.
 The master leaves 3A at the first tick that sees ``i_dither_done`` high, which gdf_tloop raises after the last step and its interval.
 The steps must fit in the limit, that is, ``dither_steps`` x (``dither_interval`` + 2) < ``p3a_time``, or the stage times out.
 A timer alone would not do for the first stage, because in full duplex the monitor's echo flag compares the residual with an input that also carries the far end, so it cannot show when the residual echo falls below the far-end level.
@@ -220,14 +253,14 @@ The mode vector
    * - ``atten_from_g``
      - stage ADAPT from s >= ``gear_time_2``, slave phase 2, phases 3A, 3B and 4
    * - ``ted_sel``
-     - ``TED_EQ`` in stage ADAPT from s >= ``handover_time``, in slave phase 2 and in phases 3A, 3B and 4, ``TED_MM_X`` elsewhere.
+     - ``TED_EQ`` in stage ADAPT after the handover, in slave phase 2 and in phases 3A, 3B and 4, ``TED_MM_X`` elsewhere.
        With ``cfg.seq.track_mm_z`` set, ``TED_MM_Z`` replaces ``TED_EQ`` (M&M-only drift runs)
    * - ``tloop_enable``
      - stage ADAPT (for a master from ``tloop_gear`` 2 on), slave phase 2, slave phase 3A, phases 3B and 4
    * - ``tloop_flywheel``
      - slave phase 2
    * - ``tloop_int_freeze``
-     - a master in every phase, and stage ADAPT from the handover until the stage is settled
+     - a master in every phase, and stage ADAPT after the handover
    * - ``tloop_dither``
      - master in the dither stage of 3A
    * - ``rx_invert``
@@ -396,22 +429,32 @@ The defaults below are the reset values of the registers.
    * - ``track_mm_z``
      - 0
      - tracking stays on M&M on z instead of the equalizer detector
+   * - ``freq_window``
+     - 2,048
+     - symbols the frequency estimate must stay in its band before the handover, about one time constant of the loop at gear 2
+   * - ``freq_band``
+     - 17,180 (4 ppm)
+     - width of that band, 2^-32 UI a symbol
+   * - ``handover_limit``
+     - 22,000
+     - latest handover, 2,000 symbols after ``handover_time``
 
 Cold-start budget
 ~~~~~~~~~~~~~~~~~
 
-A receive-alone stage settles about 2,002 + 20,001 + B + 12,001 symbols after the far end's signal appears, where B is the length of the beta ramp.
+A receive-alone stage settles about 2,002 + H + B + 12,001 symbols after the far end's signal appears, where H is the stage count at the handover (20,001 to 22,001) and B is the length of the beta ramp.
 At a ``beta_slew`` of 1, B is the distance in C LSB from -c[-1] at the M&M lock to the table entry, which is at most about 7,500 on the reference loops (38 steps of 190 LSB on loop2 without NEXT).
-The stage therefore settles within about 41,500 symbols.
+The stage therefore settles within about 41,500 symbols when the estimate is steady at ``handover_time``, and within about 43,500 symbols at the latest.
 
-* The slave settles within the master's phase 1 of 60,001 symbols, with about 10,000 to spare.
+* The slave settles within the master's phase 1 of 60,001 symbols, with about 10,000 symbols to spare at best and 8,000 at worst, less the master's late start.
+  A master's estimate is held at zero, so it is steady from one window into its stage and hands over at ``handover_time``.
 * The master's phase 2 adds the slave's loss-of-signal time (1,000 symbols) before its own stage starts, so it ends after about 50,500 symbols, within ``p2_limit``.
 * The master's 3A takes 20,001 symbols and then the dither, 4 steps of 4,160 symbols (about 16,700), which fits the dither stage's limit of ``p3a_time``.
 * Phase 3B is the ready exchange, a few hundred symbols plus ``ready_count``.
 
 At the defaults a cold start therefore takes about 4,097 + 60,001 + 42,500 + 36,700 + 1,000 = 144,300 symbols of the master, and ``make test-link_cold_start`` measured 155,000 symbols.
 Even with phase 2, the dither stage and 3B at their limits, it takes at most 4,097 + 60,001 + 80,001 + 40,002 + 40,001 = 224,102 symbols, which stays well under the 300,000-symbol target.
-The dither must fit in its limit (``dither_steps`` x (``dither_interval`` + 2) < ``p3a_time``), and ``handover_time`` + B + ``settle_time`` must stay below ``p1_time`` less ``agc_time`` and a margin for the master's late start.
+The dither must fit in its limit (``dither_steps`` x (``dither_interval`` + 2) < ``p3a_time``), and ``handover_limit`` + B + ``settle_time`` must stay below ``p1_time`` less ``agc_time`` and a margin for the master's late start.
 
 Ports
 -----
@@ -444,6 +487,9 @@ Ports
    * - ``i_dither_done``
      - in
      - gdf_tloop has sent its dither steps
+   * - ``i_freq``
+     - in
+     - gdf_tloop's frequency estimate
    * - ``i_retrain_cmd``, ``i_apply``, ``i_const_apply``
      - in
      - register commands

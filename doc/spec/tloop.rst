@@ -27,7 +27,7 @@ Number formats
    * - integrator F (frequency estimate)
      - 32, signed
      - 2^-40 UI a symbol
-     - about +-1950 ppm
+     - +-B, where B = ``freq_limit`` x 2^16 (at most about 1950 ppm)
    * - loop output v
      - 32, signed
      - 2^-32 UI
@@ -67,10 +67,11 @@ An update works in this order:
    i      = (te * 2^16) >>> ki                    exact in 32 bits
    v      = flywheel ? F >>> 8
                      : sat32(p + (F >>> 8))       F before this update
-   F      = sat32(F + i)    unless hold
+   F      = clamp(F + i)    unless hold, to [-B, B]
    P      = P + v           modulo 2^41, v sign-extended
 
 ``>>>`` is an arithmetic right shift (truncation toward minus infinity), and sat32 clamps to [-2^31, 2^31 - 1].
+F + i is computed in 33 bits before the clamp.
 The integrator holds when ``i_freeze`` (a burst in progress), ``mode.tloop_int_freeze`` or ``mode.tloop_flywheel`` is high.
 In flywheel the error is ignored and the phase advances on the frequency estimate alone.
 
@@ -204,6 +205,9 @@ Configuration
    * - ``dither_interval``
      - 16-bit unsigned, receive symbols
      - spacing of dither steps, from the ack of one to the raise of the next
+   * - ``freq_limit``
+     - 15-bit unsigned, 2^-24 UI a symbol
+     - bound B of the frequency estimate either side of zero, in units of 2^16 LSB of F
 
 Starting values
 ---------------
@@ -244,6 +248,11 @@ The master travels to its tracking point in phase 2, so in full duplex its steps
 The sequencer holds a master's integrator in every phase (``mode.tloop_int_freeze``), so the master's loop is proportional only.
 Its received signal has no frequency to follow, and an integrator would only learn the transient of M&M pull-in and the slave's flywheel error in phase 2 (15 to 17 ppm in link runs) and then unlearn it in full duplex by stepping.
 
+The integrator is bounded at ``freq_limit`` = 3,355 (200 ppm), twice the largest crystal offset, which leaves room for the overshoot of pull-in at gear 1.
+M&M on the decisions of an equalizer that started at a phase where the eye does not open (a reset or retrain can leave the phase anywhere in the UI) has a bias of its own, which without the bound wound the slave's integrator up to its 32-bit limit (1,950 ppm) in a link run after the master's soft reset.
+The slave then sent its phase 2 pattern 1,950 ppm off, which the master's loop, having no integrator, could not follow, and phase 2 timed out at every attempt.
+At the bound the phase moves at no more than about 200 ppm against the far end, and the sequencer never takes an estimate at its bound as steady.
+
 For the dither we start with ``dither_steps`` = 4 and ``dither_interval`` = 4,160, which is the learning window and 64 symbols for the step to reach the canceller's error.
 The 4 steps take about 16,700 symbols, within the sequencer's ``p3a_time`` limit of the dither stage.
 
@@ -258,7 +267,7 @@ Saturation
      - when
    * - integrator
      - ``o_sat_int`` (SAT_TLOOP_INT)
-     - sat32 clamps F + i
+     - F + i lies outside [-B, B]
    * - loop output
      - ``o_sat_out`` (SAT_TLOOP_OUT)
      - sat32 clamps p + F/256

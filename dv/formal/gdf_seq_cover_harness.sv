@@ -89,6 +89,7 @@ module gdf_seq_cover_harness
       .i_realign_overrun (1'b0),
       .i_tx_data_active  (i_tx_data_active),
       .i_tx_drained      (1'b0),
+      .i_freq            ('0),
       .i_retrain_cmd     (1'b0),
       .i_apply           (1'b0),
       .i_const_apply     (1'b0),

@@ -25,6 +25,7 @@ module gdf_seq_harness
     input logic i_tx_drained,
     input logic i_beta_settled,
     input logic i_dither_done,
+    input logic [FREQ_W-1:0] i_freq,
 
     input logic i_retrain_cmd,
     input logic i_apply,
@@ -59,6 +60,7 @@ module gdf_seq_harness
       .i_tx_drained      (i_tx_drained),
       .i_beta_settled    (i_beta_settled),
       .i_dither_done     (i_dither_done),
+      .i_freq            (i_freq),
       .i_retrain_cmd     (i_retrain_cmd),
       .i_apply           (i_apply),
       .i_const_apply     (i_const_apply),
@@ -198,6 +200,24 @@ module gdf_seq_harness
     endcase
   end
 
+  // HANDOVER HELPERS
+  logic handed_past_r;
+  logic steady_past_r;  // handover allowed at the previous cycle
+  logic receive_alone_handed;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      handed_past_r <= 1'b0;
+      steady_past_r <= 1'b0;
+    end else begin
+      handed_past_r <= u_seq.handed_r;
+      steady_past_r <= u_seq.handed_r || (u_seq.handover_r && (u_seq.steady_r || u_seq.handover_limit_r));
+    end
+  end
+
+  assign receive_alone_handed = mode.ffe_adapt && (mode.ted_sel != TED_MM_X) &&
+      (mode.master ? (mode.phase == PHASE_2) : (mode.phase <= PHASE_1));
+
   // PROPERTIES
   always_ff @(posedge i_clk) begin
     if (i_rst_n && live_r) begin
@@ -229,6 +249,10 @@ module gdf_seq_harness
       assert ((mode.phase != PHASE_3A) || (2'(u_seq.ra_r) == 2'd0));
       assert (mode.master == u_seq.role_r);
       assert (!mode.ec_step_en || mode.master);
+
+      // Handover on a steady estimate or at its limit, integrator held from then on
+      assert (!(u_seq.handed_r && !handed_past_r) || (tick_past_r && steady_past_r));
+      assert (!receive_alone_handed || mode.tloop_int_freeze);
     end
   end
 

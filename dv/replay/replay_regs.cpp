@@ -151,6 +151,7 @@ void RegShadow::decode() {
   c.tloop.ki_shift = {FIELD(CFG_KI, SHIFT_0), FIELD(CFG_KI, SHIFT_1), FIELD(CFG_KI, SHIFT_2), FIELD(CFG_KI, SHIFT_3)};
   c.tloop.dead_band = FIELD(CFG_TLOOP, DEAD_BAND);
   c.tloop.min_step_interval = FIELD(CFG_TLOOP, MIN_STEP_INTERVAL);
+  c.tloop.freq_limit = FIELD(CFG_TLOOP, FREQ_LIMIT);
   c.tloop.dither_steps = FIELD(CFG_DITHER, STEPS);
   c.tloop.dither_interval = FIELD(CFG_DITHER, INTERVAL);
 
@@ -170,6 +171,9 @@ void RegShadow::decode() {
   c.seq.margin_time = FIELD(CFG_MARGIN_TIME, VALUE);
   c.seq.track_mm_z = FIELD(CFG_SEQ, TRACK_MM_Z);
   c.seq.settle_time = FIELD(CFG_SETTLE_TIME, VALUE);
+  c.seq.freq_window = FIELD(CFG_FREQ_HOLD, WINDOW);
+  c.seq.freq_band = FIELD(CFG_FREQ_HOLD, BAND);
+  c.seq.handover_limit = FIELD(CFG_HANDOVER_LIMIT, VALUE);
 
   // MONITOR
   c.mon.mse_shift = FIELD(CFG_MON0, MSE_SHIFT);

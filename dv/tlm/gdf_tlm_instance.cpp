@@ -42,6 +42,7 @@ void InstanceModel::reset() {
   beta_indexes_.clear();
   beta_settled_due_.clear();
   beta_settled_ = false;
+  freq_late_ = 0;
   adc_power_now_ = 0;
   norm_shift_ = 4;
   beta_index_ = 0;
@@ -143,6 +144,8 @@ InstanceOut InstanceModel::clock(const InstanceIn& in) {
   out.realign_dir = loop_.realign_dir;
   out.dither_done = loop_.dither_done;
   out.phase_count = loop_.phase_count;
+  const int64_t freq_now = freq_late_;
+  freq_late_ = loop_.freq;
 
   // ECHO CANCELLER, in its order within a cycle
   bool rx_now = due(rx_symbols_, c);
@@ -265,6 +268,7 @@ InstanceOut InstanceModel::clock(const InstanceIn& in) {
     seq_in.tx_drained = fifo.tx_drained;
     seq_in.beta_settled = out.beta_settled;
     seq_in.dither_done = out.dither_done;
+    seq_in.freq = freq_now;
     seq_in.retrain_cmd = in.retrain_cmd;
     seq_in.apply = in.apply;
     seq_in.const_apply = in.const_apply;

@@ -134,6 +134,7 @@ class InstanceModel {
   std::deque<Due<int>> beta_indexes_;
   std::deque<Due<bool>> beta_settled_due_;
   bool beta_settled_ = false;  // gdf_ted's o_beta_settled in this cycle
+  int64_t freq_late_ = 0;      // gdf_tloop's o_freq, which trails the model's estimate by a cycle
   int adc_power_now_ = 0;
   int norm_shift_ = 4;
   int beta_index_ = 0;

@@ -45,6 +45,9 @@ void SeqModel::reset() {
   margin_seen_ = false;
   settle_count_ = 0;
   settled_ = false;
+  handed_ = false;
+  freq_low_ = freq_high_ = 0;
+  steady_count_ = 0;
   dither_ = false;
   echo_seen_ = rx_invert_ = invert_pending_ = own_marker_ = tx_data_ = far_ready_ = false;
   ready_count_ = 0;
@@ -117,6 +120,7 @@ void SeqModel::retrain(int cause) {
   margin_seen_ = false;
   settle_count_ = 0;
   settled_ = false;
+  handed_ = false;
   echo_seen_ = rx_invert_ = invert_pending_ = own_marker_ = tx_data_ = far_ready_ = false;
   ready_count_ = 0;
   switch_armed_ = rx_switched_ = false;
@@ -173,7 +177,9 @@ void SeqModel::tick(const Sample& t, const Cfg& cfg) {
   // RECEIVE-ALONE STAGES
   const int old_stage = stage_;
   const bool beta_settled = in.beta_settled || cfg.seq.track_mm_z;
-  const bool settle_now = old_stage == kAdapt && t.handover_s && beta_settled && t.settle_done;
+  // The handover waits for the frequency estimate to hold still, or for its limit.
+  const bool handover_due = handed_ || (t.handover_s && (t.steady || t.handover_limit_s));
+  const bool settle_now = old_stage == kAdapt && handover_due && beta_settled && t.settle_done;
   const bool settled = settled_ || settle_now;
   if (receive_alone()) {
     bool lose = in.los && (stage_ != kAdapt || master_ || !margin_seen_ || !settled);
@@ -197,8 +203,21 @@ void SeqModel::tick(const Sample& t, const Cfg& cfg) {
     }
     const bool stays = stage_ == kAdapt && old_stage == kAdapt;
     if (stays && in.margin_ok) margin_seen_ = true;
-    settle_count_ = stays && t.handover_s && beta_settled ? std::min(settle_count_ + 1, kCountMax) : 0;
+    settle_count_ = stays && handover_due && beta_settled ? std::min(settle_count_ + 1, kCountMax) : 0;
     settled_ = stays && settled;
+    handed_ = stays && handover_due;
+    const int64_t low = std::min(freq_low_, in.freq), high = std::max(freq_high_, in.freq);
+    // An estimate held at its bound is never steady.
+    const int64_t bound = static_cast<int64_t>(cfg.tloop.freq_limit) << 8;
+    const bool pinned = in.freq >= bound || in.freq <= -bound;
+    if (stays && high - low <= cfg.seq.freq_band && !pinned) {
+      freq_low_ = low;
+      freq_high_ = high;
+      steady_count_ = std::min(steady_count_ + 1, 0xffff);
+    } else {
+      freq_low_ = freq_high_ = in.freq;
+      steady_count_ = 0;
+    }
     if (stage_ != kAdapt) margin_seen_ = false;
   }
   entered_stage = stage_ != old_stage;
@@ -351,7 +370,7 @@ void SeqModel::set_mode(const Sample& t, const Cfg& cfg, bool entered_phase, boo
   if ((p == kPhase2 && !master_) || full_duplex) m.agc_track = 1;
   const bool slave_p2 = p == kPhase2 && !master_;
   m.atten_from_g = (adapt_stage && sched(gear_s, seq) >= 2) || slave_p2 || full_duplex;
-  const bool handed_over = adapt_stage && !entered_stage && t.handover_s;
+  const bool handed_over = adapt_stage && !entered_stage && handed_;
   m.ted_sel = handed_over || slave_p2 || full_duplex ? (seq.track_mm_z ? 1 : 2) : 0;
   m.ec_step_en = master_ && ((p == kPhase3a && dither_) || p == kPhase3b || p == kPhase4);
   m.tloop_dither = master_ && p == kPhase3a && dither_;
@@ -360,9 +379,9 @@ void SeqModel::set_mode(const Sample& t, const Cfg& cfg, bool entered_phase, boo
   m.tloop_enable = (adapt_stage && master_stage_loop) || (p == kPhase2 && !master_) ||
                    (p == kPhase3a && !master_) || p == kPhase3b || p == kPhase4;
   m.tloop_flywheel = p == kPhase2 && !master_;
-  // Only the proportional path moves the phase during the travel, and a master's
-  // integrator never runs.
-  m.tloop_int_freeze = master_ || (handed_over && !settled_);
+  // The integrator holds the estimate from the handover to the end of the stage, and a
+  // master's integrator never runs.
+  m.tloop_int_freeze = master_ || handed_over;
   mode_ = m;
   out_.mode = m;
   out_.data_mode = p == kPhase4;
@@ -417,6 +436,8 @@ SeqOut SeqModel::clock(const SeqIn& in, const Cfg& cfg) {
     t.agc_done_s = s_ >= seq.agc_time;
     t.agc_done_c = c_ >= seq.agc_time;
     t.handover_s = s_ >= seq.handover_time;
+    t.handover_limit_s = s_ >= seq.handover_limit;
+    t.steady = steady_count_ >= seq.freq_window;
     t.settle_done = settle_count_ >= seq.settle_time;
     t.dither_limit = s_ >= seq.p3a_time;
     t.ready_count_done = ready_count_ >= seq.ready_count;

@@ -18,6 +18,7 @@ struct SeqIn {
   bool burst_limit = false, realign_overrun = false;
   bool tx_data_active = false, tx_drained = false;
   bool beta_settled = false, dither_done = false;
+  int64_t freq = 0;  // loop frequency estimate, signed 24
   bool retrain_cmd = false, apply = false, const_apply = false;
 };
 
@@ -52,7 +53,8 @@ class SeqModel {
     int bits_idx = 0;  // index of the newest decoded bits
     int gear_c = 0, gear_s = 0;
     bool quiet_done = false, p1_done = false, p1_limit = false, p2_limit = false, p3a_done = false,
-         p3b_limit = false, agc_done_s = false, agc_done_c = false, handover_s = false;
+         p3b_limit = false, agc_done_s = false, agc_done_c = false, handover_s = false,
+         handover_limit_s = false, steady = false;
     bool settle_done = false, dither_limit = false;
     bool ready_count_done = false;
     bool margin_count_done = false;
@@ -83,6 +85,9 @@ class SeqModel {
   bool margin_seen_ = false;
   int settle_count_ = 0;  // q, ticks in ADAPT on the settled final beta
   bool settled_ = false;  // the ADAPT stage has settled
+  bool handed_ = false;   // the ADAPT stage has handed over
+  int64_t freq_low_ = 0, freq_high_ = 0;  // band of the frequency estimate in ADAPT
+  int steady_count_ = 0;  // ticks the estimate has stayed in its band
   bool dither_ = false;   // master 3A, dither stage
   // Session state
   bool echo_seen_ = false;  // slave phase 2: echo converged, return detection armed

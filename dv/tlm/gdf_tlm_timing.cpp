@@ -160,7 +160,13 @@ TloopOut TloopModel::clock(const TloopIn& in, const Mode& mode, const Cfg& cfg) 
     int64_t v = mode.tloop_flywheel ? asr(integrator_, 8)
                                     : sat_signed(p + asr(integrator_, 8), 32, sat_out);
     bool hold = in.freeze || mode.tloop_int_freeze || mode.tloop_flywheel;
-    if (!hold) integrator_ = sat_signed(integrator_ + i, 32, sat_int);
+    if (!hold) {
+      // The integrator stops at +-freq_limit, in 2^-24 UI a symbol.
+      const int64_t bound = static_cast<int64_t>(cfg.tloop.freq_limit) << 16;
+      const int64_t sum = integrator_ + i;
+      sat_int = sum > bound || sum < -bound;
+      integrator_ = std::max(-bound, std::min(bound, sum));
+    }
     phase_ = (phase_ + static_cast<uint64_t>(v)) & ((uint64_t{1} << 41) - 1);
     updates_since_ = std::min(updates_since_ + 1, 32767);
     compares_.push_back(c + 4);

@@ -75,6 +75,7 @@ Bits pack(const Package& package, const Cfg& cfg) {
   }
   field("tloop.dead_band", cfg.tloop.dead_band);
   field("tloop.min_step_interval", cfg.tloop.min_step_interval);
+  field("tloop.freq_limit", cfg.tloop.freq_limit);
   field("tloop.dither_steps", cfg.tloop.dither_steps);
   field("tloop.dither_interval", cfg.tloop.dither_interval);
 
@@ -94,6 +95,9 @@ Bits pack(const Package& package, const Cfg& cfg) {
   field("seq.margin_time", cfg.seq.margin_time);
   field("seq.track_mm_z", cfg.seq.track_mm_z);
   field("seq.settle_time", cfg.seq.settle_time);
+  field("seq.freq_window", cfg.seq.freq_window);
+  field("seq.freq_band", cfg.seq.freq_band);
+  field("seq.handover_limit", cfg.seq.handover_limit);
 
   // MONITOR
   field("mon.mse_shift", cfg.mon.mse_shift);
@@ -199,6 +203,7 @@ Cfg unpack_cfg(const Package& package, const Bits& bits) {
   }
   cfg.tloop.dead_band = get("tloop.dead_band");
   cfg.tloop.min_step_interval = get("tloop.min_step_interval");
+  cfg.tloop.freq_limit = get("tloop.freq_limit");
   cfg.tloop.dither_steps = get("tloop.dither_steps");
   cfg.tloop.dither_interval = get("tloop.dither_interval");
   // SEQUENCER
@@ -217,6 +222,9 @@ Cfg unpack_cfg(const Package& package, const Bits& bits) {
   cfg.seq.margin_time = get("seq.margin_time");
   cfg.seq.track_mm_z = get("seq.track_mm_z");
   cfg.seq.settle_time = get("seq.settle_time");
+  cfg.seq.freq_window = get("seq.freq_window");
+  cfg.seq.freq_band = get("seq.freq_band");
+  cfg.seq.handover_limit = get("seq.handover_limit");
   // MONITOR
   cfg.mon.mse_shift = get("mon.mse_shift");
   cfg.mon.margin_mse = get("mon.margin_mse");

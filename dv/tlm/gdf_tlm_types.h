@@ -80,12 +80,13 @@ struct CfgTed {
 };
 struct CfgTloop {
   std::array<int, 4> kp_shift{}, ki_shift{};
-  int dead_band = 0, min_step_interval = 0, dither_steps = 0, dither_interval = 0;
+  int dead_band = 0, min_step_interval = 0, dither_steps = 0, dither_interval = 0, freq_limit = 0;
 };
 struct CfgSeq {
   int quiet_time = 0, p1_time = 0, p1_limit = 0, p2_limit = 0, p3a_time = 0, p3b_limit = 0;
   int agc_time = 0, gear_time_1 = 0, gear_time_2 = 0, gear_time_3 = 0, handover_time = 0;
   int ready_count = 0, margin_time = 0, track_mm_z = 0, settle_time = 0;
+  int freq_window = 0, freq_band = 0, handover_limit = 0;
 };
 struct CfgMon {
   int mse_shift = 0, margin_mse = 0, echo_ratio = 0, los_level = 0, los_time = 0;

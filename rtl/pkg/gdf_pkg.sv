@@ -258,6 +258,7 @@ package gdf_pkg;
   // constellation are the shadowed values after the last apply.
   localparam int SHIFT_W = 5;
   localparam int TIMER_W = 20;  // symbol counts
+  localparam int FREQ_W = 24;  // loop frequency estimate, 2^-32 UI a symbol
 
   typedef struct packed {
     logic              master;
@@ -340,6 +341,7 @@ package gdf_pkg;
     logic [7:0]         min_step_interval;  // master, symbols between steps
     logic [7:0]         dither_steps;       // master, alternating single steps at the end of phase 3a
     logic [15:0]        dither_interval;    // receive symbols between dither steps
+    logic [14:0]        freq_limit;         // integrator bound, 2^-24 UI a symbol
   } cfg_tloop_t;
 
   typedef struct packed {
@@ -358,6 +360,9 @@ package gdf_pkg;
     logic [TIMER_W-1:0] margin_time;    // margin below threshold this long retrains
     logic               track_mm_z;     // seq, tracking stays on M&M on z instead of c[-1] + beta
     logic [TIMER_W-1:0] settle_time;    // receive-alone tracking after the beta ramp before the stage may end
+    logic [15:0]        freq_window;    // ticks the frequency estimate stays in its band before the handover
+    logic [15:0]        freq_band;      // width of that band, 2^-32 UI a symbol
+    logic [TIMER_W-1:0] handover_limit; // latest handover, steady or not
   } cfg_seq_t;
 
   typedef struct packed {

@@ -449,6 +449,7 @@ module gdf_regs
     o_cfg.tloop.ki_shift_3 = cfg_word_r[CFG_KI_WORD][CFG_KI_SHIFT_3_LSB+:CFG_KI_SHIFT_3_W];
     o_cfg.tloop.dead_band          = cfg_word_r[CFG_TLOOP_WORD][CFG_TLOOP_DEAD_BAND_LSB+:CFG_TLOOP_DEAD_BAND_W];
     o_cfg.tloop.min_step_interval  = cfg_word_r[CFG_TLOOP_WORD][CFG_TLOOP_MIN_STEP_INTERVAL_LSB+:CFG_TLOOP_MIN_STEP_INTERVAL_W];
+    o_cfg.tloop.freq_limit = cfg_word_r[CFG_TLOOP_WORD][CFG_TLOOP_FREQ_LIMIT_LSB+:CFG_TLOOP_FREQ_LIMIT_W];
     o_cfg.tloop.dither_steps = cfg_word_r[CFG_DITHER_WORD][CFG_DITHER_STEPS_LSB+:CFG_DITHER_STEPS_W];
     o_cfg.tloop.dither_interval = cfg_word_r[CFG_DITHER_WORD][CFG_DITHER_INTERVAL_LSB+:CFG_DITHER_INTERVAL_W];
 
@@ -467,6 +468,9 @@ module gdf_regs
     o_cfg.seq.margin_time          = cfg_word_r[CFG_MARGIN_TIME_WORD][CFG_MARGIN_TIME_VALUE_LSB+:CFG_MARGIN_TIME_VALUE_W];
     o_cfg.seq.track_mm_z = cfg_word_r[CFG_SEQ_WORD][CFG_SEQ_TRACK_MM_Z_LSB];
     o_cfg.seq.settle_time = cfg_word_r[CFG_SETTLE_TIME_WORD][CFG_SETTLE_TIME_VALUE_LSB+:CFG_SETTLE_TIME_VALUE_W];
+    o_cfg.seq.freq_window = cfg_word_r[CFG_FREQ_HOLD_WORD][CFG_FREQ_HOLD_WINDOW_LSB+:CFG_FREQ_HOLD_WINDOW_W];
+    o_cfg.seq.freq_band = cfg_word_r[CFG_FREQ_HOLD_WORD][CFG_FREQ_HOLD_BAND_LSB+:CFG_FREQ_HOLD_BAND_W];
+    o_cfg.seq.handover_limit = cfg_word_r[CFG_HANDOVER_LIMIT_WORD][CFG_HANDOVER_LIMIT_VALUE_LSB+:CFG_HANDOVER_LIMIT_VALUE_W];
 
     o_cfg.mon.mse_shift = cfg_word_r[CFG_MON0_WORD][CFG_MON0_MSE_SHIFT_LSB+:CFG_MON0_MSE_SHIFT_W];
     o_cfg.mon.power_shift          = cfg_word_r[CFG_MON0_WORD][CFG_MON0_POWER_SHIFT_LSB+:CFG_MON0_POWER_SHIFT_W];

@@ -412,6 +412,9 @@ package gdf_regs_map_pkg;
   localparam int CFG_TLOOP_MIN_STEP_INTERVAL_LSB = 8;
   localparam int CFG_TLOOP_MIN_STEP_INTERVAL_W = 8;
   localparam int CFG_TLOOP_MIN_STEP_INTERVAL_RESET = 'h20;
+  localparam int CFG_TLOOP_FREQ_LIMIT_LSB = 16;
+  localparam int CFG_TLOOP_FREQ_LIMIT_W = 15;
+  localparam int CFG_TLOOP_FREQ_LIMIT_RESET = 'hD1B;
 
   // CFG_QUIET_TIME
   localparam int CFG_QUIET_TIME_ADDR = 'h144;
@@ -591,6 +594,23 @@ package gdf_regs_map_pkg;
   localparam int CFG_SETTLE_TIME_VALUE_W = 20;
   localparam int CFG_SETTLE_TIME_VALUE_RESET = 'h2EE0;
 
+  // CFG_FREQ_HOLD
+  localparam int CFG_FREQ_HOLD_ADDR = 'h1C0;
+  localparam int CFG_FREQ_HOLD_WORD = 48;
+  localparam int CFG_FREQ_HOLD_WINDOW_LSB = 0;
+  localparam int CFG_FREQ_HOLD_WINDOW_W = 16;
+  localparam int CFG_FREQ_HOLD_WINDOW_RESET = 'h800;
+  localparam int CFG_FREQ_HOLD_BAND_LSB = 16;
+  localparam int CFG_FREQ_HOLD_BAND_W = 16;
+  localparam int CFG_FREQ_HOLD_BAND_RESET = 'h431C;
+
+  // CFG_HANDOVER_LIMIT
+  localparam int CFG_HANDOVER_LIMIT_ADDR = 'h1C4;
+  localparam int CFG_HANDOVER_LIMIT_WORD = 49;
+  localparam int CFG_HANDOVER_LIMIT_VALUE_LSB = 0;
+  localparam int CFG_HANDOVER_LIMIT_VALUE_W = 20;
+  localparam int CFG_HANDOVER_LIMIT_VALUE_RESET = 'h55F0;
+
   // CFG_BETA
   localparam int CFG_BETA_ADDR = 'h200;
   localparam int CFG_BETA_COUNT = 16;
@@ -624,7 +644,7 @@ package gdf_regs_map_pkg;
       32'h00FFF1F1,
       32'h1F1F1F1F,
       32'h1F1F1F1F,
-      32'h0000FFFF,
+      32'h7FFFFFFF,
       32'h000FFFFF,
       32'h000FFFFF,
       32'h000FFFFF,
@@ -656,8 +676,8 @@ package gdf_regs_map_pkg;
       32'h00000000,
       32'h00000000,
       32'h00000000,
-      32'h00000000,
-      32'h00000000,
+      32'hFFFFFFFF,
+      32'h000FFFFF,
       32'h00000000,
       32'h00000000,
       32'h00000000,
@@ -755,7 +775,7 @@ package gdf_regs_map_pkg;
       32'h00013051,
       32'h0906041F,
       32'h100A061F,
-      32'h00002060,
+      32'h0D1B2060,
       32'h00001000,
       32'h0000EA60,
       32'h000186A0,
@@ -787,8 +807,8 @@ package gdf_regs_map_pkg;
       32'h00000000,
       32'h00000000,
       32'h00000000,
-      32'h00000000,
-      32'h00000000,
+      32'h431C0800,
+      32'h000055F0,
       32'h00000000,
       32'h00000000,
       32'h00000000,

@@ -23,6 +23,7 @@ module gdf_seq
     input logic i_tx_drained,
     input logic i_beta_settled,
     input logic i_dither_done,
+    input logic [FREQ_W-1:0] i_freq,
 
     input logic i_retrain_cmd,
     input logic i_apply,
@@ -63,6 +64,7 @@ module gdf_seq
   logic tx_drained_r;
   logic beta_settled_r;
   logic dither_done_r;
+  logic signed [FREQ_W-1:0] freq_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -75,6 +77,7 @@ module gdf_seq
       tx_drained_r   <= 1'b0;
       beta_settled_r <= 1'b0;
       dither_done_r  <= 1'b0;
+      freq_r         <= '0;
     end else begin
       tick <= i_rx_valid;
       if (i_rx_bits_valid) begin
@@ -87,6 +90,7 @@ module gdf_seq
       tx_drained_r   <= i_tx_drained;
       beta_settled_r <= i_beta_settled;
       dither_done_r  <= i_dither_done;
+      freq_r         <= i_freq;
     end
   end
 
@@ -99,6 +103,10 @@ module gdf_seq
   logic margin_seen_r;
   logic [CNT_W-1:0] settle_cnt_r;  // ADAPT ticks on the settled final beta
   logic settle_seen_r;
+  logic handed_r;  // handover taken in this ADAPT stage
+  logic signed [FREQ_W-1:0] freq_low_r;  // band of the frequency estimate in ADAPT
+  logic signed [FREQ_W-1:0] freq_high_r;
+  logic [15:0] steady_cnt_r;  // ticks the estimate has stayed in its band
   logic dither_r;  // master 3A, dither stage
   logic ec_done_r;  // slave phase 2, own canceller converged, return detection armed
   logic far_ready_r;
@@ -165,6 +173,8 @@ module gdf_seq
   logic p3a_done_r;
   logic p3b_limit_r;
   logic handover_r;  // stage count past handover_time
+  logic handover_limit_r;
+  logic steady_r;  // frequency estimate in its band for freq_window ticks
   logic settle_done_r;
   logic dither_limit_r;
   logic agc_done_r;  // phase count, master phase 1
@@ -177,22 +187,24 @@ module gdf_seq
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      quiet_done_r   <= 1'b0;
-      p1_done_r      <= 1'b0;
-      p1_limit_r     <= 1'b0;
-      p2_limit_r     <= 1'b0;
-      p3a_done_r     <= 1'b0;
-      p3b_limit_r    <= 1'b0;
-      handover_r     <= 1'b0;
-      settle_done_r  <= 1'b0;
-      dither_limit_r <= 1'b0;
-      agc_done_r     <= 1'b0;
-      gear_phase_r   <= '0;
-      ra_agc_done_r  <= 1'b0;
-      gear_ra_r      <= '0;
-      ready_done_r   <= 1'b0;
-      margin_done_r  <= 1'b0;
-      drain_done_r   <= 1'b0;
+      quiet_done_r     <= 1'b0;
+      p1_done_r        <= 1'b0;
+      p1_limit_r       <= 1'b0;
+      p2_limit_r       <= 1'b0;
+      p3a_done_r       <= 1'b0;
+      p3b_limit_r      <= 1'b0;
+      handover_r       <= 1'b0;
+      handover_limit_r <= 1'b0;
+      steady_r         <= 1'b0;
+      settle_done_r    <= 1'b0;
+      dither_limit_r   <= 1'b0;
+      agc_done_r       <= 1'b0;
+      gear_phase_r     <= '0;
+      ra_agc_done_r    <= 1'b0;
+      gear_ra_r        <= '0;
+      ready_done_r     <= 1'b0;
+      margin_done_r    <= 1'b0;
+      drain_done_r     <= 1'b0;
     end else begin
       quiet_done_r <= (cnt_r >= i_cfg.seq.quiet_time);
       p1_done_r <= (cnt_r >= i_cfg.seq.p1_time);
@@ -201,6 +213,8 @@ module gdf_seq
       p3a_done_r <= (cnt_r >= i_cfg.seq.p3a_time);
       p3b_limit_r <= (cnt_r >= i_cfg.seq.p3b_limit);
       handover_r <= (ra_cnt_r >= i_cfg.seq.handover_time);
+      handover_limit_r <= (ra_cnt_r >= i_cfg.seq.handover_limit);
+      steady_r <= (steady_cnt_r >= i_cfg.seq.freq_window);
       settle_done_r <= (settle_cnt_r >= i_cfg.seq.settle_time);
       dither_limit_r <= (ra_cnt_r >= i_cfg.seq.p3a_time);
       agc_done_r <= (cnt_r >= i_cfg.seq.agc_time);
@@ -320,13 +334,18 @@ module gdf_seq
   logic ra_active;
   ra_e  ra_step;
   logic slave_p1_exit;
+  logic handover_due;
   logic settled_in;
   logic settle_now;
   logic settled;
 
+  // The handover waits for a steady frequency estimate, because the integrator is held
+  // from then on and a slave's flywheel in phase 2 runs on that estimate.
+  assign handover_due = handed_r || (handover_r && (steady_r || handover_limit_r));
+
   // Without the ramp (tracking on M&M on z) the detector never reports beta settled.
   assign settled_in = beta_settled_r || i_cfg.seq.track_mm_z;
-  assign settle_now = (ra_r == RA_ADAPT) && handover_r && settled_in && settle_done_r;
+  assign settle_now = (ra_r == RA_ADAPT) && handover_due && settled_in && settle_done_r;
   assign settled = settle_seen_r || settle_now;
 
   assign ra_active = role_r ? (phase_r == PHASE_2) : ((phase_r == PHASE_QUIET) || (phase_r == PHASE_1));
@@ -476,11 +495,12 @@ module gdf_seq
       mode_nxt.norm_latch  = (ra_nxt == RA_LATCH);
       if (ra_nxt == RA_ADAPT) begin
         mode_nxt.atten_from_g = (gear_ra >= GEAR_W'(2));
-        // The travel to the tracking point is a phase ramp, which the integrator would
-        // learn as a frequency, so only the proportional path moves the phase until settled.
-        if (!ra_entry && handover_r) begin
+        // The travel to the tracking point is a phase ramp, and the equalizer still moves the
+        // detector's zero after it, which the integrator would learn as a frequency. It is
+        // held for the rest of the stage.
+        if (!ra_entry && handover_due) begin
           mode_nxt.ted_sel          = track_sel;
-          mode_nxt.tloop_int_freeze = !settled;
+          mode_nxt.tloop_int_freeze = 1'b1;
         end
         mode_nxt.agc_track    = 1'b1;
         mode_nxt.ffe_adapt    = 1'b1;
@@ -585,6 +605,22 @@ module gdf_seq
     end
   end
 
+  // FREQUENCY BAND
+  logic signed [FREQ_W-1:0] freq_low_nxt;
+  logic signed [FREQ_W-1:0] freq_high_nxt;
+  logic        [  FREQ_W:0] freq_spread;
+  logic signed [  FREQ_W:0] freq_bound;
+  logic                     freq_pinned;
+  logic                     freq_restart;
+
+  assign freq_low_nxt = (freq_r < freq_low_r) ? freq_r : freq_low_r;
+  assign freq_high_nxt = (freq_r > freq_high_r) ? freq_r : freq_high_r;
+  assign freq_spread = (FREQ_W + 1)'(freq_high_nxt) - (FREQ_W + 1)'(freq_low_nxt);
+  assign freq_bound = (FREQ_W + 1)'({i_cfg.tloop.freq_limit, 8'd0});
+  // An estimate held at its bound is never steady, because a biased detector pins it there.
+  assign freq_pinned   = ((FREQ_W + 1)'(freq_r) >= freq_bound) || ((FREQ_W + 1)'(freq_r) <= -freq_bound);
+  assign freq_restart = (freq_spread > (FREQ_W + 1)'(i_cfg.seq.freq_band)) || freq_pinned;
+
   // TICK UPDATE
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -596,6 +632,10 @@ module gdf_seq
       margin_seen_r <= 1'b0;
       settle_cnt_r  <= '0;
       settle_seen_r <= 1'b0;
+      handed_r      <= 1'b0;
+      freq_low_r    <= '0;
+      freq_high_r   <= '0;
+      steady_cnt_r  <= '0;
       dither_r      <= 1'b0;
       ec_done_r     <= 1'b0;
       far_ready_r   <= 1'b0;
@@ -622,15 +662,25 @@ module gdf_seq
         cnt_r         <= phase_entry ? '0 : ((cnt_r == '1) ? cnt_r : cnt_r + 1'b1);
         ra_cnt_r      <= ra_entry ? '0 : ((ra_cnt_r == '1) ? ra_cnt_r : ra_cnt_r + 1'b1);
         margin_seen_r <= (ra_nxt == RA_ADAPT) && !ra_entry && (margin_seen_r || margin_ok_r);
-        if ((ra_nxt == RA_ADAPT) && !ra_entry && handover_r && settled_in) begin
+        if ((ra_nxt == RA_ADAPT) && !ra_entry && handover_due && settled_in) begin
           settle_cnt_r <= (settle_cnt_r == '1) ? settle_cnt_r : settle_cnt_r + 1'b1;
         end else begin
           settle_cnt_r <= '0;
         end
         settle_seen_r <= (ra_nxt == RA_ADAPT) && !ra_entry && settled;
-        dither_r      <= dither_nxt;
-        ec_done_r     <= !phase_entry && (ec_done_r || arm);
-        far_ready_r   <= far_ready_nxt;
+        handed_r      <= (ra_nxt == RA_ADAPT) && !ra_entry && handover_due;
+        if ((ra_nxt == RA_ADAPT) && !ra_entry && !freq_restart) begin
+          freq_low_r   <= freq_low_nxt;
+          freq_high_r  <= freq_high_nxt;
+          steady_cnt_r <= (steady_cnt_r == '1) ? steady_cnt_r : steady_cnt_r + 1'b1;
+        end else begin
+          freq_low_r   <= freq_r;
+          freq_high_r  <= freq_r;
+          steady_cnt_r <= '0;
+        end
+        dither_r    <= dither_nxt;
+        ec_done_r   <= !phase_entry && (ec_done_r || arm);
+        far_ready_r <= far_ready_nxt;
         if (!far_ready_nxt) begin
           ready_cnt_r <= '0;
         end else if (far_ready_r && (ready_cnt_r != '1)) begin

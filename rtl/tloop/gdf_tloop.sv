@@ -31,6 +31,7 @@ module gdf_tloop
   localparam int LOOP_W = 32;  // proportional term, integrator, loop output
   localparam int TE_ALIGN = 16;  // te enters both paths at bit 16
   localparam int FREQ_EXTRA = 8;  // integrator bits below the phase LSB
+  localparam int BOUND_ZEROS = 16;  // freq_limit counts 2^-24 UI a symbol
   localparam int STEP_W = 16;  // count of 1/128 UI steps
   localparam int SUB_W = 25;  // phase bits below one step
   localparam int DB_FRAC = 6;  // dead band in 1/64 step
@@ -104,6 +105,7 @@ module gdf_tloop
   logic sat_out_r;
 
   logic signed [LOOP_W-1:0] freq_phase;
+  logic signed [LOOP_W:0] freq_bound;
   logic signed [LOOP_W:0] int_sum;
   logic signed [LOOP_W:0] out_sum;
   logic signed [LOOP_W-1:0] int_sat;
@@ -112,14 +114,19 @@ module gdf_tloop
   logic out_clamp;
 
   assign freq_phase = freq_r >>> FREQ_EXTRA;
-  assign int_sum    = (LOOP_W + 1)'(freq_r) + (LOOP_W + 1)'(s1_int_r);
-  assign out_sum    = (LOOP_W + 1)'(s1_prop_r) + (LOOP_W + 1)'(freq_phase);
+  assign freq_bound = (LOOP_W + 1)'({i_cfg.tloop.freq_limit, BOUND_ZEROS'(0)});
+  assign int_sum = (LOOP_W + 1)'(freq_r) + (LOOP_W + 1)'(s1_int_r);
+  assign out_sum = (LOOP_W + 1)'(s1_prop_r) + (LOOP_W + 1)'(freq_phase);
+
+  // The integrator stops at freq_limit either side of zero, so a detector biased by wrong
+  // decisions cannot wind it up to thousands of ppm.
+  assign int_clamp = (int_sum > freq_bound) || (int_sum < -freq_bound);
+  assign int_sat = !int_clamp ? int_sum[LOOP_W-1:0] :
+      (int_sum[LOOP_W] ? -freq_bound[LOOP_W-1:0] : freq_bound[LOOP_W-1:0]);
 
   // A 33-bit sum of two 32-bit values overflows exactly when its top two bits differ.
-  assign int_clamp = int_sum[LOOP_W] ^ int_sum[LOOP_W-1];
   assign out_clamp = out_sum[LOOP_W] ^ out_sum[LOOP_W-1];
-  assign int_sat   = int_clamp ? (int_sum[LOOP_W] ? LOOP_MIN : LOOP_MAX) : int_sum[LOOP_W-1:0];
-  assign out_sat   = out_clamp ? (out_sum[LOOP_W] ? LOOP_MIN : LOOP_MAX) : out_sum[LOOP_W-1:0];
+  assign out_sat = out_clamp ? (out_sum[LOOP_W] ? LOOP_MIN : LOOP_MAX) : out_sum[LOOP_W-1:0];
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin

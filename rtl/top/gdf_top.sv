@@ -190,6 +190,7 @@ module gdf_top
       .i_tx_drained      (tx_drained),
       .i_beta_settled    (beta_settled),
       .i_dither_done     (dither_done),
+      .i_freq            (freq),
       .i_retrain_cmd     (retrain_cmd),
       .i_apply           (apply),
       .i_const_apply     (const_apply),

@@ -1,5 +1,6 @@
 // Lockstep check of gdf_seq against the sequencer model, driven by a scripted far end.
 #include <cstdio>
+#include <deque>
 #include <memory>
 #include <random>
 #include <string>
@@ -93,6 +94,10 @@ int main(int argc, char** argv) {
     cfg.seq.gear_time_3 = 40;
     cfg.seq.handover_time = 20;
     cfg.seq.settle_time = 8;
+    cfg.seq.freq_window = 6;
+    cfg.seq.freq_band = 100;
+    cfg.seq.handover_limit = 40;
+    cfg.tloop.freq_limit = 32767;
     cfg.tloop.dither_steps = 4;
     cfg.tloop.dither_interval = 5;
     cfg.seq.ready_count = 10;
@@ -115,6 +120,12 @@ int main(int argc, char** argv) {
     uint64_t markers_on_count = 0;  // own marker started before the far marker
     const int marker_after_master = late_marker ? 200 : 30;
     const int marker_after_slave = late_marker ? 200 : 25;
+    // Frequency estimate stand-in: noisy stretches and quiet ones, moving at any cycle
+    int64_t freq = 0;
+    bool freq_quiet = false;
+    std::deque<int64_t> freq_ticks;  // estimate at each receive tick, newest last
+    bool handed_seen = false;
+    uint64_t handovers_steady = 0, handovers_checked = 0, held_ticks = 0;
 
     for (uint64_t cycle = 0; cycle < 900000; ++cycle) {
       if (max_cycles && cycle >= max_cycles) {
@@ -142,6 +153,10 @@ int main(int argc, char** argv) {
       // FAR END AND FLAGS, scripted on this end's phase at each tick
       bool reset = cycle < 3 || (pick(0, 200000) == 0 && mid_resets);
       SeqIn in;
+      if (pick(0, 30) == 0) {
+        const int swing = freq_quiet ? 20 : 2500;
+        freq = std::max<int64_t>(-(1 << 23), std::min<int64_t>((1 << 23) - 1, freq + pick(-swing, swing)));
+      }
       if (slot == 0 && !reset) {
         const Mode& m = expected.mode;
         int phase = m.phase;
@@ -158,8 +173,45 @@ int main(int argc, char** argv) {
           cfg.seq.handover_time = handover[pick(0, 2)];
           cfg.seq.settle_time = settle[pick(0, 2)];
           cfg.seq.track_mm_z = pick(0, 5) == 0;
-          cfg.tloop.dither_steps = pick(0, 4) * 2;
+          cfg.tloop.dither_steps = pick(0, 8);
+          const int window[] = {0, 6, 12};
+          const int band[] = {0, 100, 3000};
+          const int limit[] = {cfg.seq.handover_time, cfg.seq.handover_time + 25, 100000};
+          cfg.seq.freq_window = window[pick(0, 2)];
+          cfg.seq.freq_band = band[pick(0, 2)];
+          cfg.seq.handover_limit = limit[pick(0, 2)];
+          cfg.tloop.freq_limit = pick(0, 1) ? 32767 : 600;
         }
+
+        // Handover rules: the estimate was in its band for the window before the handover
+        // unless the limit decides, and the integrator is held from the handover on.
+        freq_ticks.push_back(freq);
+        if (freq_ticks.size() > 64) freq_ticks.pop_front();
+        const bool receive_alone = m.master ? phase == kPhase2 : phase <= kPhase1;
+        const bool handed = receive_alone && m.ffe_adapt && m.ted_sel != 0;
+        if (handed && !handed_seen && cfg.seq.handover_limit == 100000) {
+          // The mode seen now was decided from the previous tick's inputs, which judged the
+          // window of the ticks before that.
+          const size_t need = static_cast<size_t>(cfg.seq.freq_window) + 3;
+          if (freq_ticks.size() >= need) {
+            int64_t low = freq_ticks[freq_ticks.size() - need], high = low;
+            for (size_t k = freq_ticks.size() - need; k + 2 < freq_ticks.size(); ++k) {
+              low = std::min(low, freq_ticks[k]);
+              high = std::max(high, freq_ticks[k]);
+            }
+            checks.expect(high - low <= cfg.seq.freq_band, "frequency estimate in its band before the handover, " + at);
+            const int64_t bound = static_cast<int64_t>(cfg.tloop.freq_limit) << 8;
+            checks.expect(high < bound && low > -bound, "frequency estimate inside its bound before the handover, " + at);
+            ++handovers_checked;
+          }
+          ++handovers_steady;
+        }
+        if (handed) {
+          checks.expect(m.tloop_int_freeze, "integrator held after the handover, " + at);
+          ++held_ticks;
+        }
+        handed_seen = handed;
+        if (pick(0, 40) == 0) freq_quiet = !freq_quiet;
 
         // Detector and loop stand-ins: beta settles some ticks after the handover and drops now
         // and then, and the dither ends some ticks after it starts, or never.
@@ -244,6 +296,7 @@ int main(int argc, char** argv) {
       in.tx_drained = pick(0, 20) == 0;
       in.beta_settled = beta_settled;
       in.dither_done = dither_done;
+      in.freq = freq;
       if (!reset) {
         // Fewer retrain causes where whole ready exchanges must complete
         const int rare = far_apart ? 10 : 1;
@@ -281,6 +334,7 @@ int main(int argc, char** argv) {
       dut->i_tx_drained = in.tx_drained;
       dut->i_beta_settled = in.beta_settled;
       dut->i_dither_done = in.dither_done;
+      dut->i_freq = static_cast<uint32_t>(in.freq) & 0xffffff;
       dut->i_retrain_cmd = in.retrain_cmd;
       dut->i_apply = in.apply;
       dut->i_const_apply = in.const_apply;
@@ -303,6 +357,10 @@ int main(int argc, char** argv) {
                 (unsigned long long)handover_ticks, (unsigned long long)dither_seen, (unsigned long long)dither_exits);
     checks.expect(data_ups > 0, "data mode reached");
     checks.expect(handover_ticks > 0, "handover in receive-alone acquisition");
+    std::printf("result: %llu handovers without a limit, %llu of them checked against the band, %llu held ticks\n",
+                (unsigned long long)handovers_steady, (unsigned long long)handovers_checked,
+                (unsigned long long)held_ticks);
+    checks.expect(handovers_checked > 0 && held_ticks > 0, "handovers on a steady frequency estimate");
     checks.expect(dither_seen > 0 && dither_exits > 0, "master dither stage run and left");
     if (far_apart) {
       std::printf("result: ready far apart, this end first: %llu as expected, %llu not; far end first: %llu as expected, %llu not\n",

@@ -39,7 +39,8 @@ int main(int argc, char** argv) {
     int ack_in = -1;
     int symbol = 0, spacing = 24;
     int64_t drift = 0, freq_at_te = 0;
-    uint64_t steps = 0, realigns = 0;
+    uint64_t steps = 0, realigns = 0, bounded = 0;
+    int bound_updates = 0;  // integrator updates since the bound last changed
     // Dither episodes, checked against the stated rules as well as the model
     bool episode = false;
     int episode_left = 0, dither_raised = 0, rx_since_ack = 0;
@@ -101,6 +102,8 @@ int main(int argc, char** argv) {
           cfg.tloop.ki_shift[g] = pick(0, 31);
         }
         cfg.tloop.dead_band = pick(0, 3) == 0 ? 0 : pick(0, 255);
+        cfg.tloop.freq_limit = pick(0, 3) == 0 ? 32767 : pick(0, 4000);
+        bound_updates = 0;
         cfg.tloop.min_step_interval = pick(0, 2) == 0 ? 0 : pick(0, 3);
         spacing = pick(20, 64);
         drift = pick(-3000, 3000);
@@ -163,7 +166,16 @@ int main(int argc, char** argv) {
 
       if (started && in.te_valid) {
         checks.equal(sign_extend(dut->o_freq, 24), freq_at_te, "frequency estimate, " + at);
+        // The estimate stays within its bound once an update has run under it.
+        if (bound_updates > 0) {
+          const int64_t limit = static_cast<int64_t>(cfg.tloop.freq_limit) << 8;
+          checks.expect(std::abs(sign_extend(dut->o_freq, 24)) <= limit, "frequency estimate within its bound, " + at);
+          bounded += std::abs(sign_extend(dut->o_freq, 24)) == limit;
+        }
       }
+      if (in.te_valid && mode.tloop_enable && !mode.tloop_dither && !in.freeze && !mode.tloop_int_freeze &&
+          !mode.tloop_flywheel)
+        ++bound_updates;
       if (reset) {
         model.reset();
         expected = TloopOut();
@@ -204,6 +216,8 @@ int main(int argc, char** argv) {
     checks.expect(steps > 100 && realigns > 0, "steps and realigns happened");
     checks.expect(episodes_done >= 5 && dither_steps_seen > 0, "dither episodes completed");
     checks.expect(odd_episodes > 0, "dither episodes with an odd count completed");
+    std::printf("result: %llu updates found the estimate at its bound\n", (unsigned long long)bounded);
+    checks.expect(bounded > 0, "frequency estimate held at its bound");
   } catch (const std::exception& error) {
     std::printf("FAIL: %s\n", error.what());
     return 1;
