@@ -1194,7 +1194,7 @@ The configuration path names the field of ``cfg_t`` that the register drives.
      - 7:0
      - STEPS
      - 4
-     - alternating single steps, bit 0 ignored so the count is even, 0 off (``cfg.tloop.dither_steps``)
+     - alternating single steps, an odd count rounded up to even, 0 off (``cfg.tloop.dither_steps``)
    * - CFG_DITHER
      - 31:16
      - INTERVAL

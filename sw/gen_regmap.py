@@ -301,7 +301,7 @@ REGS = [
           "ec.step_learn_window"),
     ]),
     Reg("CFG_DITHER", 0x194, "RW", "master phase dither at the end of phase 3a", [
-        f("STEPS", 0, 8, 4, "alternating single steps, bit 0 ignored so the count is even, 0 off", "tloop.dither_steps"),
+        f("STEPS", 0, 8, 4, "alternating single steps, an odd count rounded up to even, 0 off", "tloop.dither_steps"),
         f("INTERVAL", 16, 16, 4160, "receive symbols from the ack of a dither step to the next", "tloop.dither_interval"),
     ]),
     timer("CFG_SETTLE_TIME", 0x198, "seq.settle_time", 12000,

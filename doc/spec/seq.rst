@@ -211,7 +211,7 @@ A master in phase 2 that loses the slave in any stage also goes back to WAIT.
 
 The master's 3A has two stages.
 For ``p3a_time`` + 1 symbols its canceller re-converges on its own residual at the receive phase it reached in phase 2.
-The tick with c >= ``p3a_time`` starts the dither stage, in which gdf_tloop sends ``cfg.tloop.dither_steps`` (rounded down to even) single steps of alternating sign, ``cfg.tloop.dither_interval`` receive symbols apart, and the canceller learns its step taps after each.
+The tick with c >= ``p3a_time`` starts the dither stage, in which gdf_tloop sends ``cfg.tloop.dither_steps`` (rounded up to even) single steps of alternating sign, ``cfg.tloop.dither_interval`` receive symbols apart, and the canceller learns its step taps after each.
 The master leaves 3A at the first tick that sees ``i_dither_done`` high, which gdf_tloop raises after the last step and its interval.
 The steps must fit in the limit, that is, ``dither_steps`` x (``dither_interval`` + 2) < ``p3a_time``, or the stage times out.
 A timer alone would not do for the first stage, because in full duplex the monitor's echo flag compares the residual with an input that also carries the far end, so it cannot show when the residual echo falls below the far-end level.

@@ -117,14 +117,15 @@ Dither
 
 While ``mode.tloop_dither`` is high (a master at the end of phase 3A) the loop ignores its timing errors and steps the phase itself, so that the echo canceller can learn its step taps.
 It sends K single steps of alternating sign, the first one positive, and each step also moves P by one step (2^25 LSB) in its direction.
-K is ``cfg.tloop.dither_steps`` with bit 0 cleared, so an odd setting is rounded down and the dither always ends on the phase it started from.
+K is ``cfg.tloop.dither_steps`` rounded up to even (9 bits, so 255 gives 256), and the dither always ends on the phase it started from.
+Rounding up keeps a setting of 1 from turning the dither off, which would leave the step taps at zero and the first master step uncompensated.
 P - A is therefore the same after the dither as before it, and the loop does not step back when it runs again.
 
 The unit keeps a count n of dither steps raised (8 bits) and a count w of receive symbols (16 bits, saturating).
 While ``tloop_dither`` is low, n is 0 and w is 2^16 - 1.
 While it is high, every cycle works on the values at its start:
 
-* A dither step is raised when n < K, w >= ``dither_interval``, no request is outstanding, and a receive tick has come since the previous request was raised (as for loop steps).
+* A dither step is raised when n < K (n counts in 9 bits), w >= ``dither_interval``, no request is outstanding, and a receive tick has come since the previous request was raised (as for loop steps).
   Its direction is positive when n is even.
   The raise adds one to n and moves P[40:25] by one, and ``o_phase_req`` rises in the next cycle as for a loop step.
 * An ack taken with a request sets w to 0, and otherwise every ``i_rx_valid`` adds one to w.
@@ -132,7 +133,7 @@ While it is high, every cycle works on the values at its start:
   It falls in the cycle after ``tloop_dither`` drops.
 
 So the first step is raised at once, each later one ``dither_interval`` receive symbols after the ack of the one before, and ``o_dither_done`` rises ``dither_interval`` symbols after the last ack.
-With K at zero (``dither_steps`` 0 or 1) it rises one cycle after ``tloop_dither``.
+With ``dither_steps`` at zero it rises one cycle after ``tloop_dither``.
 Dead band and minimum interval do not apply to dither steps, but a dither step resets the count of updates since the last request.
 A request that is outstanding when the dither starts completes first, and its ack restarts w.
 
@@ -201,7 +202,7 @@ Configuration
      - master minimum spacing of requests in full duplex, up to 32,640 updates
    * - ``dither_steps``
      - 8-bit unsigned
-     - dither steps at the end of the master's phase 3A, bit 0 ignored, 0 for none
+     - dither steps at the end of the master's phase 3A, an odd value rounded up, 0 for none
    * - ``dither_interval``
      - 16-bit unsigned, receive symbols
      - spacing of dither steps, from the ack of one to the raise of the next

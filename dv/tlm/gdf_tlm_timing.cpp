@@ -90,7 +90,7 @@ TloopOut TloopModel::clock(const TloopIn& in, const Mode& mode, const Cfg& cfg) 
 
   // DITHER, on the state at the start of the cycle
   const bool dither = mode.tloop_dither != 0;
-  const int dither_steps = cfg.tloop.dither_steps & ~1;
+  const int dither_steps = cfg.tloop.dither_steps + (cfg.tloop.dither_steps & 1);
   const bool dither_raise = dither && dither_count_ < dither_steps &&
                             dither_wait_ >= cfg.tloop.dither_interval && !req_now && rx_since_;
   out.dither_done = dither && dither_count_ >= dither_steps && !req_now &&

@@ -38,7 +38,7 @@ module gdf_tloop
   localparam int ERR_W = STEP_W + DB_FRAC;
   localparam int INTERVAL_UNIT_W = 7;  // min_step_interval counts 128 updates
   localparam int GAP_W = 8 + INTERVAL_UNIT_W;
-  localparam int DITHER_N_W = 8;
+  localparam int DITHER_N_W = 9;  // one bit above the setting, which rounds up to even
   localparam int DITHER_W = 16;
   localparam int UI_STEPS = PHASE_STEPS_PER_UI;
   localparam logic signed [LOOP_W-1:0] LOOP_MAX = {1'b0, {(LOOP_W - 1) {1'b1}}};
@@ -234,8 +234,9 @@ module gdf_tloop
   logic dither_done_r;
   logic [DITHER_N_W-1:0] dither_steps;
 
-  // An odd count is rounded down, so the dither always ends where it started.
-  assign dither_steps = {i_cfg.tloop.dither_steps[DITHER_N_W-1:1], 1'b0};
+  // An odd count is rounded up, so the dither always ends where it started and a setting of
+  // one still teaches the step taps.
+  assign dither_steps = DITHER_N_W'(i_cfg.tloop.dither_steps) + DITHER_N_W'(i_cfg.tloop.dither_steps[0]);
   assign dither = i_mode.tloop_dither;
   assign dither_up = !dither_count_r[0];
   assign dither_raise = dither && (dither_count_r < dither_steps) &&

@@ -81,8 +81,9 @@ int main(int argc, char** argv) {
             ++dither_steps_seen;
           }
           if (dut->o_dither_done && !done_seen) {
-            // An odd count is rounded down to even.
-            checks.equal(dither_raised, cfg.tloop.dither_steps & ~1, "dither steps before done, " + at);
+            // An odd count is rounded up to even.
+            checks.equal(dither_raised, cfg.tloop.dither_steps + (cfg.tloop.dither_steps & 1),
+                         "dither steps before done, " + at);
             checks.equal(static_cast<int>(model.count()), count_at_start, "dither ends on its starting phase, " + at);
             checks.equal(dut->o_phase_req, 0, "no request at dither done, " + at);
             int p_minus_a = static_cast<int>(((model.phase() >> 25) - static_cast<uint64_t>(model.count())) & 0xffff);
@@ -117,8 +118,8 @@ int main(int argc, char** argv) {
         episode = true;
         episode_left = 0;
         mode.tloop_dither = 1;
-        cfg.tloop.dither_steps = pick(0, 9);
-        cfg.tloop.dither_interval = pick(0, 30);
+        cfg.tloop.dither_steps = pick(0, 5) == 0 ? 255 - pick(0, 1) : pick(0, 9);
+        cfg.tloop.dither_interval = cfg.tloop.dither_steps > 200 ? pick(0, 2) : pick(0, 30);
         dither_raised = 0;
         rx_since_ack = 0;
         ack_in_episode = false;
