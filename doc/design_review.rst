@@ -169,13 +169,13 @@ The change that moved the handover into receive-alone acquisition and added the 
    * - R23
      - The slave's crystal is 100 ppm off on a low-rate loop and M&M has not finished pulling in at the handover count. The held integrator keeps a 2 ppm error, which the proportional path carries as a standing phase error, and the slave's flywheel in phase 2 drifts by about 8 steps over a 32,000-symbol phase 2. Its pull-back in 3A moves the master's received phase while the master's loop is frozen.
      - high
-     - Not built. A handover that also waits for the frequency estimate to hold still (its change over 4,096 symbols below about 0.2 ppm) would fix it, with the flywheel budget stated in the specification.
-     - open (known issues)
+     - The handover waits until the frequency estimate has stayed within 4 ppm for 2,048 symbols, at most until 22,000 symbols into ADAPT, and the integrator is held from the handover to the end of the stage. The gate stops only an unfinished pull-in. The wander of the M&M integrator at gear 2 (about +-1.5 ppm) stays, so the flywheel can drift up to 8 steps in a 41,000-symbol phase 2 (sequencer specification, frequency budget).
+     - ``tlm_seq`` (band, limit and hold rules), formal ``seq``, ``link_ppm_plus`` and ``link_ppm_minus`` (still failing, known issues)
    * - R24
      - The master's proportional-only loop ends its travel offset by the slave's flywheel error divided by the loop gain, about 4 steps at 16 ppm.
      - medium
-     - Mostly fixed by R23. The master's integrator is held at zero, so its own pull-in transient cannot add to it.
-     - open, with R23
+     - Bounded, not removed. The offset is the slave's flywheel error over the master's proportional gain of about 2^-13.4 a symbol, 2 steps at 1.5 ppm, against a dead band of 1.5 steps. The master's integrator stays held at zero.
+     - open (known issues)
    * - R25
      - A settle condition on the band of c[-1] + beta with the integrator held can never be met when a standing error of 1 to 2 ppm remains, and activation repeats for ever.
      - medium

@@ -12,9 +12,9 @@ Failing checks
 * ``test-link_cold_start`` fails on its targets alone. Both ends reach data mode at about 152,800 symbols and hold it for the whole window with no retrain and no wrong beat, but over 100,000 symbols the slicer SNR is 30.12 dB at the master and 32.51 dB at the slave against the model's 33.93 dB within 0.5 dB, the echo return loss enhancement is 28.0 dB at the master and 44.0 dB at the slave against 50 dB, and the master marks 8,610 of the slave's beats suspect in steady traffic, because its margin flag drops from time to time.
 * ``test-link_pam4`` fails because the master marks beats suspect in the same way: 41,390 of the slave's beats arrive unmarked over 50,000 symbols.
 * ``test-link_crossed_pair`` fails in the same way: 16,188 of the slave's beats arrive unmarked over 20,000 symbols. The crossed pair itself trains, with ``STATUS.RX_INVERT`` set at both ends.
-* ``test-link_ppm_plus`` fails. With the crystals at +50 and -50 ppm both ends reach data mode at about 151,900 symbols, and the master retrains on its margin (cause 5) at about 160,000 symbols. See the frequency estimate item of the design weaknesses.
+* ``test-link_ppm_plus`` fails. With the crystals at +50 and -50 ppm both ends reach data mode at about 151,900 symbols. The slave now flywheels on -99.47 ppm (0.5 ppm off the offset its loop settles to in full duplex, against 1.0 ppm before the steady handover), but its phase still moves by about one step in 3A and 3B. The master takes one step about 3,000 symbols into data mode, its slicer SNR falls from 29 to 17.5 dB for longer than the margin time, and it retrains on its margin (cause 5) at about 160,000 symbols. The same run with a dead band of 2.5 steps on the model link steps at about 162,000 symbols and retrains the same way, so the cost of a master step in data mode is what fails the run.
 * ``test-link_ppm_minus`` fails in the same way, with the master's margin retrain at about 166,000 symbols.
-* ``test-link_reset_soft_master`` fails. After the soft reset of the master in data mode both ends retrain, but the master's second phase 2 times out (cause 3) at about 302,000 symbols and again later, so data mode does not return within the test.
+* ``test-link_reset_soft_master`` fails. After the soft reset of the master in data mode both ends retrain and return to data mode 151,909 symbols after the reset. The run then fails because the scoreboard finds no alignment of the slave-to-master stream with the sent beats within a skip of 3,010 beats after the return. Before the reset the master's step in data mode leaves only 3,909 of the slave's 5,000 beats in order. The second phase 2 no longer times out: the slave's second acquisition starts where its eye does not open, and its frequency estimate now stops at the 200 ppm bound and comes back when the eye opens, where before it ran to 1,950 ppm and the master could not follow the slave's phase 2 pattern.
 * ``test-link_agc_step_master`` fails. The 3 dB step of the far-end level in data mode retrains the master with the burst cause (6) at about 165,000 symbols, because the larger slicer errors read as a decision-error burst and the burst freeze holds g at its old value.
 * ``test-link_agc_step_slave`` fails in the same way at the slave.
 * ``mutant-m31`` survives (``gdf_agc_norm.sv``, reset value of ``s1_valid_r``). The one spurious sample it makes after a reset carries a zero magnitude into a power average that is zero after reset, so it looks equivalent, but no proof was written.
@@ -33,8 +33,9 @@ Missed targets
 Design weaknesses
 -----------------
 
-* The slave's frequency estimate is held during its receive-alone travel at the value M&M acquisition reached by the handover. If acquisition has not finished (a low rate, or a crystal 100 ppm off), the slave carries the error as a standing phase error, its flywheel in phase 2 drifts, and its pull-back in full duplex moves the master's received phase (design review R23, open). The 100 ppm runs above retrain this way or nearly so.
-* The master's loop is proportional only, so the slave's flywheel error in phase 2 leaves it offset by that error over the loop gain (design review R24).
+* The slave's flywheel in phase 2 runs on the frequency estimate held at the handover. The handover waits for the estimate to hold within 4 ppm over 2,048 symbols, which stops only an unfinished pull-in, and at gear 2 the M&M integrator wanders by about +-1.5 ppm, so the flywheel can drift up to 8 steps over a 41,000-symbol phase 2, and the slave's pull-back in 3A moves the master's received phase by as much (design review R23). Tighter bands were never met on loop 1 and pushed the travel into gear 3. A lower-noise estimate (the mean of the integrator over a window, loaded at the handover) is not built.
+* The master's loop is proportional only, so the slave's flywheel error leaves it offset by that error over its gain, 2 steps at 1.5 ppm against a dead band of 1.5 steps (design review R24).
+* The slave's integrator runs again at gear 3 from 3A and takes about 50,000 symbols to settle, so the slave's phase, and with it the master's received phase, moves by about one step in 3A, 3B and early data mode.
 * An AGC index move in tracking ramps beta with the slave's integrator running, which overshoots by about a quarter step (R27). A decision-error burst during a beta ramp lets the proportional path move the phase without feedback (R29). The beta index can move during the travel, because g changes with the sampling phase (R30).
 * A step of the far-end level in data mode reads as a decision-error burst, and the burst freeze holds g at its old value, so the burst does not end and the link retrains.
 * The canceller places a master step by the rule that the front end moves every ADC strobe after the cycle of ``i_phase_ack``. The interface's front end section says only that a step moves every later strobe, so a front end that also moves the strobe of the acknowledge cycle makes the compensation one symbol late in some cases.
@@ -44,7 +45,6 @@ Design weaknesses
 * The beats that one end sends after the far end's receive direction has closed are lost, because nothing tells the sender that the far end closed first, and after the far end goes quiet the receiving end delivers beats decoded from the silent line without the suspect mark until its monitor sees the silence.
 * At 4 MBd the equalizer does not settle from its decision-directed start on any cable past 33 dB of loss at 2 MHz (0.4 mm past 900 m, 0.5 mm past 1,100 m), so beta table indices 6 to 15 hold the entry of index 5 and no measured value. The table holds for 4 MBd only, and loops 2 to 4 run at lower rates.
 * The sequencer has no walk for loops on which the sign-LMS equalizer cannot follow the phase to the tracking point, and it does not bound the beta ramp, so a slave whose ramp runs more than about 10,000 symbols past the budget returns to WAIT and phase 1 times out.
-* An odd ``CFG_DITHER.STEPS`` leaves the master one step from where the dither started, and nothing enforces an even count.
 * Between the master going silent and the slave's loss-of-signal flag the slave's equalizer adapts on noise.
 * The check that two ready ends both switch (formal ``seq_pair``) is bounded to 48 cycles with a stand-in detector, and it assumes that no detector reports the ready word or the marker before phase 3B unless the far end sends it.
 * The netlist replay (``make gate-replay``) took a different path from the RTL replay, because the harness's front end model reads the block's outputs before the first reset edge.

@@ -32,7 +32,7 @@ The specification is in `doc/spec/` (one section a unit, every word length, roun
 Both ends train from cold start to data mode over the loop model in about 153,000 symbols and hold it.
 In `make test-link_cold_start` the link stays in data mode for the whole 110,000-symbol window with no retrain and no wrong beat at either port.
 Each end hands over to equalizer-based tracking and travels to its tracking point while it alone receives, with the loop integrator held during the travel and in the master, so in full duplex the master's phase moved by 5 steps over 100,000 symbols.
-The slicer SNR, echo return loss enhancement and phase targets are still missed, the master marks some received beats suspect when its margin dips, the AGC step and the 100 ppm crystal offset retrain the link, and the master does not return to data mode after its own soft reset.
+The slicer SNR, echo return loss enhancement and phase targets are still missed, the master marks some received beats suspect when its margin dips, the AGC step and the 100 ppm crystal offset retrain the link, and after the master's own soft reset data mode returns but the scoreboard loses the slave's stream.
 These failures and every missed target are listed in `doc/known_issues.rst`, and the run prints them as known.
 
 ## Measured results
