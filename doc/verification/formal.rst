@@ -126,7 +126,7 @@ Every harness holds reset in the first cycle, because the solver starts from any
 Beyond that:
 
 * ``seq``: receive ticks (``i_rx_valid``) are at least two cycles apart, which every rate exceeds.
-  Configuration, flags, pulses and pattern bits are free in every cycle.
+  Configuration, flags, pulses, pattern bits and the frequency estimate are free in every cycle.
 * ``tloop``: nothing is constrained.
   The acknowledge may come in any cycle, also without a request, and the mode and configuration may change in any cycle.
 * ``stream_rx`` and ``stream_tx``: the soft reset is asserted whenever the hard reset is, as at the top level, and decisions are never in consecutive cycles (the unit's own input rule).
@@ -154,6 +154,8 @@ Sequencer
      - the count of ticks since the phase was entered, kept by the harness from the ports, equals the sequencer's ``cnt_r`` and never passes the phase's limit while the timer settings are unchanged since reset
    * - dither and step taps at a master
      - ``tloop_dither`` is set only in a master's phase 3A, and ``ec_step_en`` only at a master
+   * - handover on a steady estimate
+     - the receive-alone stage hands over only at a tick whose steady or limit compare was set, and the loop integrator is held wherever the stage has handed over
 
 The bound is therefore T + 1 receive symbols in a phase with limit T, with T the setting in the table below, and it holds for every 20-bit setting.
 Phase 4 has no timer and is left by a retrain only.
