@@ -125,7 +125,6 @@ The master's loop has no integrator, so in phase 2 it follows the slave's flywhe
 On the equalizer detector at gear 3 (slope about 2^11.6 te LSB a UI after ``eq_shift``, ``kp_shift`` 9) that gain is about 2^-13.4 a symbol, and 1.5 ppm leaves 1.5e-6 x 10,800 = 0.016 UI (2 steps), just beyond the master's dead band of 1.5 steps.
 The larger effect on the master is the slave's pull-back in 3A, which the master follows by stepping in full duplex.
 
-
 Phases
 ------
 
