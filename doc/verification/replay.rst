@@ -105,7 +105,8 @@ The harness also builds with the project simulator's Verilator-compatible front 
 Result
 ------
 
-With the receive-alone handover, the step taps and the held loop integrator, ``.ci/run`` on a fresh clone gave, with seed 1:
+With the receive-alone handover, the step taps and the held loop integrator, ``.ci/run`` on a fresh clone gave, with seed 1, the rows of ``replay_reset`` and ``replay_retrain`` below.
+The rows of ``replay_slave`` and ``replay_master`` are from ``make test-replay_slave test-replay_master`` after the handover was made to wait for a steady frequency estimate and the estimate was bounded.
 
 .. list-table::
    :header-rows: 1
@@ -116,15 +117,15 @@ With the receive-alone handover, the step taps and the held loop integrator, ``.
      - checks
      - simulation time
    * - ``replay_slave``
-     - pass, data mode at symbol 149,971
-     - 153,098
-     - 72,764,185
-     - 229 s
+     - pass, data mode at symbol 150,658
+     - 153,785
+     - 73,090,494
+     - 654 s
    * - ``replay_master``
      - pass, through the handover in phase 2, phase 3A with its dither and into phase 3B
      - 130,000
-     - 61,763,295
-     - 208 s
+     - 61,762,027
+     - 222 s
    * - ``replay_reset``
      - pass
      - 60,000
