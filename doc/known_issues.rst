@@ -9,7 +9,7 @@ The figures below are from ``.ci/run`` on a fresh clone unless the line names an
 Failing checks
 --------------
 
-* ``test-link_cold_start`` fails on its targets alone. Both ends reach data mode at about 152,800 symbols and hold it for the whole window with no retrain and no wrong beat, but over 100,000 symbols the slicer SNR is 30.12 dB at the master and 32.51 dB at the slave against the model's 33.93 dB within 0.5 dB, the echo return loss enhancement is 28.0 dB at the master and 44.0 dB at the slave against 50 dB, and the master marks 8,610 of the slave's beats suspect in steady traffic, because its margin flag drops from time to time.
+* ``test-link_cold_start`` fails on its targets and on the master's suspect marks. Both ends reach data mode at about 152,550 symbols and hold it for the whole window with no retrain and no wrong beat, but over 100,000 symbols the slicer SNR is 30.27 dB at the master and 32.52 dB at the slave against the model's 33.93 dB within 0.5 dB, the echo return loss enhancement is 28.1 dB at the master and 43.9 dB at the slave against 50 dB, and the master marks 12,702 of the slave's beats suspect (8,808 in steady traffic), because its margin flag drops from time to time. Only 6,044 of the slave's first 10,000 beats arrive in order, against all of them before the integrator was held to the end of the receive-alone stage: the slave's integrator now settles in full duplex (0.4 ppm in this run), which moves its phase and so the master's received phase early in data mode. These figures are from the same test on the harness without coverage (``make link-fast-build``), which runs the same design.
 * ``test-link_pam4`` fails because the master marks beats suspect in the same way: 41,390 of the slave's beats arrive unmarked over 50,000 symbols.
 * ``test-link_crossed_pair`` fails in the same way: 16,188 of the slave's beats arrive unmarked over 20,000 symbols. The crossed pair itself trains, with ``STATUS.RX_INVERT`` set at both ends.
 * ``test-link_ppm_plus`` fails. With the crystals at +50 and -50 ppm both ends reach data mode at about 151,900 symbols. The slave now flywheels on -99.47 ppm (0.5 ppm off the offset its loop settles to in full duplex, against 1.0 ppm before the steady handover), but its phase still moves by about one step in 3A and 3B. The master takes one step about 3,000 symbols into data mode, its slicer SNR falls from 29 to 17.5 dB for longer than the margin time, and it retrains on its margin (cause 5) at about 160,000 symbols. The same run with a dead band of 2.5 steps on the model link steps at about 162,000 symbols and retrains the same way, so the cost of a master step in data mode is what fails the run.
@@ -23,9 +23,9 @@ Failing checks
 Missed targets
 --------------
 
-* Slicer SNR on reference loop 1 at 4 MBd: master 30.12 dB and slave 32.51 dB over 100,000 symbols of data against the model's 33.93 dB within 0.5 dB (``make test-link_cold_start``). An earlier run of the same design with the harness of the previous link tests measured 32.0 and 32.5 dB. The SNR on loops 2 to 5 was not measured, because the link harness cannot yet set a loop's own rate.
-* Echo return loss enhancement in the link: 28.0 dB at the master and 44.0 dB at the slave against 50 dB (``make test-link_cold_start``). On the canceller's own testbench the step taps hold 52.9 to 55.2 dB after every master step, but only with gear 3 at shift 7 (``make test-ec_step_taps``). At the reset shift of 8 the canceller's rounding makes no update for errors below 128 line LSB.
-* Mean sampling phase against the model's MMSE-optimal phase on loop 1: -6.6/128 UI at the master and -5.1/128 UI at the slave over 100,000 symbols, against 2/128 over 500,000 symbols, with an RMS jitter of 1.2 and 0.4/128 UI. The 500,000-symbol run of ``make link-targets`` was not run on this design.
+* Slicer SNR on reference loop 1 at 4 MBd: master 30.27 dB and slave 32.52 dB over 100,000 symbols of data against the model's 33.93 dB within 0.5 dB (``make test-link_cold_start``). An earlier run of the same design with the harness of the previous link tests measured 32.0 and 32.5 dB. The SNR on loops 2 to 5 was not measured, because the link harness cannot yet set a loop's own rate.
+* Echo return loss enhancement in the link: 28.1 dB at the master and 43.9 dB at the slave against 50 dB (``make test-link_cold_start``). On the canceller's own testbench the step taps hold 52.9 to 55.2 dB after every master step, but only with gear 3 at shift 7 (``make test-ec_step_taps``). At the reset shift of 8 the canceller's rounding makes no update for errors below 128 line LSB.
+* Mean sampling phase against the model's MMSE-optimal phase on loop 1: -6.88/128 UI at the master and -5.00/128 UI at the slave over 100,000 symbols, against 2/128 over 500,000 symbols, with an RMS jitter of 1.52 and 0.31/128 UI. The 500,000-symbol run of ``make link-targets`` was not run on this design.
 * The Mueller and Mueller drift printed by ``make link-targets`` was last measured before the receive-alone handover (-23.0 and -17.2/128 UI over 500,000 symbols).
 * Whole block synthesis with the step taps (``make synth``): 183,715 cells, and the synthesis tool's estimate of the layout misses the 10.42 ns clock by 1.19 ns (worst slack -2.86 ns by ideal clocks) on the path from the last coefficient slot of a canceller lane through its shift-add product to ``o_product``. The layout of ``gdf_ec`` alone met both corners with 1.137 ns of setup slack at the slow corner after the flow's repair, so the product stage was not split in this round. Splitting it moves the canceller's residual by a clock, which the specification, the model and the sum stage must follow.
 * The CI run takes 2,520 s for ``make ci`` on this 8-core machine against the half hour it aims at.

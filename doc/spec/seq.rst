@@ -451,7 +451,7 @@ The stage therefore settles within about 41,500 symbols when the estimate is ste
 * The master's 3A takes 20,001 symbols and then the dither, 4 steps of 4,160 symbols (about 16,700), which fits the dither stage's limit of ``p3a_time``.
 * Phase 3B is the ready exchange, a few hundred symbols plus ``ready_count``.
 
-At the defaults a cold start therefore takes about 4,097 + 60,001 + 42,500 + 36,700 + 1,000 = 144,300 symbols of the master, and ``make test-link_cold_start`` measured 155,000 symbols.
+At the defaults a cold start therefore takes about 4,097 + 60,001 + 42,500 + 36,700 + 1,000 = 144,300 symbols of the master, and ``make test-link_cold_start`` measured 152,554 symbols.
 Even with phase 2, the dither stage and 3B at their limits, it takes at most 4,097 + 60,001 + 80,001 + 40,002 + 40,001 = 224,102 symbols, which stays well under the 300,000-symbol target.
 The dither must fit in its limit (``dither_steps`` x (``dither_interval`` + 2) < ``p3a_time``), and ``handover_limit`` + B + ``settle_time`` must stay below ``p1_time`` less ``agc_time`` and a margin for the master's late start.
 

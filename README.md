@@ -39,13 +39,13 @@ These failures and every missed target are listed in `doc/known_issues.rst`, and
 
 | figure | target | measured | make target |
 |---|---|---|---|
-| cold start to data mode, reference loop 1, 4 MBd | at most 300,000 symbols | 152,792 (master) and 152,738 (slave) symbols, PAM-4 | `make test-link_cold_start` |
-| data after data mode, 110,000 symbols both ways | error free | 110,017 and 101,328 beats in order, none wrong, 8,610 marked suspect at the master, no retrain | `make test-link_cold_start` |
-| slicer SNR in data mode, loop 1, 100,000 symbols | within 0.5 dB of the model (33.93 dB) | master 30.12 dB, slave 32.51 dB | `make test-link_cold_start` |
-| echo return loss enhancement in the link, loop 1, 100,000 symbols | at least 50 dB | master 28.0 dB, slave 44.0 dB | `make test-link_cold_start` |
+| cold start to data mode, reference loop 1, 4 MBd | at most 300,000 symbols | 152,554 (master) and 152,500 (slave) symbols, PAM-4 | `make test-link_cold_start` |
+| data after data mode, 110,000 symbols both ways | error free | 110,017 and 97,234 beats in order, none wrong, 12,702 marked suspect at the master, no retrain | `make test-link_cold_start` |
+| slicer SNR in data mode, loop 1, 100,000 symbols | within 0.5 dB of the model (33.93 dB) | master 30.27 dB, slave 32.52 dB | `make test-link_cold_start` |
+| echo return loss enhancement in the link, loop 1, 100,000 symbols | at least 50 dB | master 28.1 dB, slave 43.9 dB | `make test-link_cold_start` |
 | echo return loss enhancement, canceller unit on the loop 1 echo at moving phases | at least 50 dB | 52.9 to 55.2 dB after single master steps, 54.9 dB after 40,000 step-free symbols (gear 3 at shift 7) | `make test-ec_step_taps` |
-| mean sampling phase against the model's optimum, loop 1, 100,000 symbols | within 2/128 UI over 500,000 symbols | master -6.6/128 UI, slave -5.1/128 UI, RMS jitter 1.2 and 0.4/128 UI | `make test-link_cold_start`, and `make link-targets` for the 500,000-symbol run |
-| phase steps in data mode, 100,000 symbols | | master 5 net, slave -639 against -640 from the crystals | `make test-link_cold_start` |
+| mean sampling phase against the model's optimum, loop 1, 100,000 symbols | within 2/128 UI over 500,000 symbols | master -6.88/128 UI, slave -5.00/128 UI, RMS jitter 1.52 and 0.31/128 UI | `make test-link_cold_start`, and `make link-targets` for the 500,000-symbol run |
+| phase steps in data mode, 100,000 symbols | | master 6 net, slave -640 against -640 from the crystals | `make test-link_cold_start` |
 | RTL against the bit-exact model, one end against a model far end | symbol for symbol | see `doc/verification/replay.rst` | `make test-replay_slave test-replay_master` |
 | synthesized netlist against the bit-exact model, slave end | equal at every port | equal at every cycle from cold start through data mode (symbol 214,573) and 3,013 received beats, on the netlist before the step taps | `make gate-replay` |
 | whole block synthesis, slow corner | 96 MHz | 183,715 cells with the step taps; the layout estimate misses the clock by 1.19 ns on the canceller lanes' product path, while the layout of the canceller alone meets it (see `doc/physical.rst`) | `make synth` |
