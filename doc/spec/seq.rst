@@ -179,7 +179,7 @@ A change of role in the quiet state returns the receive-alone stages to WAIT.
      - pattern: not-ready
      - EC adapts on its own residual, ``ec_gear`` = sched(c).
        Equalizer and loop frozen.
-       From c >= ``p3a_time`` the dither stage: ``tloop_dither`` and ``ec_step_en``
+       From c >= ``p3a_time`` the dither stage: ``tloop_dither``, ``ec_step_en``, and the EC on the DFE error at gear 3
      - dither stage and ``i_dither_done`` high: phase 3B.
        Timeout at s >= ``p3a_time`` in the dither stage
    * - 3A
@@ -213,6 +213,10 @@ For ``p3a_time`` + 1 symbols its canceller re-converges on its own residual at t
 The tick with c >= ``p3a_time`` starts the dither stage, in which gdf_tloop sends ``cfg.tloop.dither_steps`` (rounded up to even) single steps of alternating sign, ``cfg.tloop.dither_interval`` receive symbols apart, and the canceller learns its step taps after each.
 The master leaves 3A at the first tick that sees ``i_dither_done`` high, which gdf_tloop raises after the last step and its interval.
 The steps must fit in the limit, that is, ``dither_steps`` x (``dither_interval`` + 2) < ``p3a_time``, or the stage times out.
+In the dither stage the canceller adapts on the equalizer's error, not on its own residual.
+The step taps learn from the canceller's increments after each step, and the own residual carries the slave's 2-PAM signal at about 5.7 dB above the echo on loop 1, so on the residual they learned mostly gradient noise (-16.5 dB of the coefficients' energy against a real step's change of -34 to -38 dB).
+The master's equalizer converged on the slave in phase 2 and still decides in 3A, frozen, so its error carries only the residual echo and the noise.
+``burst_arm`` stays low in the dither stage: the equalizer and the loop are frozen, so a burst cannot propagate through their adaptation, the canceller's error clip bounds every update, and a burst retrain there would add a path that the dither stage's limit does not cover.
 A timer alone would not do for the first stage, because in full duplex the monitor's echo flag compares the residual with an input that also carries the far end, so it cannot show when the residual echo falls below the far-end level.
 
 The slave switches from the not-ready to the echo-converged pattern at the tick at which it first sees ``i_echo_conv`` high in phase 2.
@@ -236,7 +240,7 @@ The mode vector
    * - ``ec_adapt``
      - master phases 1, 3A, 3B, 4; slave phases 2, 3A, 3B, 4
    * - ``ec_err_dfe``
-     - master 3B and 4; slave 3A, 3B and 4
+     - master in the dither stage of 3A, 3B and 4; slave 3A, 3B and 4
    * - ``ec_gear``
      - sched(c) where the EC adapts on its own residual, 3 where it adapts on the DFE error, 0 elsewhere
    * - ``ffe_adapt``, ``fbf_adapt``, ``g_adapt``

@@ -340,8 +340,12 @@ void SeqModel::set_mode(const Sample& t, const Cfg& cfg, bool entered_phase, boo
   // Echo canceller
   m.ec_enable = master_ ? p >= kPhase1 : p >= kPhase2;
   m.ec_adapt = master_ ? (p == kPhase1 || full_duplex) : (p == kPhase2 || full_duplex);
-  m.ec_err_dfe = master_ ? (p == kPhase3b || p == kPhase4) : full_duplex;
-  const bool own_residual = (master_ && (p == kPhase1 || p == kPhase3a)) || (!master_ && p == kPhase2);
+  // A master's dither stage adapts on the equalizer's error, so the step taps learn without
+  // the slave's signal in their increments.
+  const bool dither_stage = master_ && p == kPhase3a && dither_;
+  m.ec_err_dfe = master_ ? (p == kPhase3b || p == kPhase4 || dither_stage) : full_duplex;
+  const bool own_residual =
+      (master_ && (p == kPhase1 || (p == kPhase3a && !dither_))) || (!master_ && p == kPhase2);
   m.ec_gear = own_residual ? sched(gear_c, seq) : (m.ec_adapt && m.ec_err_dfe ? 3 : 0);
 
   // Receive-alone stages

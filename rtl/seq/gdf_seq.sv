@@ -552,7 +552,11 @@ module gdf_seq
         mode_nxt.tloop_enable = !role_nxt;
         mode_nxt.tloop_gear   = GEAR_TRACK;
         if (role_nxt) begin
-          mode_nxt.ec_gear          = gear_phase;
+          // The step taps learn from the canceller's increments, and its own residual carries
+          // the slave's signal above the echo, so the dither stage adapts on the equalizer's
+          // error. The equalizer converged in phase 2 and still decides, frozen.
+          mode_nxt.ec_err_dfe       = dither_nxt;
+          mode_nxt.ec_gear          = dither_nxt ? GEAR_TRACK : gear_phase;
           mode_nxt.tloop_int_freeze = 1'b1;
           mode_nxt.tloop_dither     = dither_nxt;
           mode_nxt.ec_step_en       = dither_nxt;
