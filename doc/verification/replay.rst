@@ -122,10 +122,10 @@ The rows of ``replay_slave`` and ``replay_master`` are from ``make test-replay_s
      - 73,090,494
      - 654 s
    * - ``replay_master``
-     - pass, through the handover in phase 2, phase 3A with its dither and into phase 3B
+     - pass, through the handover in phase 2 and into the dither stage of phase 3A, where the canceller adapts on the equalizer's error
      - 130,000
      - 61,762,027
-     - 222 s
+     - 233 s
    * - ``replay_reset``
      - pass
      - 60,000
