@@ -17,7 +17,7 @@ The link tests of the design were not run again after it.
 * ``test-link_pam4`` fails because the master marks beats suspect in the same way: 41,390 of the slave's beats arrive unmarked over 50,000 symbols.
 * ``test-link_crossed_pair`` fails in the same way: 16,188 of the slave's beats arrive unmarked over 20,000 symbols. The crossed pair itself trains, with ``STATUS.RX_INVERT`` set at both ends.
 * ``test-link_ppm_plus`` fails on its targets alone (harness without coverage, after the dither stage moved to the equalizer's error). With the crystals at +50 and -50 ppm both ends reach data mode at about 144,150 symbols and hold it for the whole window with no retrain, no suspect beat and no wrong beat, but the slicer SNR is 32.09 dB at the master and 32.65 dB at the slave, and the echo return loss enhancement 40.6 dB and 43.8 dB. Before that change the master stepped about 3,000 symbols into data mode, its slicer SNR fell from 29 to 17.5 dB for longer than the margin time, and it retrained on its margin at about 160,000 symbols.
-* ``test-link_ppm_minus`` fails in the same way. The slave flywheels on 100.36 ppm against the 100.20 ppm its loop reaches in data mode, the master steps about 5,000 symbols into data mode (SNR from 29.5 to 19.3 dB) and retrains on its margin at about 162,000 symbols.
+* ``test-link_ppm_minus`` fails on its targets alone in the same way. Both ends reach data mode at about 144,250 symbols and hold it with no retrain, no suspect beat and no wrong beat, and the slicer SNR is 32.03 dB at the master and 32.56 dB at the slave, the echo return loss enhancement 40.5 dB and 43.5 dB. Before the change the master retrained on its margin at about 162,000 symbols.
 * ``test-link_reset_soft_master`` fails. After the soft reset of the master in data mode both ends retrain and return to data mode 151,909 symbols after the reset. The run then fails because the scoreboard finds no alignment of the slave-to-master stream with the sent beats within a skip of 3,010 beats after the return. Before the reset the master's step in data mode leaves only 3,909 of the slave's 5,000 beats in order. The second phase 2 no longer times out: the slave's second acquisition starts where its eye does not open, and its frequency estimate now stops at the 200 ppm bound and comes back when the eye opens, where before it ran to 1,950 ppm and the master could not follow the slave's phase 2 pattern.
 * ``test-link_agc_step_master`` fails. The 3 dB step of the far-end level in data mode retrains the master with the burst cause (6) at about 165,000 symbols, because the larger slicer errors read as a decision-error burst and the burst freeze holds g at its old value.
 * ``test-link_agc_step_slave`` fails in the same way at the slave.
