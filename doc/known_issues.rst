@@ -10,11 +10,16 @@ Failing checks
 --------------
 
 * ``test-link_cold_start`` fails on its targets alone. With this round's canceller both ends reach data mode at about 152,000 symbols and hold it with no retrain, no wrong beat and no suspect beat (110,640 and 110,563 beats), but the slicer SNR is 32.44 dB at the master and 32.73 dB at the slave against the model's 33.93 dB within 0.5 dB, and the echo return loss enhancement is 44.5 dB at the master and 50.0 dB at the slave, where the slave's figure rounds up to the target and the check fails. Before this round both ends reached data mode at about 152,800 symbols and held it for the whole window with no retrain and no wrong beat, but over 100,000 symbols the slicer SNR was 30.12 dB at the master and 32.51 dB at the slave against the model's 33.93 dB within 0.5 dB, the echo return loss enhancement was 28.0 dB at the master and 44.0 dB at the slave against 50 dB, and the master marked 8,610 of the slave's beats suspect in steady traffic, because its margin flag drops from time to time. In the two-end model with the canceller of this round and its reset values (residual one clock later, leakage rounded toward zero, settling in data mode, step tap learning off) both ends hold data mode on seeds 1, 2 and 3 with no margin dip and no suspect beat, at a slicer SNR of 32.44, 32.48 and 32.58 dB at the master and 32.73, 32.69 and 32.67 dB at the slave. With learning on and settling off, the master retrained on its margin at about 158,000 symbols on seed 1 and 164,000 on seed 3.
+The link figures below were taken before the master's canceller was set to adapt on the equalizer's error in the dither stage of 3A.
+On the model link (``make model-link``, seed 1) that change takes the cold start to data mode at 144,218 symbols, the master's slicer SNR to 32.20 dB and its echo return loss enhancement to 41.4 dB with no suspect beat and no margin dip, and with the crystals at +50 and -50 ppm data mode holds for the whole window with no retrain (master 32.23 dB and 40.5 dB, slave 32.51 dB and 44.0 dB).
+The link tests of the design were not run again after it.
+
+* ``test-link_cold_start`` fails on its targets and on the master's suspect marks. Both ends reach data mode at about 152,550 symbols and hold it for the whole window with no retrain and no wrong beat, but over 100,000 symbols the slicer SNR is 30.27 dB at the master and 32.52 dB at the slave against the model's 33.93 dB within 0.5 dB, the echo return loss enhancement is 28.1 dB at the master and 43.9 dB at the slave against 50 dB, and the master marks 12,702 of the slave's beats suspect (8,808 in steady traffic), because its margin flag drops from time to time. Only 6,044 of the slave's first 10,000 beats arrive in order, against all of them before the integrator was held to the end of the receive-alone stage: the slave's integrator now settles in full duplex (0.4 ppm in this run), which moves its phase and so the master's received phase early in data mode. These figures are from the same test on the harness without coverage (``make link-fast-build``), which runs the same design.
 * ``test-link_pam4`` fails because the master marks beats suspect in the same way: 41,390 of the slave's beats arrive unmarked over 50,000 symbols.
 * ``test-link_crossed_pair`` fails in the same way: 16,188 of the slave's beats arrive unmarked over 20,000 symbols. The crossed pair itself trains, with ``STATUS.RX_INVERT`` set at both ends.
-* ``test-link_ppm_plus`` fails. With the crystals at +50 and -50 ppm both ends reach data mode at about 151,900 symbols, and the master retrains on its margin (cause 5) at about 160,000 symbols. See the frequency estimate item of the design weaknesses.
-* ``test-link_ppm_minus`` fails in the same way, with the master's margin retrain at about 166,000 symbols.
-* ``test-link_reset_soft_master`` fails. After the soft reset of the master in data mode both ends retrain, but the master's second phase 2 times out (cause 3) at about 302,000 symbols and again later, so data mode does not return within the test.
+* ``test-link_ppm_plus`` fails on its targets alone (harness without coverage, after the dither stage moved to the equalizer's error). With the crystals at +50 and -50 ppm both ends reach data mode at about 144,150 symbols and hold it for the whole window with no retrain, no suspect beat and no wrong beat, but the slicer SNR is 32.09 dB at the master and 32.65 dB at the slave, and the echo return loss enhancement 40.6 dB and 43.8 dB. Before that change the master stepped about 3,000 symbols into data mode, its slicer SNR fell from 29 to 17.5 dB for longer than the margin time, and it retrained on its margin at about 160,000 symbols.
+* ``test-link_ppm_minus`` fails on its targets alone in the same way. Both ends reach data mode at about 144,250 symbols and hold it with no retrain, no suspect beat and no wrong beat, and the slicer SNR is 32.03 dB at the master and 32.56 dB at the slave, the echo return loss enhancement 40.5 dB and 43.5 dB. Before the change the master retrained on its margin at about 162,000 symbols.
+* ``test-link_reset_soft_master`` fails. After the soft reset of the master in data mode both ends retrain and return to data mode 151,909 symbols after the reset. The run then fails because the scoreboard finds no alignment of the slave-to-master stream with the sent beats within a skip of 3,010 beats after the return. Before the reset the master's step in data mode leaves only 3,909 of the slave's 5,000 beats in order. The second phase 2 no longer times out: the slave's second acquisition starts where its eye does not open, and its frequency estimate now stops at the 200 ppm bound and comes back when the eye opens, where before it ran to 1,950 ppm and the master could not follow the slave's phase 2 pattern.
 * ``test-link_agc_step_master`` fails. The 3 dB step of the far-end level in data mode retrains the master with the burst cause (6) at about 165,000 symbols, because the larger slicer errors read as a decision-error burst and the burst freeze holds g at its old value.
 * ``test-link_agc_step_slave`` fails in the same way at the slave.
 * ``test-link_margin`` fails on its traffic check after the retrain. The slave retrains with the margin cause (5) 4,000 symbols (``CFG_MARGIN_TIME``) after its margin threshold is set to half its MSE, the master follows on loss of signal, and both return to data mode 158,561 symbols after the threshold moved. The master's second training, however, ends with a slicer SNR of 22.95 dB and an echo return loss enhancement of 20.2 dB over the first 5,000 symbols of data, below the 24 dB that its margin threshold stands for, so it marks most of the slave's beats suspect and only 1,338 arrive unmarked and in order. Its first training in the same run reached data mode at symbol 152,792, as in ``test-link_cold_start``, and after the slave's hard reset in ``test-link_reset_hard_slave`` its second training gives 30.20 dB and 31.6 dB over the same window, so the loss belongs to this path and was not traced further. The coverage report leaves the failing test out, so the margin cause bin that it reaches still counts as missed.
@@ -67,6 +72,9 @@ Missed targets
 * Echo return loss enhancement in the link: 28.0 dB at the master and 44.0 dB at the slave against 50 dB before this round (``make test-link_cold_start``), and 44.5, 44.3 and 44.3 dB at the master and 50.0, 50.0 and 49.0 dB at the slave in the two-end model on seeds 1, 2 and 3 with this round's reset values. Gear 3 alone holds the canceller near 44 dB through its gradient noise on a DFE error about 29.5 dB below the echo, and the settling in data mode lifts the slave to about 50 dB. The master falls to about 39 dB at each of its steps and settles again from gear 3 after each, which the step taps would avoid once the phase 3A dither learns them on the equalizer error instead of its own residual, which holds the far-end signal. With learning on, the master's taps from the dither miss most of each step, and it retrained on its margin on every seed tried with settling on, so learning stays off by reset.
 * The canceller's coefficient LSB gives no update for errors below 2^(mu - 1) line LSB, which at the settled shift 12 is 2,048 line LSB, and on the long loops, where the DFE error lies about 60 dB below the echo, already at gear 3. Fraction bits below the coefficient LSB are not built.
 * Mean sampling phase against the model's MMSE-optimal phase on loop 1: -6.6/128 UI at the master and -5.1/128 UI at the slave over 100,000 symbols, against 2/128 over 500,000 symbols, with an RMS jitter of 1.2 and 0.4/128 UI. The 500,000-symbol run of ``make link-targets`` was not run on this design.
+* Slicer SNR on reference loop 1 at 4 MBd: master 30.27 dB and slave 32.52 dB over 100,000 symbols of data against the model's 33.93 dB within 0.5 dB (``make test-link_cold_start``). An earlier run of the same design with the harness of the previous link tests measured 32.0 and 32.5 dB. The SNR on loops 2 to 5 was not measured, because the link harness cannot yet set a loop's own rate.
+* Echo return loss enhancement in the link: 28.1 dB at the master and 43.9 dB at the slave against 50 dB (``make test-link_cold_start``). On the canceller's own testbench the step taps hold 52.9 to 55.2 dB after every master step, but only with gear 3 at shift 7 (``make test-ec_step_taps``). At the reset shift of 8 the canceller's rounding makes no update for errors below 128 line LSB.
+* Mean sampling phase against the model's MMSE-optimal phase on loop 1: -6.88/128 UI at the master and -5.00/128 UI at the slave over 100,000 symbols, against 2/128 over 500,000 symbols, with an RMS jitter of 1.52 and 0.31/128 UI. The 500,000-symbol run of ``make link-targets`` was not run on this design.
 * The Mueller and Mueller drift printed by ``make link-targets`` was last measured before the receive-alone handover (-23.0 and -17.2/128 UI over 500,000 symbols).
 * Whole block synthesis (``make synth``): 185,741 cells, and the synthesis tool's estimate of the layout meets the 10.42 ns clock with 0.06 ns to spare after the canceller lane's product was split by a register. By ideal clocks before repair the worst slack is -2.55 ns, on the first stage of the canceller's adder tree (four lane products to a group sum), followed by paths in the equalizer's feedback filter and the front end near -2.27 ns. Splitting the adder tree would move the residual by one more clock.
 * The CI run takes 2,520 s for ``make ci`` on this 8-core machine against the half hour it aims at.
@@ -79,6 +87,11 @@ Design weaknesses
 * An AGC index move in tracking ramps beta with the slave's integrator running, which overshoots by about a quarter step (R27). A decision-error burst during a beta ramp lets the proportional path move the phase without feedback (R29). A level step in data mode now moves the index once g has followed it, and on the model link the index moved from 4 to 3 within 600 symbols of a 3 dB drop, during the burst.
 * The gain release is decision-directed. A level drop that leaves most decisions wrong (3 dB in PAM-4 on reference loop 1) is not followed, a step of 0.4 to 1.5 dB raises no burst and so no release while the margin can stay low, and past PAM-4 the release is off, so a level step there retrains at the burst limit. A decision-free estimate of the gain error (the average of abs(g u) before the FBF against its value at the start of the burst) would cover all three and is not built.
 * A pure level step moves the attenuation estimate with g, so the beta index can move although c[-1] and the optimal phase did not change.
+* The slave's flywheel in phase 2 runs on the frequency estimate held at the handover. The handover waits for the estimate to hold within 4 ppm over 2,048 symbols, which stops only an unfinished pull-in, and at gear 2 the M&M integrator wanders by about +-1.5 ppm, so the flywheel can drift up to 8 steps over a 41,000-symbol phase 2, and the slave's pull-back in 3A moves the master's received phase by as much (design review R23). Tighter bands were never met on loop 1 and pushed the travel into gear 3. A lower-noise estimate (the mean of the integrator over a window, loaded at the handover) is not built.
+* The master's loop is proportional only, so the slave's flywheel error leaves it offset by that error over its gain, 2 steps at 1.5 ppm against a dead band of 1.5 steps (design review R24).
+* The slave's integrator runs again at gear 3 from 3A and takes about 50,000 symbols to settle, so the slave's phase, and with it the master's received phase, moves by about one step in 3A, 3B and early data mode.
+* An AGC index move in tracking ramps beta with the slave's integrator running, which overshoots by about a quarter step (R27). A decision-error burst during a beta ramp lets the proportional path move the phase without feedback (R29). The beta index can move during the travel, because g changes with the sampling phase (R30).
+* A step of the far-end level in data mode reads as a decision-error burst, and the burst freeze holds g at its old value, so the burst does not end and the link retrains.
 * The canceller places a master step by the rule that the front end moves every ADC strobe after the cycle of ``i_phase_ack``. The interface's front end section says only that a step moves every later strobe, so a front end that also moves the strobe of the acknowledge cycle makes the compensation one symbol late in some cases.
 * A snapshot hold defers a master step's compensation to the first pass after the hold.
 * Nothing compensates a slave's own steps. The loop model puts their echo error at -37 to -39 dB of the echo for four symbols after each step, about -52 dB on average at 100 ppm (canceller specification, step taps).
@@ -92,7 +105,6 @@ Design weaknesses
 * With loss of signal lowered to 16 LSB^2 for diagnosis, the master's receive-alone acquisition on loop2 at 2 MBd ends at 19.0 dB of 2-PAM slicer SNR, below the PAM-4 margin, where the slave's ends at 26.75 dB on the same loop, and the master's receive phase travels a whole UI against the model's 75 steps. Its phase 2 times out, and the second activation reaches phase 3A only at 284,500 symbols. On loop3 at 1 MBd the slave's Mueller and Mueller acquisition runs away in phase 1 instead, with its frequency estimate at its limit (about 1,950 ppm) before the equalizer opens the eye.
 * On loops 2 to 4 with NEXT the model's MMSE-optimal phase lies 105 to 108 steps before its tracking optimum (the MMSE minimum downhill from the M&M lock) with 0.7 to 0.9 dB more SNR. The beta tables and the SNR gate of the link runs use the tracking optimum, which is the MMSE-optimal phase on loop1 and loop5 alone.
 * The sequencer has no walk for loops on which the sign-LMS equalizer cannot follow the phase to the tracking point, and it does not bound the beta ramp, so a slave whose ramp runs more than about 10,000 symbols past the budget returns to WAIT and phase 1 times out.
-* An odd ``CFG_DITHER.STEPS`` leaves the master one step from where the dither started, and nothing enforces an even count.
 * Between the master going silent and the slave's loss-of-signal flag the slave's equalizer adapts on noise.
 * The check that two ready ends both switch (formal ``seq_pair``) is bounded to 48 cycles with a stand-in detector, and it assumes that no detector reports the ready word or the marker before phase 3B unless the far end sends it.
 

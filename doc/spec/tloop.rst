@@ -27,7 +27,7 @@ Number formats
    * - integrator F (frequency estimate)
      - 32, signed
      - 2^-40 UI a symbol
-     - about +-1950 ppm
+     - +-B, where B = ``freq_limit`` x 2^16 (at most about 1950 ppm)
    * - loop output v
      - 32, signed
      - 2^-32 UI
@@ -67,10 +67,11 @@ An update works in this order:
    i      = (te * 2^16) >>> ki                    exact in 32 bits
    v      = flywheel ? F >>> 8
                      : sat32(p + (F >>> 8))       F before this update
-   F      = sat32(F + i)    unless hold
+   F      = clamp(F + i)    unless hold, to [-B, B]
    P      = P + v           modulo 2^41, v sign-extended
 
 ``>>>`` is an arithmetic right shift (truncation toward minus infinity), and sat32 clamps to [-2^31, 2^31 - 1].
+F + i is computed in 33 bits before the clamp.
 The integrator holds when ``i_freeze`` (a burst in progress), ``mode.tloop_int_freeze`` or ``mode.tloop_flywheel`` is high.
 In flywheel the error is ignored and the phase advances on the frequency estimate alone.
 
@@ -115,19 +116,20 @@ Dither
 ------
 
 While ``mode.tloop_dither`` is high (a master at the end of phase 3A) the loop ignores its timing errors and steps the phase itself, so that the echo canceller can learn its step taps.
-It sends ``cfg.tloop.dither_steps`` single steps of alternating sign, the first one positive, and each step also moves P by one step (2^25 LSB) in its direction.
+It sends K single steps of alternating sign, the first one positive, and each step also moves P by one step (2^25 LSB) in its direction.
+K is ``cfg.tloop.dither_steps`` rounded up to even (9 bits, so 255 gives 256), and the dither always ends on the phase it started from.
+Rounding up keeps a setting of 1 from turning the dither off, which would leave the step taps at zero and the first master step uncompensated.
 P - A is therefore the same after the dither as before it, and the loop does not step back when it runs again.
-An even number of steps ends on the starting phase.
 
 The unit keeps a count n of dither steps raised (8 bits) and a count w of receive symbols (16 bits, saturating).
 While ``tloop_dither`` is low, n is 0 and w is 2^16 - 1.
 While it is high, every cycle works on the values at its start:
 
-* A dither step is raised when n < ``dither_steps``, w >= ``dither_interval``, no request is outstanding, and a receive tick has come since the previous request was raised (as for loop steps).
+* A dither step is raised when n < K (n counts in 9 bits), w >= ``dither_interval``, no request is outstanding, and a receive tick has come since the previous request was raised (as for loop steps).
   Its direction is positive when n is even.
   The raise adds one to n and moves P[40:25] by one, and ``o_phase_req`` rises in the next cycle as for a loop step.
 * An ack taken with a request sets w to 0, and otherwise every ``i_rx_valid`` adds one to w.
-* ``o_dither_done`` is registered from ``tloop_dither`` high, n >= ``dither_steps``, no request outstanding and w >= ``dither_interval``.
+* ``o_dither_done`` is registered from ``tloop_dither`` high, n >= K, no request outstanding and w >= ``dither_interval``.
   It falls in the cycle after ``tloop_dither`` drops.
 
 So the first step is raised at once, each later one ``dither_interval`` receive symbols after the ack of the one before, and ``o_dither_done`` rises ``dither_interval`` symbols after the last ack.
@@ -200,10 +202,13 @@ Configuration
      - master minimum spacing of requests in full duplex, up to 32,640 updates
    * - ``dither_steps``
      - 8-bit unsigned
-     - dither steps at the end of the master's phase 3A, even, 0 for none
+     - dither steps at the end of the master's phase 3A, an odd value rounded up, 0 for none
    * - ``dither_interval``
      - 16-bit unsigned, receive symbols
      - spacing of dither steps, from the ack of one to the raise of the next
+   * - ``freq_limit``
+     - 15-bit unsigned, 2^-24 UI a symbol
+     - bound B of the frequency estimate either side of zero, in units of 2^16 LSB of F
 
 Starting values
 ---------------
@@ -244,6 +249,11 @@ The master travels to its tracking point in phase 2, so in full duplex its steps
 The sequencer holds a master's integrator in every phase (``mode.tloop_int_freeze``), so the master's loop is proportional only.
 Its received signal has no frequency to follow, and an integrator would only learn the transient of M&M pull-in and the slave's flywheel error in phase 2 (15 to 17 ppm in link runs) and then unlearn it in full duplex by stepping.
 
+The integrator is bounded at ``freq_limit`` = 3,355 (200 ppm), twice the largest crystal offset, which leaves room for the overshoot of pull-in at gear 1.
+M&M on the decisions of an equalizer that started at a phase where the eye does not open (a reset or retrain can leave the phase anywhere in the UI) has a bias of its own, which without the bound wound the slave's integrator up to its 32-bit limit (1,950 ppm) in a link run after the master's soft reset.
+The slave then sent its phase 2 pattern 1,950 ppm off, which the master's loop, having no integrator, could not follow, and phase 2 timed out at every attempt.
+At the bound the phase moves at no more than about 200 ppm against the far end, and the sequencer never takes an estimate at its bound as steady.
+
 For the dither we start with ``dither_steps`` = 4 and ``dither_interval`` = 4,160, which is the learning window and 64 symbols for the step to reach the canceller's error.
 The 4 steps take about 16,700 symbols, within the sequencer's ``p3a_time`` limit of the dither stage.
 
@@ -258,7 +268,7 @@ Saturation
      - when
    * - integrator
      - ``o_sat_int`` (SAT_TLOOP_INT)
-     - sat32 clamps F + i
+     - F + i lies outside [-B, B]
    * - loop output
      - ``o_sat_out`` (SAT_TLOOP_OUT)
      - sat32 clamps p + F/256

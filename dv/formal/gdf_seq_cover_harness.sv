@@ -93,6 +93,7 @@ module gdf_seq_cover_harness
       .i_tx_drained      (1'b0),
       .i_beta_settled    (i_beta_settled),
       .i_dither_done     (i_dither_done),
+      .i_freq            ('0),
       .i_retrain_cmd     (1'b0),
       .i_apply           (1'b0),
       .i_const_apply     (1'b0),

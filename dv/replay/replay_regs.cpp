@@ -18,6 +18,7 @@ constexpr uint32_t kConfigRegisters[] = {
     GDF_CFG_READY_COUNT_OFFSET, GDF_CFG_MARGIN_TIME_OFFSET, GDF_CFG_MON0_OFFSET,        GDF_CFG_MON1_OFFSET,
     GDF_CFG_LOS_OFFSET,         GDF_CFG_BURST_LIMIT_OFFSET, GDF_CFG_SEQ_OFFSET,         GDF_CFG_EC_STEP_OFFSET,
     GDF_CFG_EC_STEP_WINDOW_OFFSET, GDF_CFG_DITHER_OFFSET,   GDF_CFG_SETTLE_TIME_OFFSET,
+    GDF_CFG_FREQ_HOLD_OFFSET,   GDF_CFG_HANDOVER_LIMIT_OFFSET,
 };
 
 constexpr uint32_t kConfigResets[] = {
@@ -31,6 +32,7 @@ constexpr uint32_t kConfigResets[] = {
     GDF_CFG_READY_COUNT_RESET, GDF_CFG_MARGIN_TIME_RESET, GDF_CFG_MON0_RESET,        GDF_CFG_MON1_RESET,
     GDF_CFG_LOS_RESET,         GDF_CFG_BURST_LIMIT_RESET, GDF_CFG_SEQ_RESET,         GDF_CFG_EC_STEP_RESET,
     GDF_CFG_EC_STEP_WINDOW_RESET, GDF_CFG_DITHER_RESET,   GDF_CFG_SETTLE_TIME_RESET,
+    GDF_CFG_FREQ_HOLD_RESET,    GDF_CFG_HANDOVER_LIMIT_RESET,
 };
 
 static_assert(sizeof(kConfigRegisters) == sizeof(kConfigResets), "one reset value a register");
@@ -153,6 +155,7 @@ void RegShadow::decode() {
   c.tloop.ki_shift = {FIELD(CFG_KI, SHIFT_0), FIELD(CFG_KI, SHIFT_1), FIELD(CFG_KI, SHIFT_2), FIELD(CFG_KI, SHIFT_3)};
   c.tloop.dead_band = FIELD(CFG_TLOOP, DEAD_BAND);
   c.tloop.min_step_interval = FIELD(CFG_TLOOP, MIN_STEP_INTERVAL);
+  c.tloop.freq_limit = FIELD(CFG_TLOOP, FREQ_LIMIT);
   c.tloop.dither_steps = FIELD(CFG_DITHER, STEPS);
   c.tloop.dither_interval = FIELD(CFG_DITHER, INTERVAL);
 
@@ -172,6 +175,9 @@ void RegShadow::decode() {
   c.seq.margin_time = FIELD(CFG_MARGIN_TIME, VALUE);
   c.seq.track_mm_z = FIELD(CFG_SEQ, TRACK_MM_Z);
   c.seq.settle_time = FIELD(CFG_SETTLE_TIME, VALUE);
+  c.seq.freq_window = FIELD(CFG_FREQ_HOLD, WINDOW);
+  c.seq.freq_band = FIELD(CFG_FREQ_HOLD, BAND);
+  c.seq.handover_limit = FIELD(CFG_HANDOVER_LIMIT, VALUE);
 
   // MONITOR
   c.mon.mse_shift = FIELD(CFG_MON0, MSE_SHIFT);

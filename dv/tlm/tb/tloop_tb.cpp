@@ -39,13 +39,14 @@ int main(int argc, char** argv) {
     int ack_in = -1;
     int symbol = 0, spacing = 24;
     int64_t drift = 0, freq_at_te = 0;
-    uint64_t steps = 0, realigns = 0;
+    uint64_t steps = 0, realigns = 0, bounded = 0;
+    int bound_updates = 0;  // integrator updates since the bound last changed
     // Dither episodes, checked against the stated rules as well as the model
     bool episode = false;
     int episode_left = 0, dither_raised = 0, rx_since_ack = 0;
-    int p_minus_a_at_start = 0;
+    int p_minus_a_at_start = 0, count_at_start = 0;
     bool req_seen = false, done_seen = false, ack_in_episode = false;
-    uint64_t episodes_done = 0, dither_steps_seen = 0, next_episode = 20000;
+    uint64_t episodes_done = 0, odd_episodes = 0, dither_steps_seen = 0, next_episode = 20000;
 
     for (uint64_t cycle = 0; cycle < 500000; ++cycle) {
       if (max_cycles && cycle >= max_cycles) {
@@ -80,12 +81,16 @@ int main(int argc, char** argv) {
             ++dither_steps_seen;
           }
           if (dut->o_dither_done && !done_seen) {
-            checks.equal(dither_raised, cfg.tloop.dither_steps, "dither steps before done, " + at);
+            // An odd count is rounded up to even.
+            checks.equal(dither_raised, cfg.tloop.dither_steps + (cfg.tloop.dither_steps & 1),
+                         "dither steps before done, " + at);
+            checks.equal(static_cast<int>(model.count()), count_at_start, "dither ends on its starting phase, " + at);
             checks.equal(dut->o_phase_req, 0, "no request at dither done, " + at);
             int p_minus_a = static_cast<int>(((model.phase() >> 25) - static_cast<uint64_t>(model.count())) & 0xffff);
             checks.equal(p_minus_a, p_minus_a_at_start, "phase register moved with the dither, " + at);
             done_seen = true;
             ++episodes_done;
+            odd_episodes += cfg.tloop.dither_steps & 1;
           }
         }
         req_seen = dut->o_phase_req;
@@ -98,6 +103,8 @@ int main(int argc, char** argv) {
           cfg.tloop.ki_shift[g] = pick(0, 31);
         }
         cfg.tloop.dead_band = pick(0, 3) == 0 ? 0 : pick(0, 255);
+        cfg.tloop.freq_limit = pick(0, 3) == 0 ? 32767 : pick(0, 4000);
+        bound_updates = 0;
         cfg.tloop.min_step_interval = pick(0, 2) == 0 ? 0 : pick(0, 3);
         spacing = pick(20, 64);
         drift = pick(-3000, 3000);
@@ -111,14 +118,15 @@ int main(int argc, char** argv) {
         episode = true;
         episode_left = 0;
         mode.tloop_dither = 1;
-        cfg.tloop.dither_steps = 2 * pick(0, 4);
-        cfg.tloop.dither_interval = pick(0, 30);
+        cfg.tloop.dither_steps = pick(0, 5) == 0 ? 255 - pick(0, 1) : pick(0, 9);
+        cfg.tloop.dither_interval = cfg.tloop.dither_steps > 200 ? pick(0, 2) : pick(0, 30);
         dither_raised = 0;
         rx_since_ack = 0;
         ack_in_episode = false;
         done_seen = false;
         req_seen = false;
         p_minus_a_at_start = static_cast<int>(((model.phase() >> 25) - static_cast<uint64_t>(model.count())) & 0xffff);
+        count_at_start = static_cast<int>(model.count());
       } else if (episode && done_seen && ++episode_left > 200) {
         episode = false;
         mode.tloop_dither = 0;
@@ -159,7 +167,16 @@ int main(int argc, char** argv) {
 
       if (started && in.te_valid) {
         checks.equal(sign_extend(dut->o_freq, 24), freq_at_te, "frequency estimate, " + at);
+        // The estimate stays within its bound once an update has run under it.
+        if (bound_updates > 0) {
+          const int64_t limit = static_cast<int64_t>(cfg.tloop.freq_limit) << 8;
+          checks.expect(std::abs(sign_extend(dut->o_freq, 24)) <= limit, "frequency estimate within its bound, " + at);
+          bounded += std::abs(sign_extend(dut->o_freq, 24)) == limit;
+        }
       }
+      if (in.te_valid && mode.tloop_enable && !mode.tloop_dither && !in.freeze && !mode.tloop_int_freeze &&
+          !mode.tloop_flywheel)
+        ++bound_updates;
       if (reset) {
         model.reset();
         expected = TloopOut();
@@ -199,6 +216,9 @@ int main(int argc, char** argv) {
                 (unsigned long long)dither_steps_seen);
     checks.expect(steps > 100 && realigns > 0, "steps and realigns happened");
     checks.expect(episodes_done >= 5 && dither_steps_seen > 0, "dither episodes completed");
+    checks.expect(odd_episodes > 0, "dither episodes with an odd count completed");
+    std::printf("result: %llu updates found the estimate at its bound\n", (unsigned long long)bounded);
+    checks.expect(bounded > 0, "frequency estimate held at its bound");
   } catch (const std::exception& error) {
     std::printf("FAIL: %s\n", error.what());
     return 1;
