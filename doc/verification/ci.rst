@@ -75,6 +75,13 @@ The run before these changes was stopped after 1,366 s, with these findings:
 * In that schedule the 14 link tests run 7 at a time, and every unit test, the coverage report and all 30 mutants (4 at a time) wait behind them.
 * A link test got 142 processor seconds in 1,006 s and simulated about 23,000 clock cycles of both ends a processor second.
 
+A run of the new schedule on a fresh clone, with the load between 13 and 25, had not ended when these notes were written. After 1,680 s it showed the following:
+
+* The link harness build took 767 s and 416 processor seconds with 8 compile jobs, against 1,357 s for the build of the old run.
+* The cold start reached data mode at 153,000 symbols about 1,000 s after the build and forked its ten cases. The crystal offset and crossed pair tests ran beside it.
+* The longest proof (``seq_cover_slave``) passed in 1,023 s, and every unit test that had ended passed, none of them near its time limit.
+* 1.8 checks ran at once on average, because 3 slots waited on the link harness build's lock for its whole length and the other harness builds held 4 more.
+
 The link tests simulate these clock cycles of both ends, from the tests' own lengths and the activation of about 153,000 symbols.
 
 .. list-table::
