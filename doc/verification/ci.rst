@@ -79,7 +79,7 @@ A run of the new schedule on a fresh clone, with the load between 13 and 25, had
 
 * The link harness build took 767 s and 416 processor seconds with 8 compile jobs, against 1,357 s for the build of the old run.
 * The cold start reached data mode at 153,000 symbols about 1,000 s after the build and forked its ten cases. The crystal offset and crossed pair tests ran beside it.
-* The longest proof (``seq_cover_slave``) passed in 1,023 s, and every unit test that had ended passed, none of them near its time limit.
+* The longest proof (``seq_cover_slave``) passed in 1,023 s, and every unit test that had ended passed.
 * 1.8 checks ran at once on average, because 3 slots waited on the link harness build's lock for its whole length and the other harness builds held 4 more.
 
 The link tests simulate these clock cycles of both ends, from the tests' own lengths and the activation of about 153,000 symbols.
