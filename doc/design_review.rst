@@ -4,7 +4,7 @@ Design review
 The plan was reviewed before design work by reading it against the requirements and working concrete cases through it.
 Each row gives the failing case that the review found, its severity, the fix now in the design, and the test or run that covers it.
 A later review of the plan added the cases marked L.
-The change that moved the handover into receive-alone acquisition and added the canceller's step taps was reviewed in the same way (R18 to R22), and so was the change that holds the loop integrator during the receive-alone travel and in a master (R23 to R31).
+The change that moved the handover into receive-alone acquisition and added the canceller's step taps was reviewed in the same way (R18 to R22), and so were the change that holds the loop integrator during the receive-alone travel and in a master (R23 to R31), the handover on a steady frequency estimate (R32 to R35), the gain release in long bursts (R36 to R41) and the canceller's data-mode settling and leakage (R42 to R48).
 "Open" in the last column means that no test covers the case yet, and the known-issues list names it.
 
 .. list-table::
@@ -204,10 +204,95 @@ The change that moved the handover into receive-alone acquisition and added the 
    * - R30
      - The beta index comes from log2 of g, which changes with the sampling phase during the travel, so the index can move and restart the ramp.
      - low
-     - Not built. The index keeps its hysteresis of 2 dB.
-     - open (known issues)
+     - No change. In the double-precision model g moves by -0.69 to +0.17 dB between the M&M lock and the tracking point on the five reference loops, inside the index hysteresis of 2 dB (gain control specification).
+     - receiver model figures, the beta index in the ``link_cold_start`` trace
    * - R31
      - Two master steps of opposite sign within one learning window add the second step's residual to the first step's taps with the wrong sign.
      - low
      - A step inside the window restarts the window with its own direction, and the master's minimum step interval equals the window (4,096 updates).
      - ``ec_random`` (steps of both directions against the model)
+   * - R32
+     - The handover's frequency gate (0.1 ppm over 4,096 symbols in the first draft) is tighter than the M&M estimate's own wander, whose correlation time is about five windows, so the gate is almost never met, the limit becomes the normal path and the flywheel budget of phase 2 does not hold.
+     - medium
+     - The gate is 4 ppm over 2,048 symbols, which stops only an unfinished pull-in. The wander of about +-1.5 ppm at gear 2 stays, so the flywheel can drift up to 8 steps in phase 2. A lower-noise estimate (a window mean loaded at the handover) is not built.
+     - ``tlm_seq`` (band, limit and hold rules), ``link_ppm_plus`` and ``link_ppm_minus``, open for the lower-noise estimate (known issues)
+   * - R33
+     - With the gate unmet, a handover at a limit of 28,000 symbols lets the beta ramp (up to 7,500 symbols) run past the start of gear 3 at 32,000, where c[-1] lags the phase.
+     - medium
+     - ``handover_limit`` is 22,000 at reset, and the specification requires ``handover_limit`` + B below ``gear_time_3``.
+     - ``tlm_seq`` (handover at the limit)
+   * - R34
+     - A later handover shrinks the slave's slack inside the master's ``p1_time``, so a slave reset early in the master's phase 1 no longer settles in time.
+     - low
+     - The limit moved by 2,000 symbols, not 8,000, and the budget rule in the sequencer specification includes the limit.
+     - open (no link test of a slave reset inside the master's phase 1)
+   * - R35
+     - Rounding an odd ``CFG_DITHER.STEPS`` down to even turns a setting of 1 into no dither, so the step taps learn nothing.
+     - low
+     - Odd counts round up to the next even count.
+     - ``tlm_tloop`` (dither count)
+   * - R36
+     - A 3 dB drop of the far-end level in PAM-4 still retrains: the released gain moves too slowly and in the wrong direction once most decisions are wrong while the FBF cancels at the old scale.
+     - high
+     - A released g moves by 2^-9 of itself per decision, so its speed no longer depends on the direction or on g, and a 3 dB rise is followed. The drop still retrains, and a decision-free gain estimate is not built.
+     - ``dfe_gain_release``, ``link_agc_step_master`` and ``link_agc_step_slave`` (failing on the drop, known issues)
+   * - R37
+     - In PAM-8 to PAM-32 a 3 dB level step makes most decisions wrong at the old gain, and a decision-directed release locks g at a wrong value.
+     - medium
+     - The release acts only up to PAM-4. Past PAM-4 a level step retrains at the burst limit as before.
+     - ``tlm_mon`` (release against the model for random constellations), open for a link case (known issues)
+   * - R38
+     - Level steps of about 0.4 to 1.5 dB raise no burst, so no release, while the margin flag is low for tens of thousands of symbols.
+     - medium
+     - Not built.
+     - open (known issues)
+   * - R39
+     - An impulse that lasts past the release point drives a released g to a false equilibrium, so a burst that would have recovered now retrains.
+     - medium
+     - A released g ignores decisions beyond the outer level plus half a spacing.
+     - ``dfe_controls``, ``dfe_random``, ``link_impulse_burst``; no long-impulse link case (open)
+   * - R40
+     - A pure level step moves the attenuation estimate from log2 g past the index hysteresis, so beta is re-indexed although the optimal phase is unchanged.
+     - low
+     - Not built.
+     - open (known issues)
+   * - R41
+     - The release could move g where the mode vector holds the equalizer frozen, such as the master's phase 3A.
+     - low
+     - The release is gated by ``mode.g_adapt``.
+     - ``dfe_controls`` (random adapt bits against the model)
+   * - R42
+     - At a settled canceller shift of 12 and above most updates round to zero, because the coefficients carry no bits below the LSB that the product uses, so the settling cannot reach its stated time constant.
+     - high
+     - Not built. On loop 1 the equalizer error keeps the updates moving (50.8 dB on the canceller's own testbench), but on long loops the error is far below the dead zone.
+     - ``ec_data_mode``, open for the long loops (known issues)
+   * - R43
+     - The step taps learn from increments of the canceller adapting on its own residual in the dither stage, which carries the slave's signal above the echo, so they hold mostly gradient noise.
+     - high
+     - The dither stage adapts on the equalizer's error. Learning is still off at reset, because in link runs the taps learned this way did not beat zero taps.
+     - model link (``make model-link``, with and without ``CFG_EC_STEP_WINDOW``), open (known issues)
+   * - R44
+     - Data-mode settling slows the canceller's correction of what the step taps miss by a factor of 7 to 10.
+     - medium
+     - The settling restarts at every compensating pass.
+     - ``ec_data_mode``
+   * - R45
+     - A step that takes effect on a pass whose update is held or discarded could lose its compensation.
+     - medium
+     - The compensation is merged into every pass but a clear pass, deferred only by a snapshot hold, and the realign is applied before it.
+     - ``ec_random``; no directed case of a step in a burst (open)
+   * - R46
+     - Leakage rounded toward zero at shift 18 reaches only the largest taps and no step tap.
+     - medium
+     - Accepted and stated in the canceller specification. The step taps keep their own leak control, off at reset.
+     - open (known issues)
+   * - R47
+     - The echo budget of 50 dB leaves out the slave's own uncompensated steps at 100 ppm.
+     - medium
+     - The canceller specification gives their share from the loop model (about -52 dB at 100 ppm).
+     - model link with the crystals 100 ppm apart (slave 49.8 to 50.2 dB), open
+   * - R48
+     - The leak of a tap saturated at the most negative code would wrap if computed in the tap's own width.
+     - low
+     - No fault: the RTL computes the leak two bits wider and the model in 64 bits.
+     - open (no directed test)
