@@ -13,7 +13,7 @@ The link figures below were taken before the master's canceller was set to adapt
 On the model link (``make model-link``, seed 1) that change takes the cold start to data mode at 144,218 symbols, the master's slicer SNR to 32.20 dB and its echo return loss enhancement to 41.4 dB with no suspect beat and no margin dip, and with the crystals at +50 and -50 ppm data mode holds for the whole window with no retrain (master 32.23 dB and 40.5 dB, slave 32.51 dB and 44.0 dB).
 The link tests of the design were not run again after it.
 
-* ``test-link_cold_start`` fails on its targets and on the master's suspect marks. Both ends reach data mode at about 152,550 symbols and hold it for the whole window with no retrain and no wrong beat, but over 100,000 symbols the slicer SNR is 30.27 dB at the master and 32.52 dB at the slave against the model's 33.93 dB within 0.5 dB, the echo return loss enhancement is 28.1 dB at the master and 43.9 dB at the slave against 50 dB, and the master marks 12,702 of the slave's beats suspect (8,808 in steady traffic), because its margin flag drops from time to time. Only 6,044 of the slave's first 10,000 beats arrive in order, against all of them before the integrator was held to the end of the receive-alone stage: the slave's integrator now settles in full duplex (0.4 ppm in this run), which moves its phase and so the master's received phase early in data mode. These figures are from the same test on the harness without coverage (``make link-fast-build``), which runs the same design.
+* ``test-link_cold_start`` fails on its targets alone (harness without coverage, after the dither stage moved to the equalizer's error). Both ends reach data mode at about 144,200 symbols and hold it for the whole window with no retrain, no suspect beat and no wrong beat, but over 100,000 symbols the slicer SNR is 32.27 dB at the master and 32.65 dB at the slave against the model's 33.93 dB within 0.5 dB, and the echo return loss enhancement is 41.3 dB at the master and 43.8 dB at the slave against 50 dB. Before that change the master marked 12,702 of the slave's beats suspect.
 * ``test-link_pam4`` fails because the master marks beats suspect in the same way: 41,390 of the slave's beats arrive unmarked over 50,000 symbols.
 * ``test-link_crossed_pair`` fails in the same way: 16,188 of the slave's beats arrive unmarked over 20,000 symbols. The crossed pair itself trains, with ``STATUS.RX_INVERT`` set at both ends.
 * ``test-link_ppm_plus`` fails on its targets alone (harness without coverage, after the dither stage moved to the equalizer's error). With the crystals at +50 and -50 ppm both ends reach data mode at about 144,150 symbols and hold it for the whole window with no retrain, no suspect beat and no wrong beat, but the slicer SNR is 32.09 dB at the master and 32.65 dB at the slave, and the echo return loss enhancement 40.6 dB and 43.8 dB. Before that change the master stepped about 3,000 symbols into data mode, its slicer SNR fell from 29 to 17.5 dB for longer than the margin time, and it retrained on its margin at about 160,000 symbols.
