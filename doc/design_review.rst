@@ -4,7 +4,7 @@ Design review
 The plan was reviewed before design work by reading it against the requirements and working concrete cases through it.
 Each row gives the failing case that the review found, its severity, the fix now in the design, and the test or run that covers it.
 A later review of the plan added the cases marked L.
-The change that moved the handover into receive-alone acquisition and added the canceller's step taps was reviewed in the same way (R18 to R22), and so were the change that holds the loop integrator during the receive-alone travel and in a master (R23 to R31), the handover on a steady frequency estimate (R32 to R35), the gain release in long bursts (R36 to R41) and the canceller's data-mode settling and leakage (R42 to R48).
+The change that moved the handover into receive-alone acquisition and added the canceller's step taps was reviewed in the same way (R18 to R22), and so were the change that holds the loop integrator during the receive-alone travel and in a master (R23 to R31), the handover on a steady frequency estimate (R32 to R35), the gain release in long bursts (R36 to R41) the canceller's data-mode settling and leakage (R42 to R48), and the idle AGC's overload descent, the finer FBF coefficients and the dither stage on the equalizer's error (R49 to R56).
 "Open" in the last column means that no test covers the case yet, and the known-issues list names it.
 
 .. list-table::
@@ -296,3 +296,43 @@ The change that moved the handover into receive-alone acquisition and added the 
      - low
      - No fault: the RTL computes the leak two bits wider and the model in 64 bits.
      - open (no directed test)
+   * - R49
+     - The idle AGC's overload descent waits four tracking intervals (1,020 symbols), while the loss-of-signal clear on a clipped far end takes from a few hundred to over a thousand symbols at codes 58 to 62, so the descent can still fire during the averaging and move the whole activation, as a one-interval wait did on loop 1.
+     - high
+     - Not changed. Four intervals reproduce the unchanged design's figures on loop 1 at seed 1. Removing the race (loss of signal asserted at reset, a ceiling on the code that acquisition reaches on noise) is not built.
+     - ``tlm_agc`` (descent at every rate step), open for the race (known issues)
+   * - R50
+     - The descent's budget was checked against the slave's phase-1 timer, but the master leaves phase 1 on its own timer, which must cover the descent, the clear, the acquisition, the handover, the ramp and the settle.
+     - low
+     - Not changed.
+     - open (no link run with the slave started early at 0.5 MBd)
+   * - R51
+     - With the finer FBF the equalizer alone still stays 0.88 dB below the double-precision model, so the SNR target is still missed.
+     - medium
+     - The rest is split by cause in the receiver model notes (leakage 0.24 dB, sign-error adaptation about 0.66 dB) and listed as a missed target.
+     - ``dfe_channel`` (``make dfe-channel``), open (known issues)
+   * - R52
+     - The snapshot returns the FBF coefficients in quarter z LSB now, which software must know.
+     - low
+     - The equalizer specification states the unit.
+     - ``replay_slave`` (snapshot words against the model); the interface document's snapshot table is open
+   * - R53
+     - With step-tap learning off at reset each master step is uncompensated. On the plan's 40 dB loop the step's residual lands about 9 dB below the far end, which can start a burst that freezes the canceller and retrains the link. The dither stage still costs about 16,600 symbols of 3A.
+     - high
+     - Not changed. On loop 1 learning on the equalizer error still does not beat zero taps (master 40.8 dB against 43.9 dB), so learning stays off by reset and the step taps remain an open item.
+     - model link with and without ``CFG_EC_STEP_WINDOW``, open (known issues)
+   * - R54
+     - The echo return loss enhancement is below 50 dB at the master with either setting, and learning that loses to zero taps shows that adapting on the equalizer's error alone does not make the taps right.
+     - high
+     - Not fixed.
+     - ``link_cold_start`` (target check), open (known issues)
+   * - R55
+     - The master's equalizer and loop stay frozen through 3A while the slave pulls back its flywheel drift and restarts its integrator, so the equalizer error that the step taps learn from carries the slave's phase movement.
+     - medium
+     - Not built.
+     - open (known issues)
+   * - R56
+     - A decision-error burst inside a learning window of the dither stage, where ``burst_arm`` is low, passes clipped errors into the step taps, whose leak is off by reset.
+     - medium
+     - Not built. The canceller's error clip bounds each update.
+     - open (known issues)
