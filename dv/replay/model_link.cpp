@@ -55,6 +55,7 @@ struct Options {
   std::string header = "sw/gdf_regs.h";
   std::string loop = "loop1";
   int rate = 0;
+  int data_const = -1;  // data constellation code, the reset value when negative
   uint64_t seed = 1;
   double ppm_master = 20.0;
   double ppm_slave = -30.0;
@@ -807,7 +808,10 @@ int run(Link& link) {
   const uint64_t start[2] = {link.ends[0]->last_reset_cycle, link.ends[1]->last_reset_cycle};
 
   // role, rate and overrides
-  const uint32_t data_const = (GDF_CFG_COMMON_RESET & GDF_CFG_COMMON_DATA_CONST_MASK) >> GDF_CFG_COMMON_DATA_CONST_SHIFT;
+  const uint32_t data_const =
+      options.data_const >= 0
+          ? static_cast<uint32_t>(options.data_const)
+          : (GDF_CFG_COMMON_RESET & GDF_CFG_COMMON_DATA_CONST_MASK) >> GDF_CFG_COMMON_DATA_CONST_SHIFT;
   for (int i = 0; i < 2; ++i) {
     uint32_t word = link.read(i, GDF_CFG_COMMON_OFFSET);
     word = (word & ~GDF_CFG_COMMON_MASTER_MASK) | ((i == 0 ? 1u : 0u) << GDF_CFG_COMMON_MASTER_SHIFT);
@@ -965,6 +969,7 @@ bool parse(int argc, char** argv, Options& options) {
     if (plusarg(argv[i], "header", value)) options.header = value;
     if (plusarg(argv[i], "loop", value)) options.loop = value;
     if (plusarg(argv[i], "rate", value)) options.rate = std::stoi(value);
+    if (plusarg(argv[i], "const", value)) options.data_const = std::stoi(value);
     if (plusarg(argv[i], "seed", value)) options.seed = std::stoull(value);
     if (plusarg(argv[i], "ppm_master", value)) options.ppm_master = std::stod(value);
     if (plusarg(argv[i], "ppm_slave", value)) options.ppm_slave = std::stod(value);
