@@ -172,7 +172,7 @@ Tests
 
 All tests run on loop 1 at 4 MBd with white and NEXT noise, crystals at +20 ppm (master) and -30 ppm (slave), the data constellation PAM-4 and the register defaults apart from the role, unless the table says otherwise.
 A test whose name ends in ``_pam8``, ``_pam16`` or ``_pam32`` writes that constellation to ``CFG_COMMON.DATA_CONST`` and applies it before training.
-PAM-32 runs on a short loop, named by ``LINK_SHORT_LOOP`` (``loop5``), which the loop model must provide.
+PAM-16 and PAM-32 run on a short loop, named by ``LINK_SHORT_LOOP`` (``loop5``), which the loop model must provide, because loop 1 leaves the receiver model below the PAM-16 margin.
 Every test starts with an ID read whose access phase falls in the first cycle after reset, and expects the reset value with ``o_pready`` in the second cycle.
 
 .. list-table::

@@ -21,8 +21,11 @@ LINK_TIMEOUT ?= 3600
 LINK_ARGS    ?=
 LINK_PYTHON  ?= python3
 
-# PAM-32 runs on a short loop, which the loop model must provide.
+# PAM-16 and PAM-32 run on a short loop, which the loop model must provide, because loop 1
+# leaves the receiver model below the PAM-16 margin.
 LINK_SHORT_LOOP ?= loop5
+LINK_ARGS_link_pam16         = +loop=$(LINK_SHORT_LOOP)
+LINK_ARGS_link_crossed_pam16 = +loop=$(LINK_SHORT_LOOP)
 LINK_ARGS_link_pam32         = +loop=$(LINK_SHORT_LOOP)
 LINK_ARGS_link_crossed_pam32 = +loop=$(LINK_SHORT_LOOP)
 
