@@ -29,31 +29,36 @@ The specification is in `doc/spec/` (one section a unit, every word length, roun
 
 ## Status
 
-Both ends train from cold start to data mode over the loop model in about 153,000 symbols and hold it.
-In `make test-link_cold_start` the link stays in data mode for the whole 110,000-symbol window with no retrain and no wrong beat at either port.
-Each end hands over to equalizer-based tracking and travels to its tracking point while it alone receives, with the loop integrator held during the travel and in the master, so in full duplex the master's phase moved by 5 steps over 100,000 symbols.
-The slicer SNR, echo return loss enhancement and phase targets are still missed, the AGC step and the 100 ppm crystal offset retrain the link, and the master does not return to data mode after its own soft reset.
+Both ends train from cold start to data mode over the loop model in about 144,000 symbols and hold it.
+In `make test-link_cold_start` the link stays in data mode for the whole 110,000-symbol window with no retrain, no wrong beat and no suspect beat at either port, and it holds data mode the same way with the crystals 100 ppm apart.
+Resets of either end, hard and soft, receive backpressure, an impulse burst, a margin retrain, a rate change, the crossed pair and PAM-4 traffic pass at the top level.
+The slicer SNR (about 0.9 dB short at both ends), the echo return loss enhancement at the master (44 dB against 50) and the phase target are still missed, a 3 dB drop of the far-end level retrains the link, and reference loops 2 and 3 at their own rates do not reach data mode.
 These failures and every missed target are listed in `doc/known_issues.rst`, and the run prints them as known.
 
 ## Measured results
 
 | figure | target | measured | make target |
 |---|---|---|---|
-| cold start to data mode, reference loop 1, 4 MBd | at most 300,000 symbols | 152,792 (master) and 152,738 (slave) symbols, PAM-4 | `make test-link_cold_start` |
-| data after data mode, 110,000 symbols both ways | error free | 110,640 and 110,563 beats in order, none wrong, none marked suspect, no retrain | `make test-link_cold_start` |
-| slicer SNR in data mode, loop 1, 100,000 symbols | within 0.5 dB of the model (33.93 dB) | master 32.44 dB, slave 32.73 dB | `make test-link_cold_start` |
-| echo return loss enhancement in the link, loop 1, 100,000 symbols | at least 50 dB | master 44.5 dB, slave 50.0 dB (just under the target); 44.3 to 44.5 dB and 49.0 to 50.0 dB in the two-end model on seeds 1 to 3 | `make test-link_cold_start`, `make model-link` |
+| cold start to data mode, reference loop 1, 4 MBd | at most 300,000 symbols | 144,041 (master) and 143,987 (slave) symbols, PAM-4 | `make test-link_cold_start` |
+| data after data mode, 110,000 symbols both ways | error free | 110,017 and 109,938 beats in order, none wrong, none marked suspect, no retrain | `make test-link_cold_start` |
+| slicer SNR in data mode, loop 1, 100,000 symbols | within 0.5 dB of the model (33.93 dB) | master 32.74 dB, slave 33.07 dB | `make test-link_cold_start` |
+| slicer SNR, loop 1, 500,000 symbols, crystals 100 ppm apart | within 0.5 dB of the model (33.93 dB) | master 32.95 dB, slave 33.03 dB | `make model-link MODEL_LINK_ARGS="+ppm_master=50 +ppm_slave=-50 +traffic=500000"` |
+| equalizer alone on the receiver model's loop 1 | within 0.5 dB of the model (34.01 dB at that phase) | 33.11 dB | `make dfe-channel` |
+| echo return loss enhancement in the link, loop 1, 100,000 symbols | at least 50 dB | master 44.2 dB, slave 49.7 dB | `make test-link_cold_start` |
+| echo return loss enhancement, loop 1, 500,000 symbols, crystals 100 ppm apart | at least 50 dB | master 47.9 dB, slave 51.1 dB | `make model-link`, as above |
 | echo return loss enhancement, canceller unit on the loop 1 echo at moving phases | at least 50 dB | 52.9 to 55.2 dB after single master steps, 54.9 dB after 40,000 step-free symbols (gear 3 at shift 7) | `make test-ec_step_taps` |
-| echo return loss enhancement, canceller unit on the DFE error with the loop 1 far end and reference noise | at least 50 dB | 50.8 dB after 64,000 symbols of data mode with settling on (gear 3 alone about 43 dB), 41.2 to 43.3 dB over the windows after master steps | `make test-ec_data_mode` |
-| mean sampling phase against the model's optimum, loop 1, 100,000 symbols | within 2/128 UI over 500,000 symbols | master -6.6/128 UI, slave -5.1/128 UI, RMS jitter 1.2 and 0.4/128 UI | `make test-link_cold_start`, and `make link-targets` for the 500,000-symbol run |
-| phase steps in data mode, 100,000 symbols | | master 5 net, slave -639 against -640 from the crystals | `make test-link_cold_start` |
+| echo return loss enhancement, canceller unit on the DFE error with the loop 1 far end and reference noise | at least 50 dB | 50.8 dB after 64,000 symbols of data mode with settling on, 41.2 to 43.3 dB over the windows after master steps | `make test-ec_data_mode` |
+| mean sampling phase against the model's optimum, loop 1, 500,000 symbols, crystals 100 ppm apart | within 2/128 UI, RMS jitter at most 1/128 UI | master -5.34/128 UI (jitter 1.26), slave -4.91/128 UI (jitter 0.30) | `make model-link`, as above; `make link-targets` for the RTL run |
+| Mueller and Mueller drift, same run with tracking on M&M (not gated) | | mean phase +29.2 and +27.9/128 UI, RMS jitter 1.11 and 6.19/128 UI | `make model-link MODEL_LINK_ARGS="... +cfg=CFG_SEQ.TRACK_MM_Z=1"` |
+| phase steps in data mode, 100,000 symbols | | master 6 net, slave -640 against -640 from the crystals | `make test-link_cold_start` |
 | RTL against the bit-exact model, one end against a model far end | symbol for symbol | see `doc/verification/replay.rst` | `make test-replay_slave test-replay_master` |
-| synthesized netlist against the bit-exact model, slave end | equal at every port | equal at every cycle from cold start through data mode (symbol 149,971) and 3,096 received beats, on the netlist with the step taps | `make gate-replay` |
+| synthesized netlist against the bit-exact model, slave end | equal at every port | equal at every cycle from cold start through data mode (symbol 149,971) and 3,096 received beats, on the netlist before this round's changes to the canceller, equalizer, gain control and sequencer | `make gate-replay` |
 | whole block synthesis, slow corner | 96 MHz | 185,741 cells; the layout estimate meets the clock with 0.06 ns to spare now that the canceller lanes' product is split by a register (worst slack -2.55 ns by ideal clocks before repair, on the canceller's adder tree) | `make synth` |
-| unit layouts, slow and fast corners | no negative slack, no DRC | every unit met (see `doc/physical.rst`); the canceller with its step taps met with 1.137 ns of setup slack at the slow corner | `make pnr UNIT=...` |
+| unit layouts, slow and fast corners | no negative slack, no DRC | every unit met before this round (see `doc/physical.rst`); the canceller and the equalizer were not laid out again | `make pnr UNIT=...` |
 | register file line and branch coverage, register tests alone | 90% | 100% of 241 lines and 53 branches | `make coverage-report` after the `regs_*` tests |
-| link harness throughput, two ends, on a loaded machine | | 14,000 to 22,000 cycles a second with coverage, 37,000 to 43,000 without (see `doc/verification/link.rst`) | `make link-speed` |
-| CI run on this 8-core machine, fresh clone | half an hour | 2,520 s for `make ci` before the converged start of the link cases, not timed since on the loaded machine (see `doc/verification/ci.rst`) | `.ci/run` |
+| line and branch coverage, every unit, 57 passing tests | 90% | 93.8% or more a unit, 99.4% and 99.1% in all; 79 of 119 cover point bins | `make coverage-report` |
+| model link throughput, both ends | | 142,000 to 221,000 cycles a second, a cold start in about a minute | `make model-link` |
+| CI run on this 8-core machine, fresh clone | half an hour | 1,975 s for `make ci` with other work on the machine (99 checks pass, 8 failing checks are known issues) | `.ci/run` |
 
 The schedule and timing of the CI run are in `doc/verification/ci.rst`. The layout, equivalence and gate-level figures are in `doc/physical.rst`, the proofs and coverage in `doc/verification/formal.rst`, the register tests in `doc/verification/registers.rst`, the mutant table in `doc/verification/mutants.rst`, and the loop model and the double-precision bounds in `doc/verification/channel.rst`.
 
@@ -71,6 +76,8 @@ It runs lint, elaboration, every unit and link test, the formal proofs, the cove
 | `make link-targets` | the 500,000-symbol tracking run and its Mueller and Mueller twin, outside CI |
 | `make link-speed` | cycles a second of the link harness with and without coverage |
 | `make link-extended` | the link with PAM-8, PAM-16 and PAM-32, straight and on a crossed pair, outside CI |
+| `make model-link` | both ends as bit-exact models through the loop model, about a minute a cold start, with register overrides, crystals, loop, rate and constellation as plusargs (see `doc/verification/replay.rst`) |
+| `make dfe-channel` | the bit-exact equalizer alone on the receiver model's sampled loop 1 against the MMSE solution at the same phase |
 | `make link-loops` | cold start and data on reference loops 2 to 4, each at its own rate with its beta table, outside CI (about an hour) |
 | `make coverage` | line and branch coverage of the passing tests, by unit, against 90%, and the bins of the test plan's cover points |
 | `make mutants` | the one-line fault table of `dv/mutants/`, each fault on a copy of the RTL against its catching test |
