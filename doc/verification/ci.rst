@@ -63,24 +63,14 @@ We use the operating system's copy of the process instead of the simulator's sav
 Wall time
 ---------
 
-We could not time a whole ``make ci`` on this machine, because other work kept its load between 25 and 42 on 8 cores while we measured, so every figure below is pessimistic.
-Under that load a check got 5 to 15% of a core, builds took ten times their processor time, and checks with wall-clock limits failed that pass on a quieter machine (the ``stream_rx`` and ``stream_tx`` proofs at 900 s, ``seq_cover_slave`` at 1,800 s, and ``tlm_ted_bounds`` and ``tlm_tloop`` at 300 s).
-The summary therefore gives each check's processor seconds beside its wall time, and we judge the schedule by the link harness's simulated clock cycles, which do not depend on the load.
-The last run that finished gave 2,520 s for ``make ci`` before these changes.
+``.ci/run`` on a fresh clone of the design with these changes took 1,975 s for ``make ci``, with other work on the machine (load 8 to 15 on 8 cores), against the 1,800 s it aims at.
+Its checks ran 6.3 at once on average and used 12,214 processor seconds in all.
+The longest chain is the link harness build, then ``link_cold_start`` (1,435 s from its start, 2,845 processor seconds with its forked cases) and the cases forked from it, of which the rate change ends last (1,351 s from the fork).
+The last run before these changes gave 2,520 s.
 
-The run before these changes was stopped after 1,366 s, with these findings:
-
-* The link harness build took 1,357 s. Its compile ran one file at a time, because the simulator leaves its job count to the calling make's job server and the slots were taken.
-* During the build 13 link tests held 7 of the 8 slots while they waited on its lock, so only lint, elaboration, ``ram_2p`` and the proofs ran, 2.8 checks at once on average.
-* In that schedule the 14 link tests run 7 at a time, and every unit test, the coverage report and all 30 mutants (4 at a time) wait behind them.
-* A link test got 142 processor seconds in 1,006 s and simulated about 23,000 clock cycles of both ends a processor second.
-
-A run of the new schedule on a fresh clone, with the load between 13 and 25, had not ended when these notes were written. After 1,680 s it showed the following:
-
-* The link harness build took 767 s and 416 processor seconds with 8 compile jobs, against 1,357 s for the build of the old run.
-* The cold start reached data mode at 153,000 symbols about 1,000 s after the build and forked its ten cases. The crystal offset and crossed pair tests ran beside it.
-* The longest proof (``seq_cover_slave``) passed in 1,023 s, and every unit test that had ended passed.
-* 1.8 checks ran at once on average, because 3 slots waited on the link harness build's lock for its whole length and the other harness builds held 4 more.
+On a more loaded machine (25 to 42 on 8 cores) a check gets 5 to 15% of a core, builds take ten times their processor time, and checks with wall-clock limits fail that pass on a quieter machine (the ``stream_rx`` and ``stream_tx`` proofs at 900 s, ``seq_cover_slave`` at 1,800 s, and ``tlm_ted_bounds`` and ``tlm_tloop`` at 300 s).
+The summary therefore gives each check's processor seconds beside its wall time.
+Before these changes the link harness build compiled one file at a time (1,357 s), because the simulator leaves its job count to the calling make's job server and the slots were taken, and 13 link tests held 7 of the 8 slots while they waited on its lock.
 
 The link tests simulate these clock cycles of both ends, from the tests' own lengths and the activation of about 153,000 symbols.
 
