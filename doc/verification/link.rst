@@ -390,7 +390,7 @@ A test that never reaches data mode runs to its 300,000-symbol budget, so the re
 Loss budget of the slicer SNR
 -----------------------------
 
-The model link (Replay of one end against the model, section Model link) reproduces ``link_cold_start`` to the last printed digit, so we took the loss budget on it, on loop 1 at 4 MBd with seed 1 and the test's crystals.
+The model link (Replay of one end against the model, section Model link) reproduced ``link_cold_start`` to the last printed digit when the budget was taken, so we took the loss budget on it, on loop 1 at 4 MBd with seed 1 and the test's crystals.
 Each row removes one cause, through a register setting, the crystals or the model link's ideal canceller (``+ideal_canceller=1``, where the equalizer takes the canceller's input less its exact echo part while the canceller runs on as before), and gives what the monitor's SNR gained over the 100,000-symbol window.
 The model's figure is 33.93 dB, and the design reads 30.12 dB at the master and 32.51 dB at the slave, so the master loses 3.81 dB and the slave 1.42 dB.
 

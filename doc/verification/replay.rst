@@ -195,4 +195,7 @@ With seed 1 and the link testbench's settings, the model link and the fast link 
      - 8,610
      - 0
 
+After the link testbench started its corner cases from a copy of the cold start's process (Continuous integration notes), the two no longer run the same clock count: on the design of that round the model link gave 32.76 and 33.09 dB and 43.9 and 50.2 dB over 12,194,436 cycles, and ``link_cold_start`` in ``.ci/run`` gave 32.74 and 33.07 dB and 44.2 and 49.7 dB over 12,193,716.
+The difference was not traced, so the model link's figures are taken as close to the RTL's, not equal.
+
 The model link ran at 142,000 to 221,000 clock cycles a second (both ends together), 57 to 89 s for the run, where the fast link harness ran at 33,000 and took 378 s, on the same loaded machine.
