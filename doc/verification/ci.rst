@@ -63,7 +63,7 @@ We use the operating system's copy of the process instead of the simulator's sav
 Wall time
 ---------
 
-``.ci/run`` on a fresh clone of the design with these changes took 1,975 s for ``make ci``, with other work on the machine (load 8 to 15 on 8 cores), against the 1,800 s it aims at.
+``.ci/run`` on a fresh clone of the design with these changes took 1,975 s for ``make ci`` (2,006 s in a second run), with other work on the machine (load 8 to 15 on 8 cores), against the 1,800 s it aims at.
 Its checks ran 6.3 at once on average and used 12,214 processor seconds in all.
 The longest chain is the link harness build, then ``link_cold_start`` (1,435 s from its start, 2,845 processor seconds with its forked cases) and the cases forked from it, of which the rate change ends last (1,351 s from the fork).
 The last run before these changes gave 2,520 s.
