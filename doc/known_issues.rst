@@ -16,7 +16,6 @@ Failing checks
 * ``test-link_agc_step_master`` fails on the 3 dB drop of the far-end level. The monitor releases g from the burst freeze, and the master follows the 3 dB rise (PGA code 5 to 1, g 2.25 to 1.60 within about 1,500 symbols), but after the drop most PAM-4 decisions are wrong while the FBF still cancels the postcursors at the old scale, so the released g moves the wrong way and the master retrains with the burst cause (6) at about 179,000 symbols.
 * ``test-link_agc_step_slave`` fails in the same way at the slave.
 * ``test-ec_data_mode`` fails on all seven of its windows after a master step. With settling on, the canceller reaches 50.8 dB on the DFE error of loop 1 at the reference noise, but every master step restarts the settling, and the 4,096 symbols after each step at gear 3 give 41.2 to 43.3 dB.
-* ``mutant-m31`` survives (``gdf_agc_norm.sv``, reset value of ``s1_valid_r``). The one spurious sample it makes after a reset carries a zero magnitude into a power average that is zero after reset, so it is equivalent from every reset, but no proof has closed. The equivalence holds only in states reachable from a reset, while the equivalence tool's partitions give unmatched registers arbitrary start values, so every register of the unit has to sit in one partition started from zero, and that proof (about 1,100 flops) did not finish within 45 minutes. No test can kill it, because the ports never differ.
 * ``coverage`` fails on the test plan's cover points alone. Every unit is at 93.8% or more of its lines and branches (99.4% and 99.1% in all over 57 passing tests), but 40 of 119 bins stay unreached: 30 of the 32 bins of constellation by rate with 6 of the 8 rate bins and 3 of the 4 constellation bins (CI enters data mode in PAM-4 at 4 and 3 MBd only), and the realign bin ``down`` (``o_realign_dir`` low), which no passing test reaches.
 
 Missed targets

@@ -7,7 +7,7 @@ A unit is drawn once, when it first appears in ``dv/mutants/units.txt``, so late
 
 ``make mutants`` applies each row to its own copy of the RTL and runs its test on it (``MUTANT_IDS="m29 m30"`` runs chosen rows).
 A row passes when its test fails on the copy.
-A survivor passes only when ``dv/mutants/waivers.tsv`` gives its reason and ``dv/mutants/prove.sh`` proves it equivalent with eqy, from ``dv/mutants/equiv/<id>.eqy``.
+A survivor passes only when ``dv/mutants/waivers.tsv`` gives its reason and ``dv/mutants/prove.sh`` proves it equivalent, with eqy from ``dv/mutants/equiv/<id>.eqy`` or with a SymbiYosys miter from ``dv/mutants/equiv/<id>.sby``.
 A build error, a time-out, a baseline that fails, a failed proof or a line that is gone fail the row, because nothing was decided.
 
 Register file rows
@@ -60,10 +60,26 @@ At the ports of the FFE and FBF parts they are not, so ``dfe_parts_reset`` runs 
      - ``dfe_parts_reset``
      - killed: a saturation pulse in the first cycle after reset
 
+Survivor of the gain control
+----------------------------
+
+Row m31 (``gdf_agc_norm.sv`` 50) resets ``s1_valid_r`` high, so one spurious sample enters the power pipeline after every reset.
+Its magnitude is the zero of reset, and the power average it reaches is zero after reset as well, so the average rounds back to zero and the ports never differ.
+No test can kill it, and eqy cannot prove it, because its partitions start unmatched registers at arbitrary values while the equivalence holds only in states reachable from a reset.
+
+We prove it with a miter instead (``dv/mutants/equiv/m31_miter.sv``).
+The unit and a copy with the row applied share their inputs, and the solver holds reset in the first cycle and leaves it free afterwards, so every later reset is covered as well.
+The outputs must be equal in every cycle.
+A counter of cycles since reset, saturating at 7, lets the miter also assert that every register of the two copies is equal from the fourth cycle after reset, when the spurious valid has left the pipeline.
+That state equality is the inductive invariant, because the power average could otherwise differ for long stretches with equal outputs.
+k-induction at depth 6 with bitwuzla closes it in about 3 minutes on the loaded machine (106 processor seconds).
+A copy with ``s1_latch_r`` reset high instead gives a counterexample at step 5, so the miter does see a real difference.
+
 Results
 -------
 
 ``make mutants`` with two rows at a time, after ``dfe_parts_reset`` was added, passed all 30 rows in about an hour on the shared machine.
 29 rows were killed by their tests.
 m08 survived ``tlm_ted`` and is waived, and its eqy proof passed in the same run.
+m31 was added later and survives ``tlm_agc``. It is the second waiver, and ``make mutant-m31`` passes on its miter proof.
 Every catching test passed on the unchanged RTL first.
