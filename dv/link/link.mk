@@ -87,7 +87,7 @@ endef
 # cold start of its own, which ends with the case.
 LINK_CONVERGED := link_reset_hard_master link_reset_hard_slave link_reset_soft_master link_reset_soft_slave
 LINK_CONVERGED += link_rx_backpressure link_rate_change link_impulse_burst link_pam4
-LINK_CONVERGED += link_agc_step_master link_agc_step_slave
+LINK_CONVERGED += link_agc_step_master link_agc_step_slave link_margin
 LINK_BRANCHES  ?=
 LINK_COMMA     := ,
 LINK_SPACE     := $(subst ,, )

@@ -1063,7 +1063,7 @@ int finish(LinkTest& test, std::chrono::steady_clock::time_point start, const st
 const char* const kConvergedCases[] = {
     "link_reset_hard_master", "link_reset_hard_slave", "link_reset_soft_master", "link_reset_soft_slave",
     "link_rx_backpressure",   "link_rate_change",      "link_impulse_burst",     "link_pam4",
-    "link_agc_step_master",   "link_agc_step_slave",
+    "link_agc_step_master",   "link_agc_step_slave",    "link_margin",
 };
 
 struct Branch {
