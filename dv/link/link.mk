@@ -32,7 +32,10 @@ LINK_ARGS_link_crossed_pam32 = +loop=$(LINK_SHORT_LOOP)
 # The harness headers sit beside its sources, the front end model in dv/tlm, and the register map
 # comes from the software header.
 LINK_INCLUDES = -I$(CURDIR)/dv/link -I$(CURDIR)/dv/tlm -I$(CURDIR)/sw
-LINK_FLAGS    = -CFLAGS "-std=c++17 -O2 $(LINK_INCLUDES)" --build-jobs $(LINK_BUILD_JOBS)
+# The model's start-up code is left at the compiler's default -O0, because at -O2 its largest file took 70
+# processor seconds of the build against 4 and it runs once.
+LINK_FLAGS    = -CFLAGS "-std=c++17 $(LINK_INCLUDES)" -MAKEFLAGS "OPT_FAST=-O2 OPT_GLOBAL=-O2"
+LINK_FLAGS   += --build-jobs $(LINK_BUILD_JOBS)
 
 # Every link test waits for this build, so make ci gives it as many compile jobs as it has slots. The
 # simulator leaves the job count to a calling make's job server and would then compile one file at a
