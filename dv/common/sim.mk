@@ -9,6 +9,15 @@ TEST_SEED    ?= 1
 TEST_TIMEOUT ?= 300
 BUILD_JOBS   ?= 2
 
+# COMPILER CACHE
+# Harness builds share their testbench, model and runtime files, and a mutant's copy of the RTL differs from
+# the original in one line, so the compiles go through ccache where it is installed. The cache lives in the
+# build folder, so a fresh clone starts with an empty one.
+ifneq ($(shell command -v ccache 2> /dev/null),)
+export OBJCACHE   := ccache
+export CCACHE_DIR ?= $(abspath $(BUILD))/ccache
+endif
+
 # Verilator is the default simulator because it measures line and branch coverage.
 TEST_FLAGS := --binary --assert --timing --coverage-line --coverage-user
 TEST_FLAGS += --x-assign unique --x-initial unique -O2 --build-jobs $(BUILD_JOBS)
