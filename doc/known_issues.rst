@@ -52,7 +52,7 @@ Missed targets
 
 * Data constellations past PAM-4 (model link on this design, ``+const=N``). PAM-8 on loop 1 holds data mode over 100,000 symbols with no retrain, but the master's margin flag falls 17 times and 2,000 beats arrive marked suspect. PAM-16 on loop5 holds data mode at 41.23 and 41.52 dB against the model's 44.65 dB, with echo return loss enhancement 40.9 and 40.2 dB and 155 suspect beats at the slave. PAM-32 on loop5 reaches data mode at 142,266 symbols and the slave retrains on its margin at 149,033. The RTL tests of ``make link-extended`` were not run on this design.
 * The CI run took 1,975 and 2,006 s for ``make ci`` in two runs on this 8-core machine against the half hour it aims at, with other work on the machine (``.ci/run``). The longest chain is the link build followed by the cold start and the cases forked from it (Continuous integration notes).
-* Whole block synthesis (``make synth``): 185,741 cells, and the synthesis tool's layout estimate meets the 10.42 ns clock with only 0.06 ns to spare. By ideal clocks before repair the worst slack is -2.55 ns, on the first stage of the canceller's adder tree, followed by the equalizer's feedback filter and the front end near -2.27 ns.
+* Whole block synthesis (``make synth``): 188,182 cells, and the synthesis tool's layout estimate meets the 10.42 ns clock with only 0.04 ns to spare. By ideal clocks before repair the worst slack is -2.92 ns, on the first stage of the canceller's adder tree, followed by the front end near -2.28 ns.
 
 Design weaknesses
 -----------------
@@ -81,6 +81,5 @@ Not built or not run
 --------------------
 
 * No layout of the whole block, no equivalence check of the whole block, no LVS and no full sign-off DRC (see the physical design notes). The monitor's layout was taken with one snapshot macro, and it now has two. The canceller and the equalizer were not laid out again after this round's changes.
-* The netlist replay (``make gate-replay``) ran on the netlist before this round's changes to the canceller, the equalizer, the gain control and the sequencer.
 * The 27 bins of constellation by rate at rate steps 2 to 7 and the PAM-8 to PAM-32 bins at 3 MBd have no CI test, because each needs a cold start of its own, about 0.17 N minutes for N clocks a symbol.
 * ``make link-extended``, ``make link-targets`` and ``make link-loop3``, ``link-loop4`` were not run on the RTL of this design.

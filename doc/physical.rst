@@ -48,7 +48,7 @@ The unit results below were judged when only setup at the slow corner and hold a
 Whole-block synthesis
 ---------------------
 
-``make synth`` gave the following for ``gdf_top``.
+``make synth`` gave the following for ``gdf_top`` at commit 6a31068.
 
 .. list-table::
    :header-rows: 1
@@ -56,22 +56,26 @@ Whole-block synthesis
    * - figure
      - value
    * - cells
-     - 143,562
+     - 188,182
    * - registers
-     - 21,712
-   * - area, SRAM macro included
-     - 2,323,999 um2
+     - 29,730
+   * - area, both SRAM macros included
+     - 3,202,988 um2
    * - slack by the synthesis estimate of the layout
      - +0.04 ns
    * - worst slack with ideal clocks, before any repair
-     - -2.591 ns
+     - -2.920 ns
+   * - total negative slack with ideal clocks
+     - -3,992 ns
 
-The estimate counts wires, the clock tree and port buffers, and its latest path runs from ``u_ec.g_lane[6].u_lane.level_r[1]`` to ``u_ec.g_lane[6].u_lane.o_product[29]``, the coefficient-times-level product of one echo canceller lane.
+The estimate counts wires, the clock tree and port buffers, and its latest path runs from ``u_ec.lane_slot_r[0]`` to ``u_ec.g_lane[8].u_lane.ring_r[19][20]``, the slot select into one lane's step-tap ring.
 The ideal-clock slack has wires by fan-out alone and no repair.
-Its worst path runs from ``u_ec.g_lane[6].u_lane.o_product[1]`` to ``u_ec.u_sum.part_r[1][30]``, a partial sum of the lane products in the echo canceller's adder tree.
-Both paths lie inside ``gdf_ec``, whose layout closes with 1.008 ns to spare at the slow corner.
+Its worst path runs from ``u_ec.g_lane[11].u_lane.o_product[1]`` to ``u_ec.u_sum.part_r[2][30]``, the first stage of the canceller's adder tree over the lane products, and the next group, near -2.28 ns, runs from ``u_rxfe.s3_exponent_r[0]`` to ``u_rxfe.s4_line_r`` in the front end.
+Synthesis counts 31% of the gates in the twelve canceller lanes and 15% in the canceller's history array.
+It also reports 3,114 register bits as constants (``u_agc.atten_g_r[0]`` among them, which is six times a sum and so always even).
+The estimate leaves only 0.04 ns, so the canceller's lane and adder tree paths are the first to watch when ``gdf_ec`` is laid out again.
 
-The synthesis of this tree also warned that an unknown value could reach ``o_sym_level`` of ``gdf_tx``, from a Gray decode that read past the end of its word for width codes above 5.
+The synthesis at commit c639326 warned that an unknown value could reach ``o_sym_level`` of ``gdf_tx``, from a Gray decode that read past the end of its word for width codes above 5.
 The Gray map now decodes every index bit from the word alone and maps those codes as 2-PAM, and ``make synth-unit UNIT=gdf_tx`` gives no such warning since (2,275 cells, met by the layout estimate with 0.20 ns to spare).
 
 Unit layouts
@@ -300,7 +304,7 @@ A read of the ID register starts in the first cycle after each hard reset ends, 
 From the first clock edge on, the testbench checks at every cycle that ``o_pready``, ``o_tx_tready``, ``o_rx_tvalid``, ``o_phase_req``, ``o_irq``, ``o_link_up``, ``o_pga_code``, ``o_afe_rate`` and ``o_tx_loop_timed`` are known.
 While the hard reset is on, it also checks that the first four are low, as the Resets section of the interface specification requires.
 Every ID read must complete within eight cycles, without an error and with 0x47440100.
-All 1,830 checked cycles passed on the netlist at commit c639326, with every control output known from the first clock edge of reset.
+All 1,830 checked cycles passed on the netlist at commit c639326, with every control output known from the first clock edge of reset, and again on the netlist at commit 6a31068.
 With reset never asserted the same testbench fails on every cycle, which shows that it sees unknown outputs.
 
 Gate-level replay
@@ -335,6 +339,14 @@ Before this, the netlist's random start showed the loop-timed flag high and a PG
      - 19
      - 26,377,997
      - 1,382 s at a load of 20 to 29, and about 3.5 minutes to build the harness and the loop model
+     - pass
+   * - commit 6a31068, 188,182 cells
+     - 142,979
+     - 146,106
+     - 3,065
+     - 18
+     - 25,174,223
+     - 988 s at a load of 15 to 24, and about 2 minutes to build the harness
      - pass
 
 The slave reaches data mode on its first training, with phase 2 from about symbol 70,000, 3A from about 110,000 and 3B from about 130,000.
