@@ -14,7 +14,7 @@ Schedule
 Make starts the goals in the order given as slots come free, and a goal waits only for its own prerequisites.
 Note that make starts a goal whose prerequisite was still running only after it has started every goal that did not wait, so the order below is kept by locks rather than by prerequisites where it matters.
 
-* The cold start link test and the three link tests with a cold start of their own (the two crystal offset tests and the crossed pair) come first, with the two proofs that take longest (``seq_pair`` and ``seq_cover_slave``). The first of the link tests builds the link harness, and the other three wait on its lock.
+* The cold start link test and the three link tests with a cold start of their own (the two crystal offset tests and the crossed pair) come first, then the three longest replay tests (``replay_retrain``, ``replay_slave`` and ``replay_master``) and the two proofs that take longest (``seq_pair`` and ``seq_cover_slave``). The first of the link tests builds the link harness, and the other three wait on its lock. The replay tests used to start only after most unit tests, and ``replay_retrain`` (573 s) then ended the run.
 * The cold start's run forks the link cases that start from data mode (see below). Each of those cases waits for the cold start's run and then only reads its own result.
 * The echo canceller, equalizer, register and replay harnesses are built once each as prerequisites of their tests, so that none of their tests holds a slot while another builds.
 * Each mutant is a goal of its own that waits only for its catching test, so the mutants run beside the link tests instead of after every other check. A mutant runs its catching test alone, on its own copy of the RTL.
@@ -23,15 +23,21 @@ Note that make starts a goal whose prerequisite was still running only after it 
 The link harness build uses as many compile jobs as make has slots (``LINK_BUILD_JOBS``), because every link test waits for it.
 The simulator leaves its compile jobs to a calling make's job server when there is one, and then compiled one file at a time while the other slots were taken, so the link harness is built without the caller's ``MAKEFLAGS``.
 The other builds keep two jobs each (``BUILD_JOBS``).
+The link harness's start-up code is compiled without optimization, because it runs once and its largest file took 70 processor seconds at ``-O2`` against 4 at ``-O0``. The code that runs every cycle stays at ``-O2``.
+
+Every harness build passes its compiles through ccache where it is installed (``.ci/run`` installs it), with the cache in ``build/ccache``.
+Most of a unit harness build is the testbench, the bit-exact model and the simulator's runtime, which are the same for every build of a run, and a mutant's copy of the RTL differs in one line.
+A second build of the agc harness from a copy of the RTL took 8 processor seconds against 55 for the first.
+The cache starts empty in a fresh clone, so a result never comes from an earlier run.
 Verilator's threads do not pay for the link harness (see the throughput section of the link notes), so every simulation runs on one thread.
 
 Converged start
 ---------------
 
-Ten of the fourteen link tests begin where both ends first reach data mode from cold start on reference loop 1, with the same crystals, seed and register settings.
-Their state at that cycle is the same for all ten, so the run of ``link_cold_start`` forks one process a case at that cycle, and each case then runs from the state of both ends, the loop model and the harness that its own cold start would have reached.
-The activation (about 153,000 symbols, 7.3 million clock cycles of both ends) is thus simulated once instead of eleven times.
-The cases are the four reset tests, receive backpressure, rate change, impulse burst, PAM-4 and the two AGC steps.
+Eleven of the fifteen link tests begin where both ends first reach data mode from cold start on reference loop 1, with the same crystals, seed and register settings.
+Their state at that cycle is the same for all eleven, so the run of ``link_cold_start`` forks one process a case at that cycle, and each case then runs from the state of both ends, the loop model and the harness that its own cold start would have reached.
+The activation (about 153,000 symbols, 7.3 million clock cycles of both ends) is thus simulated once instead of twelve times.
+The cases are the four reset tests, receive backpressure, rate change, impulse burst, PAM-4, the two AGC steps and the margin retrain.
 The cold start, the crystal offset tests and the crossed pair run from reset as before, because their set-up differs or, for the cold start, because its activation is under test.
 
 * A forked case first checks that ``o_link_up`` is high at both ends, and it keeps every check of its cold start, so its check count and verdict are those of the test run alone.
@@ -63,16 +69,54 @@ We use the operating system's copy of the process instead of the simulator's sav
 Wall time
 ---------
 
-``.ci/run`` on a fresh clone of the design with these changes took 1,975 s for ``make ci`` (2,006 s in a second run), with other work on the machine (load 8 to 15 on 8 cores), against the 1,800 s it aims at.
-Its checks ran 6.3 at once on average and used 12,214 processor seconds in all.
-The longest chain is the link harness build, then ``link_cold_start`` (1,435 s from its start, 2,845 processor seconds with its forked cases) and the cases forked from it, of which the rate change ends last (1,351 s from the fork).
-The last run before these changes gave 2,520 s.
+The target is 1,800 s for ``make ci`` on an 8-core machine.
+The last complete run, on a fresh clone before the margin fork, the compiler cache, the unoptimized start-up code and the earlier replay tests, took 1,975 s (2,006 s in a second run) with other work on the machine (load 8 to 15 on 8 cores).
+Its checks ran 6.3 at once on average and used 12,781 processor seconds in all: 5,320 in the link tests, 3,134 in the mutants, 1,967 in the other unit tests with their builds, 1,202 in the replay tests and 1,151 in the proofs.
+The longest chain was the link harness build, then ``link_cold_start`` (1,373 s from its start, 2,933 processor seconds with its forked cases) and the cases forked from it, of which the rate change ended last (1,284 s from the fork).
+The run ended with ``replay_retrain``, which started only 1,428 s in and ran 573 s, and with the coverage report after it.
+The run before the converged start gave 2,520 s.
+
+A run of ``.ci/run`` on a fresh clone with this round's changes did not finish.
+The machine carried a load of 31 to 40, and the kernel shares the processors out by session first, so the whole run got about one session's share: its cold start simulation used 9% of a core while a cold start in another session used 72%.
+After 34 minutes the cold start had reached symbol 5,000 and ``seq_cover_slave`` had run into its 1,800 s limit, so we stopped it.
+This round therefore has no measured wall time, and the known issues keep the miss.
+
+We measured the changes one at a time instead, in processor seconds.
+
+.. list-table::
+   :header-rows: 1
+
+   * - change
+     - before
+     - after
+   * - margin retrain forked from the converged start
+     - 615 processor seconds and 904 s from reset, of which the activation is about 7.3 million of its cycles
+     - the activation is shared with the other forked cases (not measured alone)
+   * - link harness start-up code at ``-O0``
+     - 344 processor seconds to build
+     - 302 at a load of 34
+   * - compiler cache, agc harness built again from a copy of the RTL
+     - 55 processor seconds
+     - 8
+   * - compiler cache, mutant m01 (``tlm_tx``)
+     - 94 processor seconds
+     - 50
+   * - compiler cache, mutant m15 (``ec_bounds``)
+     - 134 processor seconds
+     - 69
+   * - replay tests started with the link tests
+     - ``replay_retrain`` ended the run at 2,001 s
+     - ends within the link tests' span
+
+If the other mutants gain as much as m01 and m15, the mutants drop by about 1,500 processor seconds, and the run by about 1,900 in all, to about 11,000 processor seconds with the miter proof of m31 (116) added.
+On 8 cores that is at least 1,380 s, and the longest chain (the link harness build, the activation and the rate change) took 1,373 s in the last complete run, so a run on a machine with no more load than then should meet the target.
+This is an estimate and not a measurement.
 
 On a more loaded machine (25 to 42 on 8 cores) a check gets 5 to 15% of a core, builds take ten times their processor time, and checks with wall-clock limits fail that pass on a quieter machine (the ``stream_rx`` and ``stream_tx`` proofs at 900 s, ``seq_cover_slave`` at 1,800 s, and ``tlm_ted_bounds`` and ``tlm_tloop`` at 300 s).
 The summary therefore gives each check's processor seconds beside its wall time.
 Before these changes the link harness build compiled one file at a time (1,357 s), because the simulator leaves its job count to the calling make's job server and the slots were taken, and 13 link tests held 7 of the 8 slots while they waited on its lock.
 
-The link tests simulate these clock cycles of both ends, from the tests' own lengths and the activation of about 153,000 symbols.
+The link tests simulated these clock cycles of both ends before the margin test was added, from the tests' own lengths and the activation of about 153,000 symbols.
 
 .. list-table::
    :header-rows: 1
@@ -111,7 +155,7 @@ The link tests simulate these clock cycles of both ends, from the tests' own len
      - 177
      - 104
 
-The changes save the following.
+The changes of the round before saved the following.
 
 .. list-table::
    :header-rows: 1
@@ -132,13 +176,15 @@ The changes save the following.
 On 8 free cores the run cannot take less than its longest chain, which is the link harness build followed by about 22 million cycles (the activation and the master's soft reset).
 At the 37,000 to 90,000 cycles a second of a quiet machine that chain is 250 to 600 s after the build, and at the 23,000 of the loaded one it is about 960 s.
 The link tests need about 4,500 processor seconds in all at the loaded rate, against 7,700 before.
-The largest file of the harness build, the simulator's start-up code, took 70 processor seconds at ``-O2`` and 4 at ``-O0``, so compiling that code without optimization would shorten the build further. We have not done so.
+The largest file of the harness build, the simulator's start-up code, took 70 processor seconds at ``-O2`` and 4 at ``-O0``, so that code is now compiled without optimization.
 
 Weaknesses
 ----------
 
-* The forked cases run as one make job, so during the link tests the machine carries up to ten more simulations than make counts. The total work is lower, but the other checks then get a smaller share of the cores.
+* The forked cases run as one make job, so during the link tests the machine carries up to eleven more simulations than make counts. The total work is lower, but the other checks then get a smaller share of the cores.
 * The longest chain is the link harness build, the activation and the master's soft reset, which fails and runs to its 300,000-symbol budget. Only a faster harness or a passing soft reset shortens it.
 * Tests and proofs have wall-clock limits, so a loaded machine fails checks that would pass. Their cycle watchdogs and proof depths bound them already.
 * The other harnesses that are built inside a make (echo canceller, equalizer, registers and replay) still leave their compile jobs to the job server.
 * The run's processor time counts only processes that were waited for, so a check ended by its time limit shows less than it used.
+* Without ccache the builds run uncached. The results are the same, but the mutants then cost about 1,500 processor seconds more.
+* On a shared machine the run gets one session's share of the processors, whatever its number of jobs, so its wall time there says little about the target.

@@ -72,7 +72,7 @@ The unit and a copy with the row applied share their inputs, and the solver hold
 The outputs must be equal in every cycle.
 A counter of cycles since reset, saturating at 7, lets the miter also assert that every register of the two copies is equal from the fourth cycle after reset, when the spurious valid has left the pipeline.
 That state equality is the inductive invariant, because the power average could otherwise differ for long stretches with equal outputs.
-k-induction at depth 6 with bitwuzla closes it in about 3 minutes on the loaded machine (106 processor seconds).
+k-induction at depth 6 with bitwuzla closes it in 3 to 5 minutes on the loaded machine (106 to 116 processor seconds).
 A copy with ``s1_latch_r`` reset high instead gives a counterexample at step 5, so the miter does see a real difference.
 
 Results

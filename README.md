@@ -58,7 +58,7 @@ These failures and every missed target are listed in `doc/known_issues.rst`, and
 | register file line and branch coverage, register tests alone | 90% | 100% of 241 lines and 53 branches | `make coverage-report` after the `regs_*` tests |
 | line and branch coverage, every unit, 57 passing tests | 90% | 93.8% or more a unit, 99.4% and 99.1% in all; 79 of 119 cover point bins | `make coverage-report` |
 | model link throughput, both ends | | 142,000 to 221,000 cycles a second, a cold start in about a minute | `make model-link` |
-| CI run on this 8-core machine, fresh clone | half an hour | 1,975 and 2,006 s for `make ci` in two runs with other work on the machine (99 checks pass, 8 failing checks are known issues) | `.ci/run` |
+| CI run on this 8-core machine, fresh clone | half an hour | 1,975 and 2,006 s for `make ci` before this round's scheduling and build changes (99 checks pass, 8 failing checks are known issues); a run with them did not finish at a load of 31 to 40, and the changes are estimated to save about 1,900 of 12,781 processor seconds | `.ci/run` |
 
 The schedule and timing of the CI run are in `doc/verification/ci.rst`. The layout, equivalence and gate-level figures are in `doc/physical.rst`, the proofs and coverage in `doc/verification/formal.rst`, the register tests in `doc/verification/registers.rst`, the mutant table in `doc/verification/mutants.rst`, and the loop model and the double-precision bounds in `doc/verification/channel.rst`.
 
