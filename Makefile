@@ -101,7 +101,7 @@ ci:
 	@sh dv/common/summary.sh $(CHECKS) $(CI_CHECKS)
 
 # Commands that make ci runs besides the system's own, for .ci/run to check
-CI_COMMANDS += verilator verilator_coverage slang sby yosys yosys-abc yices-smt2 eqy
+CI_COMMANDS += verilator verilator_coverage slang sby yosys yosys-abc yices-smt2 eqy bitwuzla
 
 ci-commands:
 	@echo $(CI_COMMANDS)
