@@ -65,7 +65,7 @@ Survivor of the gain control
 
 Row m31 (``gdf_agc_norm.sv`` 50) resets ``s1_valid_r`` high, so one spurious sample enters the power pipeline after every reset.
 Its magnitude is the zero of reset, and the power average it reaches is zero after reset as well, so the average rounds back to zero and the ports never differ.
-No test can kill it, and eqy cannot prove it, because its partitions start unmatched registers at arbitrary values while the equivalence holds only in states reachable from a reset.
+No test can kill it, and eqy did not prove it. Its partitions start unmatched registers at arbitrary values, while the equivalence holds only in states reachable from a reset, and one partition with every register of the unit (about 1,100 flops) did not finish in 45 minutes.
 
 We prove it with a miter instead (``dv/mutants/equiv/m31_miter.sv``).
 The unit and a copy with the row applied share their inputs, and the solver holds reset in the first cycle and leaves it free afterwards, so every later reset is covered as well.
