@@ -162,6 +162,7 @@ An override names a register or a field of ``sw/gdf_regs.h`` with its value, for
 Each is written after the role, before the link leaves phase 1.
 ``+beta=VALUE`` writes every entry of the beta table at both ends.
 ``+level_step=master`` (or ``slave``) raises the far-end signal at that end by 3 dB for the first half of the window and sets it back for the second, as the AGC step tests do.
+``+crossed=1`` negates the far-end path at both ends, as the crossed-pair link tests do.
 
 Two switches exist in the model link alone and are never set in a bit-exact run.
 ``+echo_scale`` scales the hybrid's echo at both ends.

@@ -68,6 +68,7 @@ struct Options {
   bool ideal_canceller[2] = {false, false};  // model only: the equalizer takes the input less its exact echo
   uint64_t trace = 0;
   int level_step = -1;  // end whose far-end level steps 3 dB up and back in the window, as agc_step
+  bool crossed = false;  // far-end path negated at both ends, as the crossed-pair link tests
   std::vector<Override> overrides[2];  // master, slave
 };
 
@@ -370,7 +371,8 @@ double Link::received(int index, double t, double& echo) {
   End& far = *ends[1 - index];
   echo = own.afe.dac.convolve(pulse(own.afe.rate(), true), t, 1.0);
   if (options.echo_scale != 1.0) echo *= options.echo_scale;
-  return far.afe.dac.convolve(pulse(far.afe.rate(), false), t, own.far_gain * far_gain[index]) + echo +
+  double sign = options.crossed ? -1.0 : 1.0;
+  return far.afe.dac.convolve(pulse(far.afe.rate(), false), t, sign * own.far_gain * far_gain[index]) + echo +
          own.afe.noise();
 }
 
@@ -981,6 +983,7 @@ bool parse(int argc, char** argv, Options& options) {
     if (plusarg(argv[i], "far_gain_master", value)) options.far_gain[0] = std::stod(value);
     if (plusarg(argv[i], "far_gain_slave", value)) options.far_gain[1] = std::stod(value);
     if (plusarg(argv[i], "trace", value)) options.trace = std::stoull(value);
+    if (plusarg(argv[i], "crossed", value)) options.crossed = value != "0";
     if (plusarg(argv[i], "level_step", value)) options.level_step = value == "master" ? 0 : value == "slave" ? 1 : -1;
     if (plusarg(argv[i], "ideal_canceller", value)) {
       options.ideal_canceller[0] = value == "1" || value == "master";
