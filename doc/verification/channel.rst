@@ -422,7 +422,7 @@ The equalizer detector's S-curve is c[-1] of the MMSE solution at each phase.
 Results
 ~~~~~~~
 
-The link tests compare their slicer SNR with the row of the loop and noise they run, ``snr_dB`` at the tracking optimum or ``feasible_snr_dB`` at the MMSE-optimal phase, whichever the block tracks.
+The link tests compare their slicer SNR with ``feasible_snr_dB``, the SNR at the MMSE-optimal phase in the row of the loop, rate and noise they run, and their sampling phase with that phase.
 With background noise only:
 
 .. list-table::

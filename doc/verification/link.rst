@@ -126,7 +126,7 @@ The window is the test's data traffic after 10,000 symbols of data mode, and an 
      - symbols from the end of reset to the first rise of ``o_link_up`` at that end
      - at most 300,000 symbols
    * - slicer SNR
-     - mean of the ``MSE.SNR`` readings, one every 1,000 symbols of the window, against ``snr_dB`` of the receiver model for the same loop and noise
+     - mean of the ``MSE.SNR`` readings, one every 1,000 symbols of the window, against ``feasible_snr_dB`` of the receiver model for the same loop, rate and noise, its SNR at the MMSE-optimal phase
      - within 0.5 dB of the model
    * - echo return loss enhancement
      - echo power at the canceller input over the power of the echo left after the canceller's estimate
@@ -147,9 +147,10 @@ The echo part is rounded to an ADC word on its own, so the echo left also holds 
 The sampling phase comes from the harness's own strobe instants.
 The receiver model gives its optimum as t_s, the instant of the newest matched filter sample after the start of the DAC hold of the symbol's tap h[0], which the far transmitter sends on its DAC strobes of phase 0 counted from its datapath reset.
 For every receive sample the harness takes the instant of the selected ADC strobe (the one at which the front end model gives an output) minus the analog start of the far end's last phase-0 strobe, in the far end's UI.
-Its fraction of a UI, minus the fraction of the model's optimum (``opt_frac_steps``), is the phase error, wrapped to half a UI either side.
+Its fraction of a UI, minus the fraction of the model's MMSE-optimal phase (``feasible_frac_steps``), is the phase error, wrapped to half a UI either side.
 Whole UIs are left out, because they only say which symbol the equalizer takes as its cursor.
 The model gives the SNR and the optimum of each loop at that loop's own rate alone, so a run at any other rate (the rate change test) prints neither.
+Where the model's tracking optimum, the MMSE minimum downhill from the M&M lock, is not its MMSE-optimal phase (loops 2 to 4 under NEXT), the run prints its distance and SNR beside the figures, and neither is gated.
 
 The Mueller and Mueller drift is the phase figure of a run with ``CFG_SEQ.TRACK_MM_Z`` set (``+mm_z=1``), which keeps tracking on M&M on z.
 It is printed beside the targets, with the change of the mean phase from the first to the last tenth of the window, and it is not gated.
@@ -222,15 +223,15 @@ One run takes about 30 million cycles of both ends, which took 8 minutes on the 
 Reference loops at their own rates
 ----------------------------------
 
-``make link-loops`` runs the cold start test on loops 2 to 4, each at the rate step that the loop model gives it, on the fast harness and outside CI.
-``make link-loop2``, ``link-loop3`` and ``link-loop4`` run one loop.
-Each run is gated as ``link_cold_start``: data mode within 300,000 symbols, and over 100,000 symbols of data the slicer SNR within 0.5 dB of the receiver model's figure for that loop and rate and the echo return loss enhancement at least 50 dB at both ends.
-The sampling phase and jitter are printed against the model's optimum for the loop, with the crystals at +20 and -30 ppm, and they are not gated there.
+``make link-loops`` runs the cold start test on the four reference loops, each at the rate step that the loop model gives it, on the fast harness and outside CI.
+``make link-loop1`` to ``link-loop4`` run one loop, and loop 1 repeats ``link_cold_start`` on the fast harness so that one target gives all four.
+Each run is gated as ``link_cold_start``: data mode within 300,000 symbols, and over 100,000 symbols of data the slicer SNR within 0.5 dB of the receiver model's figure at its MMSE-optimal phase for that loop and rate and the echo return loss enhancement at least 50 dB at both ends.
+The sampling phase and jitter are printed against the model's MMSE-optimal phase for the loop, with the crystals at +20 and -30 ppm, and they are not gated there.
 
 A run at a loop's own rate starts as software would start a link at that rate:
 
 1. After reset and the ID read, each end gets its role, the data constellation and the rate step in ``CFG_COMMON``, which go to the shadow.
-2. All 16 ``CFG_BETA`` entries are written from ``sw/beta_table_rateN.txt`` and read back, because the reset values are measured at 4 MBd.
+2. All 16 ``CFG_BETA`` entries are written from ``sw/beta_table_rateN.txt`` and read back, because the reset values are measured at 4 MBd. Loop 1 keeps the reset values.
 3. ``CTRL.APPLY`` copies the shadow to the active set, and the block starts again from the quiet state.
 4. The front end model follows ``o_afe_rate`` once the block is silent, and loads the responses and noise filters of that rate.
 
@@ -245,6 +246,9 @@ A symbol at 0.5 MBd takes eight times the clocks of one at 4 MBd.
    * - target
      - loop, rate
      - run time on the loaded machine
+   * - ``make link-loop1``
+     - 0.5 mm, 750 m, 4 MBd (24 clocks a symbol)
+     - not timed, 12.6 million cycles of both ends as ``link_cold_start``
    * - ``make link-loop2``
      - 0.4 mm, 1,500 m, 2 MBd (48 clocks a symbol)
      - 9 minutes (540 s at 53,000 cycles a second)

@@ -184,15 +184,18 @@ link-targets: link-fast-build link-model
 	done; exit $$status
 
 # REFERENCE LOOPS AT THEIR OWN RATES
-# Outside CI, on the fast harness: the cold start test on loops 2 to 4, each at the rate step the
-# loop model gives it, with the beta table generated for that rate written before the start.
-# The watchdog allows the cold start budget, the settling and the window at that rate.
-LINK_LOOPS          := loop2 loop3 loop4
+# Outside CI, on the fast harness: the cold start test on the four reference loops, each at the rate
+# step the loop model gives it, with the beta table generated for that rate written before the start.
+# Loop 1 runs at 4 MBd on the reset table. The watchdog allows the cold start budget, the settling
+# and the window at that rate.
+LINK_LOOPS          := loop1 loop2 loop3 loop4
+LINK_LOOP_RATE_loop1 = 0
 LINK_LOOP_RATE_loop2 = 3
 LINK_LOOP_RATE_loop3 = 5
 LINK_LOOP_RATE_loop4 = 7
 LINK_LOOP_SYMBOLS  ?= 450000
 LINK_CLOCKS         = 24 32 40 48 64 96 128 192
+link_beta           = $(if $(filter-out 0,$(1)),+beta=$(CURDIR)/sw/beta_table_rate$(1).txt)
 
 define link_loop
 .PHONY: link-$(1)
@@ -201,7 +204,7 @@ link-$(1): link-fast-build link-model
 	@status=0; clocks=$$$$(echo $(LINK_CLOCKS) | cut -d' ' -f$$$$(( $(LINK_LOOP_RATE_$(1)) + 1 ))); \
 	  sh dv/common/run_test.sh link_$(1) $(TEST_BUILD)/link_$(1) $(LINK_TARGET_TIMEOUT) $(LINK_FAST_DIR)/obj/sim \
 	  +verilator+rand+reset+2 +verilator+seed+$(LINK_SEED) +max_cycles=$$$$(( $(LINK_LOOP_SYMBOLS) * clocks )) \
-	  +test=link_cold_start +loop=$(1) +rate=$(LINK_LOOP_RATE_$(1)) +beta=$(CURDIR)/sw/beta_table_rate$(LINK_LOOP_RATE_$(1)).txt \
+	  +test=link_cold_start +loop=$(1) +rate=$(LINK_LOOP_RATE_$(1)) $(call link_beta,$(LINK_LOOP_RATE_$(1))) \
 	  +seed=$(LINK_SEED) +channel=$(LINK_MODEL) +model=$(LINK_MODEL) $(LINK_ARGS) || status=1; \
 	  grep '^result: ' $(TEST_BUILD)/link_$(1)/sim.log; exit $$$$status
 endef

@@ -485,7 +485,7 @@ class LinkTest {
   // fails the test; the phase figures are gated by the tracking run alone.
   void report(bool gate) {
     reported = true;
-    double model = model_value("snr_dB");
+    double model = model_value("feasible_snr_dB");
     report_model_optimum();
     for (int i = 0; i < 2; ++i) {
       const End& end = *bench.ends[i];
@@ -501,8 +501,8 @@ class LinkTest {
       std::printf("result: %s echo return loss enhancement %.1f dB over %llu symbols, requirement at least %.0f dB\n",
                   name(i).c_str(), m.erle_db(), static_cast<unsigned long long>(symbols), kErleDb);
       if (m.phase_samples > 0)
-        std::printf("result: %s sampling phase %+.2f/128 UI from the model's optimum, RMS jitter %.2f/128 UI over %llu "
-                    "symbols, requirement within %.0f/128 and at most %.0f/128 over 500,000 symbols\n",
+        std::printf("result: %s sampling phase %+.2f/128 UI from the model's MMSE-optimal phase, RMS jitter %.2f/128 UI "
+                    "over %llu symbols, requirement within %.0f/128 and at most %.0f/128 over 500,000 symbols\n",
                     name(i).c_str(), m.phase_mean(), m.phase_rms_jitter(),
                     static_cast<unsigned long long>(m.phase_samples), kPhaseMeanSteps, kPhaseJitterSteps);
       else
@@ -526,17 +526,17 @@ class LinkTest {
     }
   }
 
-  // The block tracks the model's tracking optimum, the MMSE minimum downhill from the M&M lock, and
-  // is gated on its SNR. Where the MMSE-optimal phase of the whole sweep lies elsewhere, it is printed.
+  // The targets refer to the model's MMSE-optimal phase, the least MMSE over the whole sweep. Where the
+  // model's tracking optimum, downhill from the M&M lock, lies elsewhere, it is printed beside it.
   void report_model_optimum() const {
-    if (model_value("snr_dB") <= 0.0) return;
+    if (model_value("feasible_snr_dB") <= 0.0) return;
     double tracking = model_signed("opt_phase");
     double best = model_signed("feasible_phase");
     if (std::isnan(tracking) || std::isnan(best) || tracking == best) return;
-    std::printf("result: model's MMSE-optimal phase %+.0f/128 UI from its tracking optimum, slicer SNR %.2f dB there "
+    std::printf("result: model's tracking optimum %+.0f/128 UI from its MMSE-optimal phase, slicer SNR %.2f dB there "
                 "against %.2f dB, fraction of a UI %.2f/128 against %.2f/128 (printed, not gated)\n",
-                best - tracking, model_value("feasible_snr_dB"), model_value("snr_dB"),
-                model_value("feasible_frac_steps"), model_value("opt_frac_steps"));
+                tracking - best, model_value("snr_dB"), model_value("feasible_snr_dB"), model_value("opt_frac_steps"),
+                model_value("feasible_frac_steps"));
   }
 
   // A column of the receiver model's row for this loop, rate and noise, or -1 if there is none.
@@ -993,7 +993,7 @@ bool link_track(LinkTest& test) {
     if (test.options.mm_z) continue;
     test.checks.expect(std::fabs(m.phase_mean()) <= kPhaseMeanSteps,
                        test.name(i) + ": mean sampling phase " + fixed(m.phase_mean(), 2) +
-                           "/128 UI within 2/128 UI of the model's optimum");
+                           "/128 UI within 2/128 UI of the model's MMSE-optimal phase");
     test.checks.expect(m.phase_rms_jitter() <= kPhaseJitterSteps,
                        test.name(i) + ": RMS jitter " + fixed(m.phase_rms_jitter(), 2) + "/128 UI, at most 1/128 UI");
   }
@@ -1241,7 +1241,7 @@ int main(int argc, char** argv) {
     std::printf("FAIL: beta table %s unreadable or incomplete\n", options.beta_file.c_str());
     return 2;
   }
-  double optimum = test.model_value("opt_frac_steps");
+  double optimum = test.model_value("feasible_frac_steps");
   if (optimum >= 0.0) test.bench.optimum_fraction = optimum / kStepsPerUi;
   std::printf("test %s, %s at rate step %d (%d clocks a symbol), seed %llu, crystals %+.1f and %+.1f ppm, noise %s, "
               "data constellation code %u%s\n",
