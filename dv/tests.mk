@@ -35,6 +35,10 @@ TESTS += link_pam4
 TESTS += link_agc_step_master
 TESTS += link_agc_step_slave
 TESTS += link_margin
+TESTS += link_rate2_pam8
+TESTS += link_rate3_pam16
+TESTS += link_rate4_pam4
+TESTS += link_rate5_pam4
 include dv/link/link.mk
 
 TESTS += ec_rates

@@ -402,6 +402,7 @@ Cover point results
 Measured by ``make coverage-report`` with ``COVERAGE_EXTRA`` naming twelve tests that pass on the design with the step taps and the receive-alone handover (``tlm_tloop``, ``tlm_seq``, ``tlm_seq_ready``, ``tlm_stream``, ``tlm_mon``, ``ec_bounds``, ``ec_random``, ``ec_realign``, ``replay_slave``, ``replay_master``, ``replay_reset`` and ``link_rate_change``), not over the whole suite.
 78 of the 119 bins were hit, and no bin waits.
 ``link_margin`` and ``link_pam8`` ran too but failed, so they were left out.
+The cover runs of the other rates (below) came after this measurement, and ``make coverage-report`` was not run again with them.
 
 .. list-table::
    :header-rows: 1
@@ -441,43 +442,68 @@ The step directions at the canceller come from ``ec_random`` and ``ec_bounds``, 
 
 Constellation by rate.
 A bin counts only when the link entered data mode in that constellation at that rate, because the covergroup samples the active configuration at ``o_data_up_evt``.
-Every link test of CI enters data mode in PAM-4 at 4 MBd, and ``link_rate_change`` enters it in PAM-4 at 3 MBd after its apply, so CI reaches two of the 32 bins.
-``make link-extended`` runs PAM-8, PAM-16 and PAM-32 at 4 MBd, straight and on a crossed pair, outside CI, and ``make coverage-report COVERAGE_EXTRA="$(LINK_EXTENDED)"`` merges the ones that passed.
-``link_pam8`` reached data mode in PAM-8 at symbol 155,738 on this design, but the master's margin flag was low in data mode and the link retrained on the burst cause about 20,000 symbols later, so the test fails and its bin is not merged.
-The other 27 bins have no test.
-The link build writes loop model files for rate steps 0 and 1 only, the harness starts every test at 4 MBd, and each bin needs a cold start of its own at its rate.
-The receiver model also leaves the reference loops too little SNR for PAM-16 and PAM-32, which therefore need the short loop.
+Every other link test of CI enters data mode in PAM-4 at 4 MBd, and ``link_rate_change`` enters it in PAM-4 at 3 MBd after its apply.
+The cover runs (``link_rate2_pam8`` to ``link_rate7_pam16``, see the link testbench notes) each start cold on loop 1 at one of the rate steps 2 to 7 and enter data mode in one constellation.
+CI runs the four at rate steps 2 to 5, which reach four rate bins, the PAM-8 and PAM-16 bins and four more bins of constellation by rate.
+``make link-extended`` runs the two at rate steps 6 and 7 and the constellation tests at 4 MBd, and ``make coverage-report COVERAGE_EXTRA="$(LINK_EXTENDED)"`` merges the ones that passed.
+
+We chose loop 1 because at these rates it leaves the receiver 35 to 44 dB of slicer SNR in the model link, enough for PAM-16.
+Loop 5 overloads the slave's ADC below 3 MBd (PGA code 0 and a slicer SNR near 20 dB at 0.5 MBd in the model link).
+The test timers divide every activation timer by the same number, so the specification's rules between them still hold, and a third of the reset values brings the cold start down to about 51,000 to 55,000 symbols.
+The runs were chosen on the model link (``make model-link`` with ``+loop=loop1``, the run's ``+rate``, ``+const`` and the timers as ``+cfg`` overrides).
+A quarter of the reset values timed out in the master's phase 2 at rate step 4, PAM-8 at rate step 5 on a third of them left 621 of 4,000 beats marked suspect at the master, and at rate step 6 even half of them timed out in the master's phase 2 (slicer SNR 16.5 dB at 40,000 symbols).
+PAM-32 at rate step 4 reached data mode but marked 3,412 of 4,000 beats suspect at the master.
 
 .. list-table::
    :header-rows: 1
 
-   * - bins
-     - test
+   * - cover run
+     - timers
      - where
-     - cost of the run
-   * - 4 MBd, PAM-4
-     - every link test
+     - data mode in the model link, symbols
+     - cycles of both ends
+   * - ``link_rate2_pam8``
+     - a third
      - CI
-     - the cold start of any link test, about 5 minutes
-   * - 3 MBd, PAM-4
-     - ``link_rate_change``
+     - 50,939
+     - 4.5 million
+   * - ``link_rate3_pam16``
+     - a third
      - CI
-     - 12.2 minutes (17.3 million cycles of both ends)
-   * - 4 MBd, PAM-8
-     - ``link_pam8``
+     - 55,139
+     - 5.8 million
+   * - ``link_rate4_pam4``
+     - a third
+     - CI
+     - 51,590
+     - 7.2 million
+   * - ``link_rate5_pam4``
+     - a third
+     - CI
+     - 55,394
+     - 11.6 million
+   * - ``link_rate6_pam8``
+     - reset values
      - ``make link-extended``
-     - 5.5 minutes to data mode and the retrain that ended it (10.4 million cycles of both ends)
-   * - 4 MBd, PAM-16 and PAM-32
-     - ``link_pam16``, ``link_pam32``
+     - 143,012
+     - 37.9 million
+   * - ``link_rate7_pam16``
+     - half
      - ``make link-extended``
-     - not run in this round
-   * - rate step r from 1 to 7, other constellations
-     - none
-     - none
-     - a cold start of about 153,000 symbols of N clocks at both ends, about 0.17 N minutes at 30,000 cycles a second, from 5 minutes at 3 MBd to 33 minutes at 0.5 MBd, plus the data window
+     - 73,433
+     - 30.1 million
 
-The 24 bins of rate steps 2 to 7 alone would add about six and a half hours of cold starts, far beyond the half hour that CI aims at.
-They are listed in the known issues, and none of them is excluded.
+In the model link every run held data mode over its window with no retrain and no beat marked suspect.
+The four CI runs add 29 million cycles of both ends, about 1,300 processor seconds at the loaded machine's 23,000 cycles a second.
+They start from reset and wait only for the harness build, and the longest of them is about half of the longest chain of CI (the cold start and the master's soft reset, 22 million cycles), so they run in the slots that the chain leaves free.
+Each of the two runs of ``make link-extended`` would alone outlast that chain.
+
+These bins stay unreached in CI:
+
+* PAM-32 at every rate (8 bins and the PAM-32 bin). No run holds PAM-32 data: ``link_pam32`` on loop 5 at 4 MBd retrains, and so did the model link at rate step 4 on loop 1 (above).
+* The rate bins 6 and 7 and their crossed bins, which ``make link-extended`` reaches.
+* 12 more bins of PAM-4, PAM-8 and PAM-16 at rate steps 0 to 5 where another constellation was run, each of which needs a cold start of its own.
+* The realign bin ``down`` (``o_realign_dir`` low). It needs the master's acknowledged phase to move a whole UI earlier than at its last realign, and no passing test moves it that far.
 
 Line and branch results
 ~~~~~~~~~~~~~~~~~~~~~~~

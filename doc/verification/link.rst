@@ -149,7 +149,7 @@ The receiver model gives its optimum as t_s, the instant of the newest matched f
 For every receive sample the harness takes the instant of the selected ADC strobe (the one at which the front end model gives an output) minus the analog start of the far end's last phase-0 strobe, in the far end's UI.
 Its fraction of a UI, minus the fraction of the model's MMSE-optimal phase (``feasible_frac_steps``), is the phase error, wrapped to half a UI either side.
 Whole UIs are left out, because they only say which symbol the equalizer takes as its cursor.
-The model gives the SNR and the optimum of each loop at that loop's own rate alone, so a run at any other rate (the rate change test) prints neither.
+The model gives the SNR and the optimum of each loop at that loop's own rate alone, so a run at any other rate (the rate change test and the cover runs) prints neither.
 Where the model's tracking optimum, the MMSE minimum downhill from the M&M lock, is not its MMSE-optimal phase (loops 2 to 4 under NEXT), the run prints its distance and SNR beside the figures, and neither is gated.
 
 The Mueller and Mueller drift is the phase figure of a run with ``CFG_SEQ.TRACK_MM_Z`` set (``+mm_z=1``), which keeps tracking on M&M on z.
@@ -203,6 +203,8 @@ Every test starts with an ID read whose access phase falls in the first cycle af
      - in data mode the slave's ``CFG_MON1.MARGIN_MSE`` is set to half its slicer MSE, so its margin flag drops, the slave leaves data mode no earlier than ``CFG_MARGIN_TIME`` symbols later with ``STATUS.CAUSE`` 5 (margin) and ``IRQ_STATUS.RETRAIN`` set, the threshold is restored, the master leaves data mode, and both return to data mode within 300,000 symbols with data passing in a second session
    * - link_ppm_plus, link_ppm_minus
      - as link_cold_start with the crystals at +50 and -50 ppm, and the other way round
+   * - link_rate2_pam8, link_rate3_pam16, link_rate4_pam4, link_rate5_pam4, link_rate6_pam8, link_rate7_pam16
+     - a cold start on loop 1 at that rate step and in that constellation, both ends in data mode within 300,000 symbols, and after 2,000 symbols of data, 4,000 symbols each way in order with no retrain and one session. The runs at rate steps 2 to 5 use the test timers at a third (``+timers=3``), rate step 7 at half, and rate step 6 the reset timers. Rate steps 3, 5 and 7 write their generated beta tables, and the others the reset table. The figures are printed and not gated
 
 Target runs
 -----------
@@ -313,7 +315,8 @@ In the second activation the slave's frequency estimate runs to its limit, as on
 Running
 -------
 
-``make test-link_cold_start`` builds the harness and the model files under ``build/test/link`` and runs one test, and ``make test`` runs every link test but the PAM-8, PAM-16 and PAM-32 tests, straight and crossed, which ``make link-extended`` runs outside CI because each is a cold start of its own.
+``make test-link_cold_start`` builds the harness and the model files under ``build/test/link`` and runs one test, and ``make test`` runs every link test but the PAM-8, PAM-16 and PAM-32 tests, straight and crossed, and the cover runs at rate steps 6 and 7, which ``make link-extended`` runs outside CI because each is a long cold start of its own.
+The loop model files cover every rate step, which the cover runs need, and take about 40 processor seconds more than the two rate steps they held before.
 Ten of the tests start from the state in which both ends first reach data mode from cold start, which the run of ``link_cold_start`` hands to each of them by forking a process at that cycle (see the CI notes).
 A test of those ten run alone forks from a cold start of its own.
 ``SIM`` picks the simulator as for every test (see ``tools/``).
@@ -337,6 +340,8 @@ The binary takes these plusargs besides the simulator's own.
      - beta table to write before the start, in the generator's format. A run at a rate other than 4 MBd fails without one
    * - ``+los_level=N``
      - ``CFG_LOS.LEVEL`` at both ends before the start, for diagnosis
+   * - ``+timers=N``
+     - test timers: every activation timer, the gear schedule, the handover times, the settling time, the dither interval and the frequency window written as their reset values over N before the start, so the specification's rules between them still hold
    * - ``+seed=N``
      - seed of every random source
    * - ``+ppm_master=X``, ``+ppm_slave=X``

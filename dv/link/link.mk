@@ -10,6 +10,7 @@ LINK_TESTS += link_rate_change link_crossed_pair link_impulse_burst link_ppm_plu
 LINK_TESTS += link_crossed_pam8 link_crossed_pam16 link_crossed_pam32
 LINK_TESTS += link_pam4 link_pam8 link_pam16 link_pam32 link_agc_step_master link_agc_step_slave
 LINK_TESTS += link_margin
+LINK_TESTS += link_rate2_pam8 link_rate3_pam16 link_rate4_pam4 link_rate5_pam4 link_rate6_pam8 link_rate7_pam16
 
 LINK_DIR      = $(TEST_BUILD)/link
 LINK_MODEL    = $(LINK_DIR)/model
@@ -28,6 +29,21 @@ LINK_ARGS_link_pam16         = +loop=$(LINK_SHORT_LOOP)
 LINK_ARGS_link_crossed_pam16 = +loop=$(LINK_SHORT_LOOP)
 LINK_ARGS_link_pam32         = +loop=$(LINK_SHORT_LOOP)
 LINK_ARGS_link_crossed_pam32 = +loop=$(LINK_SHORT_LOOP)
+
+# COVER RUNS AT THE OTHER RATES
+# One cold start at each rate step from 2 to 7 on loop 1, each in one data constellation, so that every
+# rate step and the data constellations that hold data enter data mode at the top level. CI runs rate
+# steps 2 to 5 on the activation timers divided by 3, and make link-extended the two slowest. At rate
+# step 6 the master does not open its eye within a shortened phase 2, so it keeps the reset timers.
+# Rate steps 3, 5 and 7 write their generated beta tables, and the others the reset table. The
+# figures are printed and not gated.
+LINK_COVER_ARGS = +loop=loop1 +traffic=4000
+LINK_ARGS_link_rate2_pam8  = $(LINK_COVER_ARGS) +timers=3 +rate=2 +beta=$(CURDIR)/sw/beta_table.txt
+LINK_ARGS_link_rate3_pam16 = $(LINK_COVER_ARGS) +timers=3 +rate=3 +beta=$(CURDIR)/sw/beta_table_rate3.txt
+LINK_ARGS_link_rate4_pam4  = $(LINK_COVER_ARGS) +timers=3 +rate=4 +beta=$(CURDIR)/sw/beta_table.txt
+LINK_ARGS_link_rate5_pam4  = $(LINK_COVER_ARGS) +timers=3 +rate=5 +beta=$(CURDIR)/sw/beta_table_rate5.txt
+LINK_ARGS_link_rate6_pam8  = $(LINK_COVER_ARGS) +rate=6 +beta=$(CURDIR)/sw/beta_table.txt +max_cycles=26000000
+LINK_ARGS_link_rate7_pam16 = $(LINK_COVER_ARGS) +timers=2 +rate=7 +beta=$(CURDIR)/sw/beta_table_rate7.txt
 
 # The harness headers sit beside its sources, the front end model in dv/tlm, and the register map
 # comes from the software header.
@@ -56,15 +72,16 @@ link-build:
 	  MAKEFLAGS= sh dv/common/timed.sh $(abspath $(CHECKS))/build-link.time $(SIM_HARNESS_BUILD_$(SIM))' || { \
 	  echo "link harness: build failed, see $(LINK_DIR)/build.log"; tail -n 20 $(LINK_DIR)/build.log; exit 1; }
 
-# Loop, noise and receiver models, rate steps 0 and 1 (4 and 3 MBd)
+# Loop, noise and receiver models at every rate step, which the cover runs need. The marker names
+# the rate steps, so that a folder made for fewer is made again.
 link-model:
 	@mkdir -p $(LINK_MODEL)
 	@flock $(LINK_DIR)/model.lock sh -c '\
-	  test -f $(LINK_MODEL)/complete || { \
-	  $(LINK_PYTHON) dv/model/channel.py --out $(LINK_MODEL) --rates 0,1 && \
+	  test -f $(LINK_MODEL)/complete-rates-0-7 || { \
+	  $(LINK_PYTHON) dv/model/channel.py --out $(LINK_MODEL) --rates 0-7 && \
 	  $(LINK_PYTHON) dv/model/noise.py --out $(LINK_MODEL) && \
 	  $(LINK_PYTHON) dv/model/receiver.py --out $(LINK_MODEL) --skip-beta && \
-	  touch $(LINK_MODEL)/complete; }' > $(LINK_DIR)/model.log 2>&1 || { \
+	  touch $(LINK_MODEL)/complete-rates-0-7; }' > $(LINK_DIR)/model.log 2>&1 || { \
 	  echo "link harness: loop model failed, see $(LINK_DIR)/model.log"; tail -n 20 $(LINK_DIR)/model.log; exit 1; }
 
 LINK_RUN = $(LINK_DIR)/obj/sim +verilator+rand+reset+2 +verilator+seed+$(LINK_SEED) +max_cycles=$(LINK_CYCLES) \
@@ -219,8 +236,10 @@ link-loops:
 
 # EXTENDED LINK TESTS
 # Outside CI, because each is a cold start of its own: every data constellation, straight and
-# on a crossed pair.
+# on a crossed pair, and the cover runs at rate steps 6 and 7, each of which simulates more cycles
+# than the longest chain of CI.
 LINK_EXTENDED := link_pam8 link_pam16 link_pam32 link_crossed_pam8 link_crossed_pam16 link_crossed_pam32
+LINK_EXTENDED += link_rate6_pam8 link_rate7_pam16
 
 .PHONY: link-extended
 link-extended:

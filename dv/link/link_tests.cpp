@@ -37,6 +37,7 @@ constexpr uint64_t kTrackSymbols = 500000;       // requirement: window of the p
 constexpr uint64_t kPollSymbols = 1000;
 constexpr uint64_t kStallSymbols = 1000;  // no receive beat in data mode for this long fails
 constexpr uint64_t kSettleSymbols = 10000;  // data mode before the steady-state measurements
+constexpr uint64_t kCoverSettleSymbols = 2000;  // data mode before the window of a cover run
 
 // OPTIONS
 struct Options {
@@ -47,6 +48,7 @@ struct Options {
   int rate = -1;           // rate step of the run, the loop's own in the receiver model unless given
   std::string beta_file;  // beta table written at the start, as generated for the run's rate
   int64_t los_level = -1;  // CFG_LOS.LEVEL at both ends for diagnosis, the reset value if negative
+  uint32_t timer_divisor = 1;  // test timers: activation timers at their reset values over this
   uint64_t seed = 1;
   double ppm_master = 20.0;
   double ppm_slave = -30.0;
@@ -83,6 +85,7 @@ Options parse(int argc, char** argv) {
     if (plusarg(argv[i], "rate", value)) options.rate = std::stoi(value);
     if (plusarg(argv[i], "beta", value)) options.beta_file = value;
     if (plusarg(argv[i], "los_level", value)) options.los_level = std::stoll(value, nullptr, 0);
+    if (plusarg(argv[i], "timers", value)) options.timer_divisor = static_cast<uint32_t>(std::stoul(value));
     if (plusarg(argv[i], "seed", value)) options.seed = std::stoull(value);
     if (plusarg(argv[i], "ppm_master", value)) {
       options.ppm_master = std::stod(value);
@@ -348,6 +351,7 @@ class LinkTest {
     uint32_t back = bench.read(index, regs::kMaster.addr);
     checks.expect(back == word, name(index) + ": CFG_COMMON reads back 0x" + hex(back));
     write_beta_table(index);
+    if (options.timer_divisor > 1) write_test_timers(index);
     if (options.los_level >= 0) {
       uint32_t los = bench.read(index, GDF_CFG_LOS_OFFSET) & ~GDF_CFG_LOS_LEVEL_MASK;
       bench.write(index, GDF_CFG_LOS_OFFSET, los | (static_cast<uint32_t>(options.los_level) & GDF_CFG_LOS_LEVEL_MASK));
@@ -357,6 +361,43 @@ class LinkTest {
       bench.write(index, regs::kCtrlAddr, regs::kApply);
     if (options.mm_z)
       bench.write(index, GDF_CFG_SEQ_OFFSET, bench.read(index, GDF_CFG_SEQ_OFFSET) | GDF_CFG_SEQ_TRACK_MM_Z_MASK);
+  }
+
+  // Every activation timer and the gear schedule are divided by the same number, so that their
+  // order and the spec's fitting rules still hold. The quiet time stays above the far end's
+  // loss-of-signal time of 1,000 symbols for divisors up to 4.
+  void write_test_timers(int index) {
+    const uint32_t divisor = options.timer_divisor;
+    const std::pair<uint32_t, uint32_t> timers[] = {
+        {GDF_CFG_QUIET_TIME_OFFSET, GDF_CFG_QUIET_TIME_RESET},
+        {GDF_CFG_P1_TIME_OFFSET, GDF_CFG_P1_TIME_RESET},
+        {GDF_CFG_P1_LIMIT_OFFSET, GDF_CFG_P1_LIMIT_RESET},
+        {GDF_CFG_P2_LIMIT_OFFSET, GDF_CFG_P2_LIMIT_RESET},
+        {GDF_CFG_P3A_TIME_OFFSET, GDF_CFG_P3A_TIME_RESET},
+        {GDF_CFG_P3B_LIMIT_OFFSET, GDF_CFG_P3B_LIMIT_RESET},
+        {GDF_CFG_AGC_TIME_OFFSET, GDF_CFG_AGC_TIME_RESET},
+        {GDF_CFG_GEAR_TIME1_OFFSET, GDF_CFG_GEAR_TIME1_RESET},
+        {GDF_CFG_GEAR_TIME2_OFFSET, GDF_CFG_GEAR_TIME2_RESET},
+        {GDF_CFG_GEAR_TIME3_OFFSET, GDF_CFG_GEAR_TIME3_RESET},
+        {GDF_CFG_HANDOVER_TIME_OFFSET, GDF_CFG_HANDOVER_TIME_RESET},
+        {GDF_CFG_HANDOVER_LIMIT_OFFSET, GDF_CFG_HANDOVER_LIMIT_RESET},
+        {GDF_CFG_SETTLE_TIME_OFFSET, GDF_CFG_SETTLE_TIME_RESET},
+    };
+    bool same = true;
+    for (const auto& timer : timers) {
+      bench.write(index, timer.first, timer.second / divisor);
+      same = same && bench.read(index, timer.first) == timer.second / divisor;
+    }
+    const regs::Field interval{GDF_CFG_DITHER_OFFSET, GDF_CFG_DITHER_INTERVAL_SHIFT, GDF_CFG_DITHER_INTERVAL_MASK};
+    const regs::Field window{GDF_CFG_FREQ_HOLD_OFFSET, GDF_CFG_FREQ_HOLD_WINDOW_SHIFT, GDF_CFG_FREQ_HOLD_WINDOW_MASK};
+    for (const regs::Field& field : {interval, window}) {
+      uint32_t word = bench.read(index, field.addr);
+      word = field.put(word, field.get(word) / divisor);
+      bench.write(index, field.addr, word);
+      same = same && bench.read(index, field.addr) == word;
+    }
+    checks.expect(same, name(index) + ": activation timers divided by " + std::to_string(divisor) +
+                            " written and read back");
   }
 
   // The beta table generated for the run's rate, written and read back entry by entry. The reset
@@ -795,8 +836,8 @@ bool link_rate_change(LinkTest& test) {
 }
 
 // Data in the test's constellation for the given number of symbols each way, with no retrain.
-bool data_window(LinkTest& test, uint64_t symbols) {
-  if (!test.traffic(kSettleSymbols)) return false;
+bool data_window(LinkTest& test, uint64_t symbols, uint64_t settle = kSettleSymbols) {
+  if (!test.traffic(settle)) return false;
   test.start_measure();
   if (!test.traffic(symbols)) return false;
   test.stop_measure();
@@ -809,6 +850,13 @@ bool data_window(LinkTest& test, uint64_t symbols) {
 }
 
 bool link_constellation(LinkTest& test) { return test.bring_up() && data_window(test, 50000); }
+
+// Cold start at one rate step and data constellation of the cover plan, then a short window of data.
+// The rate comes from +rate and must not be the 4 MBd default.
+bool link_rate_cover(LinkTest& test) {
+  test.checks.expect(test.rate != 0, "cover run at rate step " + std::to_string(test.rate) + ", not 4 MBd");
+  return test.bring_up() && data_window(test, test.options.traffic_symbols, kCoverSettleSymbols);
+}
 
 // Both ends see the far signal negated, which they must find before data mode.
 bool link_crossed_pair(LinkTest& test) {
@@ -1212,6 +1260,12 @@ int main(int argc, char** argv) {
       {"link_agc_step_master", link_agc_step_master},
       {"link_agc_step_slave", link_agc_step_slave},
       {"link_margin", link_margin},
+      {"link_rate2_pam8", link_rate_cover},
+      {"link_rate3_pam16", link_rate_cover},
+      {"link_rate4_pam4", link_rate_cover},
+      {"link_rate5_pam4", link_rate_cover},
+      {"link_rate6_pam8", link_rate_cover},
+      {"link_rate7_pam16", link_rate_cover},
       {"link_track", link_track},
       {"link_track_mm", link_track},
       {"link_speed", link_speed},
