@@ -17,7 +17,7 @@ Failing checks
 * ``test-link_agc_step_slave`` fails in the same way at the slave.
 * ``test-ec_data_mode`` fails on all seven of its windows after a master step. With settling on, the canceller reaches 50.8 dB on the DFE error of loop 1 at the reference noise, but every master step restarts the settling, and the 4,096 symbols after each step at gear 3 give 41.2 to 43.3 dB.
 * ``mutant-m31`` survives (``gdf_agc_norm.sv``, reset value of ``s1_valid_r``). The one spurious sample it makes after a reset carries a zero magnitude into a power average that is zero after reset, so it is equivalent from every reset, but no proof has closed. The equivalence holds only in states reachable from a reset, while the equivalence tool's partitions give unmatched registers arbitrary start values, so every register of the unit has to sit in one partition started from zero, and that proof (about 1,100 flops) did not finish within 45 minutes. No test can kill it, because the ports never differ.
-* ``coverage`` fails on the test plan's cover points alone. Every unit is at 93.8% or more of its lines and branches (99.4% and 99.1% in all over 57 passing tests), but 40 of 119 bins stay unreached: 30 of the 32 bins of constellation by rate with 6 of the 8 rate bins and 3 of the 4 constellation bins (CI enters data mode in PAM-4 at 4 and 3 MBd only), and the realign bin ``down`` (``o_realign_dir`` low), which no passing test reaches.
+* ``coverage`` fails on the test plan's cover points alone. Every unit is at 93.8% or more of its lines and branches (99.4% and 99.1% in all over 57 passing tests), but 40 of 119 bins stayed unreached before the cover runs at rate steps 2 to 5 joined CI. Those runs enter data mode in PAM-8, PAM-16, PAM-4 and PAM-4 at rate steps 2 to 5 in the model link, which would leave 30 bins unreached: 26 bins of constellation by rate (the 8 of PAM-32, which no run holds, the 6 of rate steps 6 and 7, which ``make link-extended`` reaches, and 12 more that need a cold start each), the rate bins 6 and 7, the PAM-32 bin and the realign bin ``down`` (``o_realign_dir`` low), which no passing test reaches. ``make coverage-report`` was not run with the cover runs.
 
 Missed targets
 --------------
@@ -51,7 +51,7 @@ Missed targets
        - 41.4 and 52.3 dB
        - -15.15 and -9.07/128 UI, RMS jitter 0.37 and 0.33/128 UI
 
-* Data constellations past PAM-4 (model link on this design, ``+const=N``). PAM-8 on loop 1 holds data mode over 100,000 symbols with no retrain, but the master's margin flag falls 17 times and 2,000 beats arrive marked suspect. PAM-16 on loop5 holds data mode at 41.23 and 41.52 dB against the model's 44.65 dB, with echo return loss enhancement 40.9 and 40.2 dB and 155 suspect beats at the slave. PAM-32 on loop5 reaches data mode at 142,266 symbols and the slave retrains on its margin at 149,033. The RTL tests of ``make link-extended`` were not run on this design.
+* Data constellations past PAM-4 (``make link-extended`` and the model link at the same settings, Link testbench, section Data constellations). Every constellation reaches data mode straight and crossed, but PAM-32 does not hold it on loop5 either way: straight, the slave retrains on its margin (cause 5) at 149,033 symbols, 6,800 symbols into data mode, and crossed, the master does so at 170,368 with 16,470 of 17,744 beats marked suspect. The block reaches about 41.2 dB on loop5 against the model's 44.65 dB and the PAM-32 threshold near 42 dB. PAM-16 on loop5 holds, at 41.10 and 41.41 dB (crossed 41.23 and 41.65 dB), with echo return loss enhancement near 40 dB and 155 suspect beats at the slave. ``test-link_pam8`` fails on the RTL (seed 1, loop1, data mode at 149,980 and 149,926 symbols): in the 10,000 symbols of data before its window only 1,219 beats from the slave arrive unmarked, because the master's margin flag falls at every dip after its own phase steps (its SNR is 1 to 3 dB above the PAM-8 threshold near 30 dB), and 10,676 beats are marked suspect in all. No beat is wrong, and the model link gives the same cycle count and figures.
 * The CI run took 1,975 and 2,006 s for ``make ci`` in two runs on this 8-core machine against the half hour it aims at, with other work on the machine (``.ci/run``). The longest chain is the link build followed by the cold start and the cases forked from it (Continuous integration notes).
 * Whole block synthesis (``make synth``): 185,741 cells, and the synthesis tool's layout estimate meets the 10.42 ns clock with only 0.06 ns to spare. By ideal clocks before repair the worst slack is -2.55 ns, on the first stage of the canceller's adder tree, followed by the equalizer's feedback filter and the front end near -2.27 ns.
 
@@ -77,11 +77,13 @@ Design weaknesses
 * A transmit opening whose marker the far end does not find opens no receive direction there, so its beats are lost until both ends retrain on their phase timers. The beats that one end sends after the far end's receive direction has closed are lost, and after the far end goes quiet the receiving end delivers beats decoded from the silent line without the suspect mark until its monitor sees the silence.
 * The check that two ready ends both switch (formal ``seq_pair``) is bounded to 48 cycles with a stand-in detector, and it assumes that no detector reports the ready word or the marker before phase 3B unless the far end sends it.
 * ``gdf_seq.sv`` is about 850 lines, past the size at which the house style splits a module.
+* Loop5 overloads the slave's ADC below 3 MBd. At 0.5 MBd the slave's PGA reaches code 0 and its slicer SNR stays near 20 dB in phase 1 (model link, ``+loop=loop5 +rate=7``), so a short loop at a low rate cannot carry the larger constellations.
+* At rate step 6 on loop1 the master's equalizer opens the eye slowly in its receive-alone stage (slicer SNR 16.5 dB 40,000 symbols into phase 2 with the timers at half), so the stage needs most of the reset ``p2_limit`` at that rate.
 
 Not built or not run
 --------------------
 
 * No layout of the whole block, no equivalence check of the whole block, no LVS and no full sign-off DRC (see the physical design notes). The monitor's layout was taken with one snapshot macro, and it now has two. The canceller and the equalizer were not laid out again after this round's changes.
 * The netlist replay (``make gate-replay``) ran on the netlist before this round's changes to the canceller, the equalizer, the gain control and the sequencer.
-* The 27 bins of constellation by rate at rate steps 2 to 7 and the PAM-8 to PAM-32 bins at 3 MBd have no CI test, because each needs a cold start of its own, about 0.17 N minutes for N clocks a symbol.
-* ``make link-extended``, ``make link-targets`` and ``make link-loop3``, ``link-loop4`` were not run on the RTL of this design.
+* The cover runs at rate steps 2 to 7 were chosen and checked on the model link. Of them only ``link_rate2_pam8`` was started on the RTL, and the others were not run on the RTL.
+* ``make link-targets`` and ``make link-loops`` were not run on the RTL of this design. Of ``make link-extended`` only ``link_pam8`` ran to its end on the RTL.

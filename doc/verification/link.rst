@@ -312,6 +312,70 @@ The echo return loss enhancement was not measured there, because the harness mea
 The echo on loop4 is 12.4 dB above the far-end signal (receiver results of the channel document), so the master's 28 dB of enhancement at 4 MBd would alone hold its SNR near 16 dB, and the full-duplex SNR on the long loops rests on the canceller.
 In the second activation the slave's frequency estimate runs to its limit, as on loop3, and the run ends at 300,000 symbols without data mode.
 
+Data constellations
+-------------------
+
+``make link-extended`` runs each data constellation past PAM-4 from cold start, straight and on a crossed pair, and we ran the model link (Replay of one end against the model, section Model link) at the same settings for each: ``+const=N``, ``+loop=loop5`` for PAM-16 and PAM-32, ``+crossed=1`` for the crossed pair, and ``+traffic`` of the test's window.
+Where both ran, the RTL test and the model link gave the same link-up symbols, the same clock cycle count and every printed figure to its last digit, so the model link's figures stand for the RTL below.
+The model link counts retrains and suspect beats over the window alone, and the test also over the 10,000 symbols of data before it.
+
+.. list-table::
+   :header-rows: 1
+
+   * - test
+     - data mode, master and slave (symbols)
+     - window
+     - slicer SNR, master and slave (dB)
+     - echo return loss enhancement (dB)
+     - model link
+     - RTL test
+   * - link_pam8 (loop1)
+     - 149,980 and 149,926
+     - 50,000
+     - 32.41 and 33.12 (model 33.93)
+     - 42.6 and 48.9
+     - no retrain, 2,000 beats marked suspect at the master in the window (17 margin dips at 30.25 and 30.5 dB)
+     - fails: 1,219 of 10,000 beats in order slave to master before the window, 10,676 marked suspect in all, none wrong
+   * - link_pam16 (loop5)
+     - 139,624 and 139,582
+     - 50,000
+     - 41.10 and 41.41 (model 44.65)
+     - 40.6 and 40.0
+     - no retrain, 155 beats marked suspect at the slave
+     - not run
+   * - link_pam32 (loop5)
+     - 142,265 and 142,215
+     - 50,000
+     - not measured
+     - not measured
+     - the slave retrains on its margin (cause 5) at 149,033 and the master on loss of signal (cause 4) at 152,232, before the window
+     - not run
+   * - link_crossed_pam8 (loop1)
+     - 151,993 and 145,028
+     - 20,000
+     - 31.74 and 33.27
+     - 41.3 and 48.5
+     - no retrain, 623 beats marked suspect at the master (11 margin dips)
+     - not run
+   * - link_crossed_pam16 (loop5)
+     - 139,464 and 139,422
+     - 20,000
+     - 41.23 and 41.65
+     - 40.2 and 39.5
+     - no retrain, no suspect beat
+     - not run
+   * - link_crossed_pam32 (loop5)
+     - 142,623 and 142,581
+     - 20,000
+     - 41.19 and 40.64
+     - 40.6 and 40.2
+     - the master retrains on its margin (cause 5) at 170,368, and 16,470 and 19,161 beats are marked suspect
+     - not run
+
+The margin flag's threshold lies near 24 dB for PAM-4 and 6 dB higher for each step of the constellation, so near 30, 36 and 42 dB for PAM-8, 16 and 32.
+On loop 1 the master's SNR is 1 to 3 dB above the PAM-8 threshold, so its flag falls at the dips that follow its own phase steps, and the first 10,000 symbols of data, where the canceller still settles, are mostly marked suspect.
+On loop 5 the block reaches about 41 dB against the model's 44.65 dB, so PAM-16 holds and PAM-32 does not. A block within 0.5 dB of the model would clear the PAM-32 threshold by about 2 dB.
+
 Running
 -------
 
