@@ -447,12 +447,13 @@ The cover runs (``link_rate2_pam8`` to ``link_rate7_pam16``, see the link testbe
 CI runs the four at rate steps 2 to 5, which reach four rate bins, the PAM-8 and PAM-16 bins and four more bins of constellation by rate.
 ``make link-extended`` runs the two at rate steps 6 and 7 and the constellation tests at 4 MBd, and ``make coverage-report COVERAGE_EXTRA="$(LINK_EXTENDED)"`` merges the ones that passed.
 
-We chose loop 1 because at these rates it leaves the receiver 35 to 44 dB of slicer SNR in the model link, enough for PAM-16.
+We chose loop 1 because at these rates it leaves the receiver 33 to 44 dB of slicer SNR in the model link, enough for PAM-16.
 Loop 5 overloads the slave's ADC below 3 MBd (PGA code 0 and a slicer SNR near 20 dB at 0.5 MBd in the model link).
-The test timers divide every activation timer by the same number, so the specification's rules between them still hold, and a third of the reset values brings the cold start down to about 51,000 to 55,000 symbols.
+The test timers divide every activation timer by the same number, so the specification's rules between them still hold, and half of the reset values brings the cold start down to about 72,000 symbols.
 The runs were chosen on the model link (``make model-link`` with ``+loop=loop1``, the run's ``+rate``, ``+const`` and the timers as ``+cfg`` overrides).
-A quarter of the reset values timed out in the master's phase 2 at rate step 4, PAM-8 at rate step 5 on a third of them left 621 of 4,000 beats marked suspect at the master, and at rate step 6 even half of them timed out in the master's phase 2 (slicer SNR 16.5 dB at 40,000 symbols).
-PAM-32 at rate step 4 reached data mode but marked 3,412 of 4,000 beats suspect at the master.
+A quarter of the reset values timed out in the master's phase 2 at rate step 4, and at rate step 6 even half of them timed out there (slicer SNR 16.5 dB at 40,000 symbols).
+A third of them passed in the model link at rate steps 2 to 5, but on the RTL at rate step 2 the slave's phase 3B timed out without its echo-converged flag, so the CI runs use half.
+PAM-32 at rate step 4 on half of them reached data mode but marked 3,412 of 4,000 beats suspect at the master.
 
 .. list-table::
    :header-rows: 1
@@ -463,25 +464,25 @@ PAM-32 at rate step 4 reached data mode but marked 3,412 of 4,000 beats suspect 
      - data mode in the model link, symbols
      - cycles of both ends
    * - ``link_rate2_pam8``
-     - a third
+     - half
      - CI
-     - 50,939
-     - 4.5 million
+     - 71,984
+     - 6.2 million
    * - ``link_rate3_pam16``
-     - a third
+     - half
      - CI
-     - 55,139
-     - 5.8 million
+     - 74,683
+     - 7.6 million
    * - ``link_rate4_pam4``
-     - a third
+     - half
      - CI
-     - 51,590
-     - 7.2 million
+     - 72,089
+     - 9.9 million
    * - ``link_rate5_pam4``
-     - a third
+     - half
      - CI
-     - 55,394
-     - 11.6 million
+     - 71,273
+     - 14.8 million
    * - ``link_rate6_pam8``
      - reset values
      - ``make link-extended``
@@ -494,8 +495,9 @@ PAM-32 at rate step 4 reached data mode but marked 3,412 of 4,000 beats suspect 
      - 30.1 million
 
 In the model link every run held data mode over its window with no retrain and no beat marked suspect.
-The four CI runs add 29 million cycles of both ends, about 1,300 processor seconds at the loaded machine's 23,000 cycles a second.
-They start from reset and wait only for the harness build, and the longest of them is about half of the longest chain of CI (the cold start and the master's soft reset, 22 million cycles), so they run in the slots that the chain leaves free.
+The model run at rate step 6 kept the quiet time at 2,048 symbols, where the cover run keeps the reset 4,096, so the RTL run will not match the table there.
+The four CI runs add 38.5 million cycles of both ends, about 1,700 processor seconds at the loaded machine's 23,000 cycles a second.
+They start from reset and wait only for the harness build, and the longest of them is about two thirds of the longest chain of CI (the cold start and the master's soft reset, 22 million cycles), so they run in the slots that the chain leaves free.
 Each of the two runs of ``make link-extended`` would alone outlast that chain.
 
 These bins stay unreached in CI:

@@ -203,8 +203,8 @@ Every test starts with an ID read whose access phase falls in the first cycle af
      - in data mode the slave's ``CFG_MON1.MARGIN_MSE`` is set to half its slicer MSE, so its margin flag drops, the slave leaves data mode no earlier than ``CFG_MARGIN_TIME`` symbols later with ``STATUS.CAUSE`` 5 (margin) and ``IRQ_STATUS.RETRAIN`` set, the threshold is restored, the master leaves data mode, and both return to data mode within 300,000 symbols with data passing in a second session
    * - link_ppm_plus, link_ppm_minus
      - as link_cold_start with the crystals at +50 and -50 ppm, and the other way round
-   * - link_rate2_pam8, link_rate3_pam16, link_rate4_pam4, link_rate5_pam4, link_rate6_pam8, link_rate7_pam16
-     - a cold start on loop 1 at that rate step and in that constellation, both ends in data mode within 300,000 symbols, and after 2,000 symbols of data, 4,000 symbols each way in order with no retrain and one session. The runs at rate steps 2 to 5 use the test timers at a third (``+timers=3``), rate step 7 at half, and rate step 6 the reset timers. Rate steps 3, 5 and 7 write their generated beta tables, and the others the reset table. The figures are printed and not gated
+   * - link_rate2_pam8, link_rate3_pam16, link_rate4_pam4, link_rate5_pam4, link_rate6_pam8, link_rate7_pam16, link_rate2_third_pam8
+     - a cold start on loop 1 at that rate step and in that constellation, both ends in data mode within 300,000 symbols, and after 2,000 symbols of data, 4,000 symbols each way in order with no retrain and one session. The runs at rate steps 2 to 5 and 7 use the test timers at half (``+timers=2``), and rate step 6 the reset timers. ``link_rate2_third_pam8`` is the rate step 2 run on a third of the timers (``+timers=3``). Rate steps 3, 5 and 7 write their generated beta tables, and the others the reset table. The figures are printed and not gated
 
 Target runs
 -----------
@@ -379,7 +379,7 @@ On loop 5 the block reaches about 41 dB against the model's 44.65 dB, so PAM-16 
 Running
 -------
 
-``make test-link_cold_start`` builds the harness and the model files under ``build/test/link`` and runs one test, and ``make test`` runs every link test but the PAM-8, PAM-16 and PAM-32 tests, straight and crossed, and the cover runs at rate steps 6 and 7, which ``make link-extended`` runs outside CI because each is a long cold start of its own.
+``make test-link_cold_start`` builds the harness and the model files under ``build/test/link`` and runs one test, and ``make test`` runs every link test but the PAM-8, PAM-16 and PAM-32 tests, straight and crossed, and the cover runs at rate steps 6 and 7 and on a third of the timers, which ``make link-extended`` runs outside CI because each is a long cold start of its own.
 The loop model files cover every rate step, which the cover runs need, and take about 40 processor seconds more than the two rate steps they held before.
 Ten of the tests start from the state in which both ends first reach data mode from cold start, which the run of ``link_cold_start`` hands to each of them by forking a process at that cycle (see the CI notes).
 A test of those ten run alone forks from a cold start of its own.

@@ -11,6 +11,7 @@ LINK_TESTS += link_crossed_pam8 link_crossed_pam16 link_crossed_pam32
 LINK_TESTS += link_pam4 link_pam8 link_pam16 link_pam32 link_agc_step_master link_agc_step_slave
 LINK_TESTS += link_margin
 LINK_TESTS += link_rate2_pam8 link_rate3_pam16 link_rate4_pam4 link_rate5_pam4 link_rate6_pam8 link_rate7_pam16
+LINK_TESTS += link_rate2_third_pam8
 
 LINK_DIR      = $(TEST_BUILD)/link
 LINK_MODEL    = $(LINK_DIR)/model
@@ -33,17 +34,19 @@ LINK_ARGS_link_crossed_pam32 = +loop=$(LINK_SHORT_LOOP)
 # COVER RUNS AT THE OTHER RATES
 # One cold start at each rate step from 2 to 7 on loop 1, each in one data constellation, so that every
 # rate step and the data constellations that hold data enter data mode at the top level. CI runs rate
-# steps 2 to 5 on the activation timers divided by 3, and make link-extended the two slowest. At rate
-# step 6 the master does not open its eye within a shortened phase 2, so it keeps the reset timers.
-# Rate steps 3, 5 and 7 write their generated beta tables, and the others the reset table. The
-# figures are printed and not gated.
+# steps 2 to 5 on the activation timers at half, and make link-extended the two slowest. At rate step 6
+# the master does not open its eye within a shortened phase 2, so it keeps the reset timers. A third
+# of the timers timed out the slave's phase 3B at rate step 2 on the RTL, which link_rate2_third_pam8
+# keeps outside CI. Rate steps 3, 5 and 7 write their generated beta tables, and the others the reset
+# table. The figures are printed and not gated.
 LINK_COVER_ARGS = +loop=loop1 +traffic=4000
-LINK_ARGS_link_rate2_pam8  = $(LINK_COVER_ARGS) +timers=3 +rate=2 +beta=$(CURDIR)/sw/beta_table.txt
-LINK_ARGS_link_rate3_pam16 = $(LINK_COVER_ARGS) +timers=3 +rate=3 +beta=$(CURDIR)/sw/beta_table_rate3.txt
-LINK_ARGS_link_rate4_pam4  = $(LINK_COVER_ARGS) +timers=3 +rate=4 +beta=$(CURDIR)/sw/beta_table.txt
-LINK_ARGS_link_rate5_pam4  = $(LINK_COVER_ARGS) +timers=3 +rate=5 +beta=$(CURDIR)/sw/beta_table_rate5.txt
+LINK_ARGS_link_rate2_pam8  = $(LINK_COVER_ARGS) +timers=2 +rate=2 +beta=$(CURDIR)/sw/beta_table.txt
+LINK_ARGS_link_rate3_pam16 = $(LINK_COVER_ARGS) +timers=2 +rate=3 +beta=$(CURDIR)/sw/beta_table_rate3.txt
+LINK_ARGS_link_rate4_pam4  = $(LINK_COVER_ARGS) +timers=2 +rate=4 +beta=$(CURDIR)/sw/beta_table.txt
+LINK_ARGS_link_rate5_pam4  = $(LINK_COVER_ARGS) +timers=2 +rate=5 +beta=$(CURDIR)/sw/beta_table_rate5.txt
 LINK_ARGS_link_rate6_pam8  = $(LINK_COVER_ARGS) +rate=6 +beta=$(CURDIR)/sw/beta_table.txt +max_cycles=26000000
 LINK_ARGS_link_rate7_pam16 = $(LINK_COVER_ARGS) +timers=2 +rate=7 +beta=$(CURDIR)/sw/beta_table_rate7.txt
+LINK_ARGS_link_rate2_third_pam8 = $(LINK_COVER_ARGS) +timers=3 +rate=2 +beta=$(CURDIR)/sw/beta_table.txt
 
 # The harness headers sit beside its sources, the front end model in dv/tlm, and the register map
 # comes from the software header.
@@ -236,10 +239,10 @@ link-loops:
 
 # EXTENDED LINK TESTS
 # Outside CI, because each is a cold start of its own: every data constellation, straight and
-# on a crossed pair, and the cover runs at rate steps 6 and 7, each of which simulates more cycles
-# than the longest chain of CI.
+# on a crossed pair, the cover runs at rate steps 6 and 7, each of which simulates more cycles than
+# the longest chain of CI, and the rate step 2 run on a third of the timers.
 LINK_EXTENDED := link_pam8 link_pam16 link_pam32 link_crossed_pam8 link_crossed_pam16 link_crossed_pam32
-LINK_EXTENDED += link_rate6_pam8 link_rate7_pam16
+LINK_EXTENDED += link_rate6_pam8 link_rate7_pam16 link_rate2_third_pam8
 
 .PHONY: link-extended
 link-extended:

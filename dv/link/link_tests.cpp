@@ -1261,6 +1261,7 @@ int main(int argc, char** argv) {
       {"link_agc_step_slave", link_agc_step_slave},
       {"link_margin", link_margin},
       {"link_rate2_pam8", link_rate_cover},
+      {"link_rate2_third_pam8", link_rate_cover},
       {"link_rate3_pam16", link_rate_cover},
       {"link_rate4_pam4", link_rate_cover},
       {"link_rate5_pam4", link_rate_cover},
