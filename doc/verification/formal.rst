@@ -452,7 +452,7 @@ Loop 5 overloads the slave's ADC below 3 MBd (PGA code 0 and a slicer SNR near 2
 The test timers divide every activation timer by the same number, so the specification's rules between them still hold, and half of the reset values brings the cold start down to about 72,000 symbols.
 The runs were chosen on the model link (``make model-link`` with ``+loop=loop1``, the run's ``+rate``, ``+const`` and the timers as ``+cfg`` overrides).
 A quarter of the reset values timed out in the master's phase 2 at rate step 4, and at rate step 6 even half of them timed out there (slicer SNR 16.5 dB at 40,000 symbols).
-A third of them passed in the model link at rate steps 2 to 5, but on the RTL at rate step 2 the slave's phase 3B timed out without its echo-converged flag, so the CI runs use half.
+A third of them passed in the model link at rate steps 2 to 5 (with PAM-4 at rate step 5, since PAM-8 there marked 621 of 4,000 beats suspect), but on the RTL at rate step 2 the slave's phase 3B timed out without its echo-converged flag, so the CI runs use half.
 PAM-32 at rate step 4 on half of them reached data mode but marked 3,412 of 4,000 beats suspect at the master.
 
 .. list-table::
@@ -502,7 +502,7 @@ Each of the two runs of ``make link-extended`` would alone outlast that chain.
 
 These bins stay unreached in CI:
 
-* PAM-32 at every rate (8 bins and the PAM-32 bin). No run holds PAM-32 data: ``link_pam32`` on loop 5 at 4 MBd retrains, and so did the model link at rate step 4 on loop 1 (above).
+* PAM-32 at every rate (8 bins and the PAM-32 bin). No run holds PAM-32 data: ``link_pam32`` on loop 5 at 4 MBd retrains, and the model link at rate step 4 on loop 1 marked most beats suspect (above).
 * The rate bins 6 and 7 and their crossed bins, which ``make link-extended`` reaches.
 * 12 more bins of PAM-4, PAM-8 and PAM-16 at rate steps 0 to 5 where another constellation was run, each of which needs a cold start of its own.
 * The realign bin ``down`` (``o_realign_dir`` low). It needs the master's acknowledged phase to move a whole UI earlier than at its last realign, and no passing test moves it that far.
