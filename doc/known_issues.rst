@@ -68,7 +68,7 @@ Design weaknesses
 * An AGC index move in tracking ramps beta with the slave's integrator running, which overshoots by about a quarter step (R27). A decision-error burst during a beta ramp lets the proportional path move the phase without feedback (R29).
 * The idle AGC's overload descent waits four tracking intervals, which can still race the loss-of-signal clear at some codes and rates (R49).
 * The master's loop waits for gear 2 in its receive-alone stage. On loop2 at 2 MBd the master starts where the unequalized eye is closed, its equalizer does not open it in gears 0 and 1, M&M then locks one UI over on wrong decisions, and the travel runs on an equalizer at about 11 dB, so phase 2 ends at 19.75 dB, below the margin, and times out. On loop3 at 1 MBd the slave's M&M acquisition in phase 1 does not open the eye and its phase runs away.
-* The slave's margin flag can rise on the silent line between the master going silent and loss of signal, and the exit from phase 1 takes it as margin seen. Between the master going silent and the slave's loss-of-signal flag the slave's equalizer also adapts on noise.
+* The slave leaves phase 1 only on a margin flag that has been up for a loss-of-signal time, so a flag that rises on the silent line after the residual power has fallen no longer ends phase 1. A flag that rises within the residual power's averaging time after the master goes silent can still count, and between the master going silent and the slave's loss-of-signal flag the slave's equalizer still adapts on noise.
 * On loops 2 to 4 with NEXT the model's MMSE-optimal phase lies 105 to 108 steps before the tracking optimum next to the M&M lock, with 0.7 to 0.9 dB more SNR. The beta tables and the SNR gate of the loop runs use the tracking optimum, which is the MMSE-optimal phase on loop1 and loop5 alone. The sequencer has no walk for loops on which the sign-LMS equalizer cannot follow the phase to a farther tracking point.
 * At 4 MBd the equalizer does not settle from its decision-directed start on any cable past 33 dB of loss at 2 MHz, so beta table indices 6 to 15 hold the entry of index 5. Tables for 2, 1 and 0.5 MBd are generated for software to write (``sw/beta_table_rate3.txt``, ``rate5`` and ``rate7``), and each copies its unmeasured indices from the nearest measured one. On loop2 the two ends settle at different indices.
 * The equalizer converges slowly when the normalization leaves its input near half the target's mean square, because g must climb from 2.0 to about 2.9.

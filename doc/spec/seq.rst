@@ -159,7 +159,7 @@ A change of role in the quiet state returns the receive-alone stages to WAIT.
      - slave
      - silence
      - receive-alone stages
-     - stage ADAPT, settled, margin seen in this ADAPT stage, and ``i_los`` high: phase 2.
+     - stage ADAPT, settled, margin counted in this ADAPT stage, and ``i_los`` high: phase 2.
        Timeout at c >= ``p1_limit``
    * - 2
      - master
@@ -204,9 +204,17 @@ Mueller and Mueller on the decisions of an equalizer that has not converged, or 
 A master can wait, because the slave transmits on the clock it recovered and leaves the master no frequency to follow.
 
 "Margin seen" means ``i_margin_ok`` was high at a tick after the one that entered the ADAPT stage.
-It is cleared when the stage leaves ADAPT.
-A slave that loses the master (``i_los`` high) in ADAPT before it has seen margin goes back to WAIT.
+From the tick after the first such tick a margin age counts the ticks in ADAPT (saturating at 2^16 - 1).
+The margin counts at a tick when it has been seen and the age, as the previous tick left it, is at least ``cfg.mon.los_time``.
+Both are cleared when the stage leaves ADAPT.
+A slave that loses the master (``i_los`` high) in ADAPT before its margin counts goes back to WAIT.
 A master in phase 2 that loses the slave in any stage also goes back to WAIT.
+
+The age closes a gap between the master going silent and the slave's loss of signal.
+On the silent line the slave's equalizer still adapts, g grows on the noise until z sits near the 2-PAM levels, and the margin flag can rise before loss of signal does.
+Loss of signal rises ``los_time`` residual updates after the residual power has fallen below its level, so a flag that first rose after that fall has not aged enough at that tick, and the slave stays in phase 1 until ``p1_limit`` retrains it.
+Only a flag that rises within the residual power's averaging time after the master goes silent, before the average has fallen, can still count.
+A flag that rose while the master still sent has aged far longer, because the settle count alone is ``settle_time`` symbols.
 
 The master's 3A has two stages.
 For ``p3a_time`` + 1 symbols its canceller re-converges on its own residual at the receive phase it reached in phase 2.

@@ -43,6 +43,7 @@ void SeqModel::reset() {
   c_ = s_ = 0;
   stage_ = kWait;
   margin_seen_ = false;
+  margin_age_ = 0;
   settle_count_ = 0;
   settled_ = false;
   handed_ = false;
@@ -118,6 +119,7 @@ void SeqModel::retrain(int cause) {
   stage_ = kWait;
   s_ = 0;
   margin_seen_ = false;
+  margin_age_ = 0;
   settle_count_ = 0;
   settled_ = false;
   handed_ = false;
@@ -182,7 +184,10 @@ void SeqModel::tick(const Sample& t, const Cfg& cfg) {
   const bool settle_now = old_stage == kAdapt && handover_due && beta_settled && t.settle_done;
   const bool settled = settled_ || settle_now;
   if (receive_alone()) {
-    bool lose = in.los && (stage_ != kAdapt || master_ || !margin_seen_ || !settled);
+    // A margin flag counts only once it has been up for a loss-of-signal time, so a flag that rose
+    // on the silent line before loss of signal does not end phase 1.
+    const bool margin_counts = margin_seen_ && t.margin_aged;
+    bool lose = in.los && (stage_ != kAdapt || master_ || !margin_counts || !settled);
     switch (stage_) {
       case kWait:
         if (!in.los) stage_ = kAcquire;
@@ -202,6 +207,7 @@ void SeqModel::tick(const Sample& t, const Cfg& cfg) {
         break;
     }
     const bool stays = stage_ == kAdapt && old_stage == kAdapt;
+    margin_age_ = stays && margin_seen_ ? std::min(margin_age_ + 1, 0xffff) : 0;
     if (stays && in.margin_ok) margin_seen_ = true;
     settle_count_ = stays && handover_due && beta_settled ? std::min(settle_count_ + 1, kCountMax) : 0;
     settled_ = stays && settled;
@@ -238,7 +244,8 @@ void SeqModel::tick(const Sample& t, const Cfg& cfg) {
         stage_ = kWait;
         entered_stage = true;
         margin_seen_ = false;
-      } else if (!master_ && old_stage == kAdapt && stage_ == kAdapt && margin_seen_ && settled && in.los) {
+      } else if (!master_ && old_stage == kAdapt && stage_ == kAdapt && margin_seen_ && t.margin_aged && settled &&
+                 in.los) {
         enter(kPhase2);
         entered_phase = true;
       }
@@ -446,6 +453,7 @@ SeqOut SeqModel::clock(const SeqIn& in, const Cfg& cfg) {
     t.dither_limit = s_ >= seq.p3a_time;
     t.ready_count_done = ready_count_ >= seq.ready_count;
     t.margin_count_done = margin_low_ >= seq.margin_time;
+    t.margin_aged = margin_age_ >= cfg.mon.los_time;
     tick_pending_ = true;
   }
 

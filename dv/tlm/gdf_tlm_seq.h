@@ -58,6 +58,7 @@ class SeqModel {
     bool settle_done = false, dither_limit = false;
     bool ready_count_done = false;
     bool margin_count_done = false;
+    bool margin_aged = false;
   };
 
   void tick(const Sample& sample, const Cfg& cfg);
@@ -83,6 +84,7 @@ class SeqModel {
   int c_ = 0, s_ = 0;
   int stage_ = kWait;
   bool margin_seen_ = false;
+  int margin_age_ = 0;  // ticks in ADAPT since margin was first seen
   int settle_count_ = 0;  // q, ticks in ADAPT on the settled final beta
   bool settled_ = false;  // the ADAPT stage has settled
   bool handed_ = false;   // the ADAPT stage has handed over

@@ -101,6 +101,7 @@ module gdf_seq
   logic [CNT_W-1:0] cnt_r;  // symbols in the phase
   logic [CNT_W-1:0] ra_cnt_r;  // symbols in the receive-alone stage
   logic margin_seen_r;
+  logic [15:0] margin_age_r;  // ADAPT ticks since margin was first seen
   logic [CNT_W-1:0] settle_cnt_r;  // ADAPT ticks on the settled final beta
   logic settle_seen_r;
   logic handed_r;  // handover taken in this ADAPT stage
@@ -183,6 +184,7 @@ module gdf_seq
   logic [2:0] gear_ra_r;  // stage count past gear_time_1..3
   logic ready_done_r;
   logic margin_done_r;
+  logic margin_aged_r;  // margin seen for a loss-of-signal time
   logic drain_done_r;
 
   always_ff @(posedge i_clk) begin
@@ -204,6 +206,7 @@ module gdf_seq
       gear_ra_r        <= '0;
       ready_done_r     <= 1'b0;
       margin_done_r    <= 1'b0;
+      margin_aged_r    <= 1'b0;
       drain_done_r     <= 1'b0;
     end else begin
       quiet_done_r <= (cnt_r >= i_cfg.seq.quiet_time);
@@ -231,6 +234,7 @@ module gdf_seq
       };
       ready_done_r <= (ready_cnt_r >= i_cfg.seq.ready_count);
       margin_done_r <= (margin_cnt_r >= i_cfg.seq.margin_time);
+      margin_aged_r <= (margin_age_r >= i_cfg.mon.los_time);
       drain_done_r <= (drain_cnt_r >= DRAIN_CNT_W'(SEQ_DRAIN_LIMIT));
     end
   end
@@ -349,8 +353,10 @@ module gdf_seq
   assign settled = settle_seen_r || settle_now;
 
   assign ra_active = role_r ? (phase_r == PHASE_2) : ((phase_r == PHASE_QUIET) || (phase_r == PHASE_1));
-  assign slave_p1_exit = !role_r && (phase_r == PHASE_1) && (ra_r == RA_ADAPT) && margin_seen_r && settled &&
-      los_r;
+  // A margin flag counts once it has been up for a loss-of-signal time, so a flag that rose on the
+  // silent line before loss of signal cannot end phase 1.
+  assign slave_p1_exit = !role_r && (phase_r == PHASE_1) && (ra_r == RA_ADAPT) && margin_seen_r &&
+      margin_aged_r && settled && los_r;
 
   always_comb begin
     ra_step = ra_r;
@@ -634,6 +640,7 @@ module gdf_seq
       cnt_r         <= '0;
       ra_cnt_r      <= '0;
       margin_seen_r <= 1'b0;
+      margin_age_r  <= '0;
       settle_cnt_r  <= '0;
       settle_seen_r <= 1'b0;
       handed_r      <= 1'b0;
@@ -666,6 +673,11 @@ module gdf_seq
         cnt_r         <= phase_entry ? '0 : ((cnt_r == '1) ? cnt_r : cnt_r + 1'b1);
         ra_cnt_r      <= ra_entry ? '0 : ((ra_cnt_r == '1) ? ra_cnt_r : ra_cnt_r + 1'b1);
         margin_seen_r <= (ra_nxt == RA_ADAPT) && !ra_entry && (margin_seen_r || margin_ok_r);
+        if ((ra_nxt == RA_ADAPT) && !ra_entry && margin_seen_r) begin
+          margin_age_r <= (margin_age_r == '1) ? margin_age_r : margin_age_r + 1'b1;
+        end else begin
+          margin_age_r <= '0;
+        end
         if ((ra_nxt == RA_ADAPT) && !ra_entry && handover_due && settled_in) begin
           settle_cnt_r <= (settle_cnt_r == '1) ? settle_cnt_r : settle_cnt_r + 1'b1;
         end else begin

@@ -126,6 +126,11 @@ int main(int argc, char** argv) {
     std::deque<int64_t> freq_ticks;  // estimate at each receive tick, newest last
     bool handed_seen = false;
     uint64_t handovers_steady = 0, handovers_checked = 0, held_ticks = 0;
+    // Slave exit from phase 1: the margin must have been up in ADAPT for a loss-of-signal time.
+    // In a late-margin session the flag rises only just before the master falls silent.
+    bool late_margin = false;
+    int64_t symbol = 0, margin_first = -1;
+    uint64_t slave_exits = 0, late_sessions = 0, late_exits = 0;
 
     for (uint64_t cycle = 0; cycle < 900000; ++cycle) {
       if (max_cycles && cycle >= max_cycles) {
@@ -160,8 +165,23 @@ int main(int argc, char** argv) {
       if (slot == 0 && !reset) {
         const Mode& m = expected.mode;
         int phase = m.phase;
-        if (phase != last_phase) phase_ticks = 0;
+        if (!m.master && last_phase == kPhase1 && phase == kPhase2) {
+          // The exit was decided at the previous tick, and the margin cannot have been seen
+          // before the symbol at which the testbench first raised it in ADAPT.
+          checks.expect(margin_first >= 0 && symbol - margin_first >= cfg.mon.los_time + 1,
+                        "slave left phase 1 on a margin up for the loss-of-signal time, " + at);
+          ++slave_exits;
+          late_exits += late_margin;
+        }
+        if (phase != last_phase) {
+          phase_ticks = 0;
+          if (phase == kPhase1 && !m.master) {
+            late_margin = pick(0, 3) == 0;
+            late_sessions += late_margin;
+          }
+        }
         last_phase = phase;
+        ++symbol;
         ++phase_ticks;
         ++phase_seen[phase];
         if (cycle % 50000 < static_cast<uint64_t>(spacing)) {
@@ -173,6 +193,7 @@ int main(int argc, char** argv) {
           cfg.seq.handover_time = handover[pick(0, 2)];
           cfg.seq.settle_time = settle[pick(0, 2)];
           cfg.seq.track_mm_z = pick(0, 5) == 0;
+          cfg.mon.los_time = pick(0, 1) ? 0 : pick(1, 12);
           cfg.tloop.dither_steps = pick(0, 8);
           const int window[] = {0, 6, 12};
           const int band[] = {0, 100, 3000};
@@ -269,6 +290,13 @@ int main(int argc, char** argv) {
         if (phase >= kPhase3a) los = pick(0, 400) == 0;
         echo_conv = phase_ticks > 15 ? pick(0, 30) != 0 : pick(0, 3) == 0;
         margin_ok = phase_ticks > 10 ? pick(0, 40) != 0 : pick(0, 2) == 0;
+        if (!m.master && phase == kPhase1 && late_margin) margin_ok = phase_ticks > 78;
+        const bool slave_adapt = !m.master && phase == kPhase1 && m.ffe_adapt;
+        if (!slave_adapt) {
+          margin_first = -1;
+        } else if (margin_ok && margin_first < 0) {
+          margin_first = symbol;
+        }
         if (phase == kPhase3b && order != 0) {
           echo_conv = margin_ok = order == 1 ? phase_ticks > 2 : phase_ticks > apart;
           los = false;
@@ -362,6 +390,9 @@ int main(int argc, char** argv) {
                 (unsigned long long)held_ticks);
     checks.expect(handovers_checked > 0 && held_ticks > 0, "handovers on a steady frequency estimate");
     checks.expect(dither_seen > 0 && dither_exits > 0, "master dither stage run and left");
+    std::printf("result: %llu slave exits from phase 1, %llu late-margin sessions, %llu of them left phase 1\n",
+                (unsigned long long)slave_exits, (unsigned long long)late_sessions, (unsigned long long)late_exits);
+    checks.expect(slave_exits > 0 && late_sessions > 0, "slave exits from phase 1 and late-margin sessions run");
     if (far_apart) {
       std::printf("result: ready far apart, this end first: %llu as expected, %llu not; far end first: %llu as expected, %llu not\n",
                   (unsigned long long)order_ok[1], (unsigned long long)order_bad[1], (unsigned long long)order_ok[2],
