@@ -1180,6 +1180,11 @@ The configuration path names the field of ``cfg_t`` that the register drives.
      - TRACK_MM_Z
      - 0
      - tracking stays on M&M on z instead of the equalizer detector (``cfg.seq.track_mm_z``)
+   * - CFG_SEQ
+     - 2:1
+     - MASTER_LOOP_GEAR
+     - 2
+     - gear of the master's receive-alone stage from which its timing loop runs, 1 at 2 MBd and below, 3 acts as 2 (``cfg.seq.master_loop_gear``)
    * - CFG_EC_STEP
      - 4:0
      - LEARN_SHIFT

@@ -67,7 +67,8 @@ Design weaknesses
 * The gain release is decision-directed. A level drop that leaves most decisions wrong (3 dB in PAM-4 on loop 1) is not followed, a step of 0.4 to 1.5 dB raises no burst and so no release while the margin can stay low, and past PAM-4 the release is off, so a level step there retrains at the burst limit (R36 to R38). A decision-free estimate of the gain error is not built. A pure level step also moves the attenuation estimate with g, so the beta index can move although the optimal phase did not change (R40). The burst limit is now 4,000 decisions, so a real burst that does not end retrains later than before.
 * An AGC index move in tracking ramps beta with the slave's integrator running, which overshoots by about a quarter step (R27). A decision-error burst during a beta ramp lets the proportional path move the phase without feedback (R29).
 * The idle AGC's overload descent waits four tracking intervals, which can still race the loss-of-signal clear at some codes and rates (R49).
-* The master's loop waits for gear 2 in its receive-alone stage. On loop2 at 2 MBd the master starts where the unequalized eye is closed, its equalizer does not open it in gears 0 and 1, M&M then locks one UI over on wrong decisions, and the travel runs on an equalizer at about 11 dB, so phase 2 ends at 19.75 dB, below the margin, and times out. On loop3 at 1 MBd the slave's M&M acquisition in phase 1 does not open the eye and its phase runs away.
+* The master's receive-alone loop starts at ``CFG_SEQ.MASTER_LOOP_GEAR``, which is 2 by reset and which software sets to 1 at 2 MBd and below. At 2 the master on loop2 starts where its equalizer does not open the 2-PAM eye in gears 0 and 1, M&M then pulls on wrong decisions, and phase 2 ends below the margin and times out (model link, seeds 1 to 3, every first activation). At 1 the first activation reached data mode at seeds 2 and 3 and timed out at seed 1, where M&M walked the phase 3.5 UI in gear 1 before the eye opened and phase 2 ended at 21.5 dB. The start phase of the master in phase 2 is set by the round trip, so these runs test one start phase of loop2, and no sweep of the start phase over a UI has been run. Nothing moves the master's start phase between attempts.
+* On loop3 at 1 MBd the equalizers of both ends do not open the 2-PAM eye from their decision-directed start. At the reset loop gains the slave's M&M in phase 1 then integrates wrong decisions to the frequency bound and its phase runs away (1,223 steps in 60,000 symbols). With slower gear-1 shifts (proportional 5 to 7, integral 8 to 12) the phase follows the crystals, but both receive-alone equalizers stall at a slicer SNR of 12 to 13 dB against the model's 27.55 dB, also with the equalizer's gear 0 and 1 steps two shifts slower or with leakage off. A search of the phase in quarter-UI jumps with the loop held at gear 0 found no phase where the eye opened, and on loop2 it let g collapse at the slave. The cause lies in the equalizer's convergence at this loop and is not found.
 * The slave leaves phase 1 only on a margin flag that has been up for a loss-of-signal time, so a flag that rises on the silent line after the residual power has fallen no longer ends phase 1. A flag that rises within the residual power's averaging time after the master goes silent can still count, and between the master going silent and the slave's loss-of-signal flag the slave's equalizer still adapts on noise.
 * On loops 2 to 4 with NEXT the model's MMSE-optimal phase lies 105 to 108 steps before the tracking optimum next to the M&M lock, with 0.7 to 0.9 dB more SNR. The beta tables and the SNR gate of the loop runs use the tracking optimum, which is the MMSE-optimal phase on loop1 and loop5 alone. The sequencer has no walk for loops on which the sign-LMS equalizer cannot follow the phase to a farther tracking point.
 * At 4 MBd the equalizer does not settle from its decision-directed start on any cable past 33 dB of loss at 2 MHz, so beta table indices 6 to 15 hold the entry of index 5. Tables for 2, 1 and 0.5 MBd are generated for software to write (``sw/beta_table_rate3.txt``, ``rate5`` and ``rate7``), and each copies its unmeasured indices from the nearest measured one. On loop2 the two ends settle at different indices.

@@ -292,6 +292,8 @@ REGS = [
     timer("CFG_BURST_LIMIT", 0x184, "mon.burst_limit", 4000, "decisions of one burst that make the sequencer retrain"),
     Reg("CFG_SEQ", 0x188, "RW", "sequencer options", [
         f("TRACK_MM_Z", 0, 1, 0, "tracking stays on M&M on z instead of the equalizer detector", "seq.track_mm_z"),
+        f("MASTER_LOOP_GEAR", 1, 2, 2, "gear of the master's receive-alone stage from which its timing loop runs, 1 at 2 MBd and below, 3 acts as 2",
+          "seq.master_loop_gear"),
     ]),
     Reg("CFG_EC_STEP", 0x18C, "RW", "echo canceller step taps", [
         f("LEARN_SHIFT", 0, 5, 2, "coefficient increments reach the step taps this far down", "ec.step_learn_shift"),

@@ -199,9 +199,18 @@ A change of role in the quiet state returns the receive-alone stages to WAIT.
      - full duplex
      - retrain only
 
-A master holds its timing loop in phase 2 until gear 2 of its ADAPT stage and through phase 3A.
-Mueller and Mueller on the decisions of an equalizer that has not converged, or that the residual echo of phase 3A corrupts, is biased toward later sampling, and a running loop then walks the phase through whole UIs until the realign range retrains.
+A master holds its timing loop in phase 2 until gear ``master_loop_gear`` of its ADAPT stage, and through phase 3A.
 A master can wait, because the slave transmits on the clock it recovered and leaves the master no frequency to follow.
+Mueller and Mueller on the decisions of an equalizer that the residual echo of phase 3A corrupts is biased toward later sampling, and a running loop there walks the phase through whole UIs until the realign range retrains.
+
+In phase 2 the wait must stay short.
+The equalizer adapts at whatever receive phase the round trip left, and on reference loop 2 at 2 MBd that phase can be one where gears 0 and 1 do not open the 2-PAM eye.
+A loop that starts only at gear 2 then pulls on wrong decisions, the travel runs on an equalizer at about 11 dB, and phase 2 ends below the margin and times out.
+From gear 1 the master pulls its phase while the equalizer opens the eye, as a slave does from the start of its stage.
+At the reset values gear 0 has no loop gain, so 0 and 1 behave alike.
+Software therefore writes 1 at 2 MBd and below.
+A value of 0 starts the loop with the stage, and 3 acts as 2, because a loop that waited for gear 3 would start after the handover.
+The reset value stays 2, because on reference loop 1 at 4 MBd the earlier start cost the master 0.2 to 0.3 dB of slicer SNR and about 1 dB of echo return loss enhancement in model link runs at two seeds.
 
 "Margin seen" means ``i_margin_ok`` was high at a tick after the one that entered the ADAPT stage.
 From the tick after the first such tick a margin age counts the ticks in ADAPT (saturating at 2^16 - 1).
@@ -267,7 +276,7 @@ The mode vector
      - ``TED_EQ`` in stage ADAPT after the handover, in slave phase 2 and in phases 3A, 3B and 4, ``TED_MM_X`` elsewhere.
        With ``cfg.seq.track_mm_z`` set, ``TED_MM_Z`` replaces ``TED_EQ`` (M&M-only drift runs)
    * - ``tloop_enable``
-     - stage ADAPT (for a master from ``tloop_gear`` 2 on), slave phase 2, slave phase 3A, phases 3B and 4
+     - stage ADAPT (for a master from ``tloop_gear`` >= ``master_loop_gear`` on), slave phase 2, slave phase 3A, phases 3B and 4
    * - ``tloop_flywheel``
      - slave phase 2
    * - ``tloop_int_freeze``
@@ -449,6 +458,9 @@ The defaults below are the reset values of the registers.
    * - ``handover_limit``
      - 22,000
      - latest handover, 2,000 symbols after ``handover_time``
+   * - ``master_loop_gear``
+     - 2
+     - gear of the master's receive-alone stage from which its timing loop runs, 1 at 2 MBd and below
 
 Cold-start budget
 ~~~~~~~~~~~~~~~~~

@@ -192,6 +192,7 @@ LINK_LOOP_RATE_loop2 = 3
 LINK_LOOP_RATE_loop3 = 5
 LINK_LOOP_RATE_loop4 = 7
 LINK_LOOP_SYMBOLS  ?= 450000
+LINK_LOOP_MASTER_GEAR ?= 1
 LINK_CLOCKS         = 24 32 40 48 64 96 128 192
 
 define link_loop
@@ -202,6 +203,7 @@ link-$(1): link-fast-build link-model
 	  sh dv/common/run_test.sh link_$(1) $(TEST_BUILD)/link_$(1) $(LINK_TARGET_TIMEOUT) $(LINK_FAST_DIR)/obj/sim \
 	  +verilator+rand+reset+2 +verilator+seed+$(LINK_SEED) +max_cycles=$$$$(( $(LINK_LOOP_SYMBOLS) * clocks )) \
 	  +test=link_cold_start +loop=$(1) +rate=$(LINK_LOOP_RATE_$(1)) +beta=$(CURDIR)/sw/beta_table_rate$(LINK_LOOP_RATE_$(1)).txt \
+	  +master_loop_gear=$(LINK_LOOP_MASTER_GEAR) \
 	  +seed=$(LINK_SEED) +channel=$(LINK_MODEL) +model=$(LINK_MODEL) $(LINK_ARGS) || status=1; \
 	  grep '^result: ' $(TEST_BUILD)/link_$(1)/sim.log; exit $$$$status
 endef

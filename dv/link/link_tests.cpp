@@ -58,6 +58,7 @@ struct Options {
   bool impulse = false;
   uint64_t max_cycles = 0;
   bool mm_z = false;               // tracking on M&M on z (cfg.seq.track_mm_z)
+  int master_loop_gear = -1;       // CFG_SEQ.MASTER_LOOP_GEAR at both ends, the reset value if negative
   uint64_t trace_symbols = 0;     // status dump period, 0 for none
   uint64_t snapshot_symbols = 0;  // coefficient snapshot of both ends at this symbol, 0 for none
   std::vector<std::string> branches;  // cases forked from the cold start at data mode
@@ -101,6 +102,7 @@ Options parse(int argc, char** argv) {
     if (plusarg(argv[i], "impulse", value)) options.impulse = value != "0";
     if (plusarg(argv[i], "max_cycles", value)) options.max_cycles = std::stoull(value);
     if (plusarg(argv[i], "mm_z", value)) options.mm_z = value != "0";
+    if (plusarg(argv[i], "master_loop_gear", value)) options.master_loop_gear = std::stoi(value);
     if (plusarg(argv[i], "trace", value)) options.trace_symbols = std::stoull(value);
     if (plusarg(argv[i], "snapshot", value)) options.snapshot_symbols = std::stoull(value);
     if (plusarg(argv[i], "branches", value)) {
@@ -357,6 +359,13 @@ class LinkTest {
       bench.write(index, regs::kCtrlAddr, regs::kApply);
     if (options.mm_z)
       bench.write(index, GDF_CFG_SEQ_OFFSET, bench.read(index, GDF_CFG_SEQ_OFFSET) | GDF_CFG_SEQ_TRACK_MM_Z_MASK);
+    if (options.master_loop_gear >= 0) {
+      uint32_t seq = bench.read(index, GDF_CFG_SEQ_OFFSET) & ~GDF_CFG_SEQ_MASTER_LOOP_GEAR_MASK;
+      seq |= (static_cast<uint32_t>(options.master_loop_gear) << GDF_CFG_SEQ_MASTER_LOOP_GEAR_SHIFT) &
+             GDF_CFG_SEQ_MASTER_LOOP_GEAR_MASK;
+      bench.write(index, GDF_CFG_SEQ_OFFSET, seq);
+      checks.expect(bench.read(index, GDF_CFG_SEQ_OFFSET) == seq, name(index) + ": CFG_SEQ reads back");
+    }
   }
 
   // The beta table generated for the run's rate, written and read back entry by entry. The reset

@@ -174,6 +174,7 @@ void RegShadow::decode() {
   c.seq.ready_count = FIELD(CFG_READY_COUNT, VALUE);
   c.seq.margin_time = FIELD(CFG_MARGIN_TIME, VALUE);
   c.seq.track_mm_z = FIELD(CFG_SEQ, TRACK_MM_Z);
+  c.seq.master_loop_gear = FIELD(CFG_SEQ, MASTER_LOOP_GEAR);
   c.seq.settle_time = FIELD(CFG_SETTLE_TIME, VALUE);
   c.seq.freq_window = FIELD(CFG_FREQ_HOLD, WINDOW);
   c.seq.freq_band = FIELD(CFG_FREQ_HOLD, BAND);

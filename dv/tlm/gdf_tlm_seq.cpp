@@ -385,8 +385,9 @@ void SeqModel::set_mode(const Sample& t, const Cfg& cfg, bool entered_phase, boo
   m.ted_sel = handed_over || slave_p2 || full_duplex ? (seq.track_mm_z ? 1 : 2) : 0;
   m.ec_step_en = master_ && ((p == kPhase3a && dither_) || p == kPhase3b || p == kPhase4);
   m.tloop_dither = master_ && p == kPhase3a && dither_;
-  // A master's loop waits for gear 2 of its stage and stays off in phase 3A.
-  const bool master_stage_loop = !master_ || (m.tloop_gear >= 2);
+  // A master's loop waits for its programmed gear of the stage (3 acts as 2) and stays off in
+  // phase 3A.
+  const bool master_stage_loop = !master_ || (m.tloop_gear >= std::min(seq.master_loop_gear, 2));
   m.tloop_enable = (adapt_stage && master_stage_loop) || (p == kPhase2 && !master_) ||
                    (p == kPhase3a && !master_) || p == kPhase3b || p == kPhase4;
   m.tloop_flywheel = p == kPhase2 && !master_;

@@ -100,6 +100,7 @@ Bits pack(const Package& package, const Cfg& cfg) {
   field("seq.freq_window", cfg.seq.freq_window);
   field("seq.freq_band", cfg.seq.freq_band);
   field("seq.handover_limit", cfg.seq.handover_limit);
+  field("seq.master_loop_gear", cfg.seq.master_loop_gear);
 
   // MONITOR
   field("mon.mse_shift", cfg.mon.mse_shift);
@@ -229,6 +230,7 @@ Cfg unpack_cfg(const Package& package, const Bits& bits) {
   cfg.seq.freq_window = get("seq.freq_window");
   cfg.seq.freq_band = get("seq.freq_band");
   cfg.seq.handover_limit = get("seq.handover_limit");
+  cfg.seq.master_loop_gear = get("seq.master_loop_gear");
   // MONITOR
   cfg.mon.mse_shift = get("mon.mse_shift");
   cfg.mon.margin_mse = get("mon.margin_mse");

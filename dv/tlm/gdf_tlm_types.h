@@ -88,6 +88,7 @@ struct CfgSeq {
   int agc_time = 0, gear_time_1 = 0, gear_time_2 = 0, gear_time_3 = 0, handover_time = 0;
   int ready_count = 0, margin_time = 0, track_mm_z = 0, settle_time = 0;
   int freq_window = 0, freq_band = 0, handover_limit = 0;
+  int master_loop_gear = 0;
 };
 struct CfgMon {
   int mse_shift = 0, margin_mse = 0, echo_ratio = 0, los_level = 0, los_time = 0;

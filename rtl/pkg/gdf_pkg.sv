@@ -369,6 +369,7 @@ package gdf_pkg;
     logic [15:0]        freq_window;    // ticks the frequency estimate stays in its band before the handover
     logic [15:0]        freq_band;      // width of that band, 2^-32 UI a symbol
     logic [TIMER_W-1:0] handover_limit; // latest handover, steady or not
+    logic [GEAR_W-1:0]  master_loop_gear; // master's receive-alone loop runs from this gear
   } cfg_seq_t;
 
   typedef struct packed {

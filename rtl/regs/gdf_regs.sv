@@ -469,6 +469,7 @@ module gdf_regs
     o_cfg.seq.ready_count          = cfg_word_r[CFG_READY_COUNT_WORD][CFG_READY_COUNT_VALUE_LSB+:CFG_READY_COUNT_VALUE_W];
     o_cfg.seq.margin_time          = cfg_word_r[CFG_MARGIN_TIME_WORD][CFG_MARGIN_TIME_VALUE_LSB+:CFG_MARGIN_TIME_VALUE_W];
     o_cfg.seq.track_mm_z = cfg_word_r[CFG_SEQ_WORD][CFG_SEQ_TRACK_MM_Z_LSB];
+    o_cfg.seq.master_loop_gear = cfg_word_r[CFG_SEQ_WORD][CFG_SEQ_MASTER_LOOP_GEAR_LSB+:CFG_SEQ_MASTER_LOOP_GEAR_W];
     o_cfg.seq.settle_time = cfg_word_r[CFG_SETTLE_TIME_WORD][CFG_SETTLE_TIME_VALUE_LSB+:CFG_SETTLE_TIME_VALUE_W];
     o_cfg.seq.freq_window = cfg_word_r[CFG_FREQ_HOLD_WORD][CFG_FREQ_HOLD_WINDOW_LSB+:CFG_FREQ_HOLD_WINDOW_W];
     o_cfg.seq.freq_band = cfg_word_r[CFG_FREQ_HOLD_WORD][CFG_FREQ_HOLD_BAND_LSB+:CFG_FREQ_HOLD_BAND_W];

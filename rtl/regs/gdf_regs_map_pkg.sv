@@ -562,6 +562,9 @@ package gdf_regs_map_pkg;
   localparam int CFG_SEQ_TRACK_MM_Z_LSB = 0;
   localparam int CFG_SEQ_TRACK_MM_Z_W = 1;
   localparam int CFG_SEQ_TRACK_MM_Z_RESET = 'h0;
+  localparam int CFG_SEQ_MASTER_LOOP_GEAR_LSB = 1;
+  localparam int CFG_SEQ_MASTER_LOOP_GEAR_W = 2;
+  localparam int CFG_SEQ_MASTER_LOOP_GEAR_RESET = 'h2;
 
   // CFG_EC_STEP
   localparam int CFG_EC_STEP_ADDR = 'h18C;
@@ -668,7 +671,7 @@ package gdf_regs_map_pkg;
       32'hFFFFFFFF,
       32'hFFFFFFFF,
       32'h000FFFFF,
-      32'h00000001,
+      32'h00000007,
       32'h00FF1F1F,
       32'h0000FFFF,
       32'hFFFF00FF,
@@ -799,7 +802,7 @@ package gdf_regs_map_pkg;
       32'h00420514,
       32'h03E80400,
       32'h00000FA0,
-      32'h00000000,
+      32'h00000004,
       32'h00001002,
       32'h00000000,
       32'h10400004,

@@ -478,12 +478,16 @@ module gdf_seq
   // MODE VECTOR
   logic [GEAR_W-1:0] gear_phase;
   logic [GEAR_W-1:0] gear_ra;
+  logic [GEAR_W-1:0] master_gear;
   ted_sel_e track_sel;
   mode_t mode_nxt;
 
   assign gear_phase = phase_entry ? '0 : schedule(gear_phase_r);
   assign gear_ra = ra_entry ? '0 : schedule(gear_ra_r);
   assign track_sel = i_cfg.seq.track_mm_z ? TED_MM_Z : TED_EQ;
+
+  // A master loop held to gear 3 would start after the handover, so 3 acts as 2.
+  assign master_gear = (i_cfg.seq.master_loop_gear > GEAR_W'(2)) ? GEAR_W'(2) : i_cfg.seq.master_loop_gear;
 
   always_comb begin
     mode_nxt            = '0;
@@ -514,8 +518,8 @@ module gdf_seq
         mode_nxt.g_adapt      = 1'b1;
         mode_nxt.dfe_gear     = gear_ra;
         // A master has no frequency to acquire, because the slave transmits on the clock it
-        // recovered, so its loop waits for gear 2 and acts on decisions of a converged equalizer.
-        mode_nxt.tloop_enable = !role_nxt || (gear_ra >= GEAR_W'(2));
+        // recovered, so its loop waits for its programmed gear.
+        mode_nxt.tloop_enable = !role_nxt || (gear_ra >= master_gear);
         mode_nxt.tloop_gear   = gear_ra;
       end
     end

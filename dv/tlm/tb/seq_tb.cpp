@@ -102,6 +102,7 @@ int main(int argc, char** argv) {
     cfg.tloop.dither_interval = 5;
     cfg.seq.ready_count = 10;
     cfg.seq.margin_time = 30;
+    cfg.seq.master_loop_gear = 2;
     SeqOut expected;
     FarEnd far;
     bool started = false;
@@ -193,6 +194,7 @@ int main(int argc, char** argv) {
           cfg.seq.handover_time = handover[pick(0, 2)];
           cfg.seq.settle_time = settle[pick(0, 2)];
           cfg.seq.track_mm_z = pick(0, 5) == 0;
+          cfg.seq.master_loop_gear = pick(0, 3);
           cfg.mon.los_time = pick(0, 1) ? 0 : pick(1, 12);
           cfg.tloop.dither_steps = pick(0, 8);
           const int window[] = {0, 6, 12};
