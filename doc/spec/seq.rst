@@ -206,9 +206,8 @@ Mueller and Mueller on the decisions of an equalizer that the residual echo of p
 In phase 2 the wait must stay short.
 The equalizer adapts at whatever receive phase the round trip left, and on reference loop 2 at 2 MBd that phase can be one where gears 0 and 1 do not open the 2-PAM eye.
 A loop that starts only at gear 2 then pulls on wrong decisions, the travel runs on an equalizer at about 11 dB, and phase 2 ends below the margin and times out.
-From gear 1 the master pulls its phase while the equalizer opens the eye, as a slave does from the start of its stage.
+From gear 1 the master pulls its phase while the equalizer opens the eye, as a slave does from the start of its stage, so software writes 1 at 2 MBd and below.
 At the reset values gear 0 has no loop gain, so 0 and 1 behave alike.
-Software therefore writes 1 at 2 MBd and below.
 A value of 0 starts the loop with the stage, and 3 acts as 2, because a loop that waited for gear 3 would start after the handover.
 The reset value stays 2, because on reference loop 1 at 4 MBd the earlier start cost the master 0.2 to 0.3 dB of slicer SNR and about 1 dB of echo return loss enhancement in model link runs at two seeds.
 
@@ -220,10 +219,12 @@ A slave that loses the master (``i_los`` high) in ADAPT before its margin counts
 A master in phase 2 that loses the slave in any stage also goes back to WAIT.
 
 The age closes a gap between the master going silent and the slave's loss of signal.
-On the silent line the slave's equalizer still adapts, g grows on the noise until z sits near the 2-PAM levels, and the margin flag can rise before loss of signal does.
+On the silent line the slave's equalizer still adapts, and the margin flag can rise before loss of signal does.
+What raises it there has not been traced.
 Loss of signal rises ``los_time`` residual updates after the residual power has fallen below its level, so a flag that first rose after that fall has not aged enough at that tick, and the slave stays in phase 1 until ``p1_limit`` retrains it.
-Only a flag that rises within the residual power's averaging time after the master goes silent, before the average has fallen, can still count.
-A flag that rose while the master still sent has aged far longer, because the settle count alone is ``settle_time`` symbols.
+Only a flag that rises within the residual power's averaging time after the master goes silent, before the average has fallen, can still count, and an impulse that restarts the loss-of-signal count widens that window by its distance from the fall.
+A flag that first rose at least about ``los_time`` symbols before the master went silent counts as before.
+A real margin first reached within the master's last ``los_time`` symbols is refused, and the slave then times out in phase 1.
 
 The master's 3A has two stages.
 For ``p3a_time`` + 1 symbols its canceller re-converges on its own residual at the receive phase it reached in phase 2.

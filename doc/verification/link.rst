@@ -231,6 +231,7 @@ A run at a loop's own rate starts as software would start a link at that rate:
 
 1. After reset and the ID read, each end gets its role, the data constellation and the rate step in ``CFG_COMMON``, which go to the shadow.
 2. All 16 ``CFG_BETA`` entries are written from ``sw/beta_table_rateN.txt`` and read back, because the reset values are measured at 4 MBd.
+   ``CFG_SEQ.MASTER_LOOP_GEAR`` is written with ``LINK_LOOP_MASTER_GEAR`` (1 by default), as software sets it at 2 MBd and below.
 3. ``CTRL.APPLY`` copies the shadow to the active set, and the block starts again from the quiet state.
 4. The front end model follows ``o_afe_rate`` once the block is silent, and loads the responses and noise filters of that rate.
 
@@ -341,6 +342,8 @@ The binary takes these plusargs besides the simulator's own.
      - background noise off, impulse bursts on
    * - ``+mm_z=1``
      - set ``CFG_SEQ.TRACK_MM_Z`` at both ends, so tracking stays on M&M on z
+   * - ``+master_loop_gear=N``
+     - write ``CFG_SEQ.MASTER_LOOP_GEAR`` at both ends before the start and read it back
    * - ``+budget=N``, ``+traffic=N``
      - symbols allowed to reach data mode, symbols of data after it
    * - ``+max_cycles=N``
