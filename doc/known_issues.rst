@@ -25,31 +25,58 @@ Missed targets
 * Slicer SNR on reference loop 1 at 4 MBd: 32.74 dB at the master and 33.07 dB at the slave over 100,000 symbols of data, against the model's 33.93 dB within 0.5 dB (``make test-link_cold_start``), and 32.95 and 33.03 dB over 500,000 symbols with the crystals 100 ppm apart (``make model-link MODEL_LINK_ARGS="+ppm_master=50 +ppm_slave=-50 +traffic=500000"``). With an ideal canceller the model link gives 33.02 and 33.12 dB, so the equalizer's own loss is about 0.9 dB: 0.24 dB from leakage and about 0.66 dB from sign-error adaptation (``make dfe-channel``, Channel, noise and receiver models, section Equalizer against the model). The rest at the master is residual echo.
 * Echo return loss enhancement after activation: 44.2 dB at the master and 49.7 dB at the slave over 100,000 symbols (``make test-link_cold_start``), and 47.9 and 51.1 dB over 500,000 symbols as the canceller's data-mode settling proceeds (``make model-link``, same run as above). The master loses most at its own steps: a master step leaves about 38 dB, and the canceller settles again from gear 3 after each. Step-tap learning is off by reset, because the taps learned in the dither stage, now on the equalizer's error, still miss a step's real change (master 40.8 dB with learning against 43.9 dB without on the model link).
 * Mean sampling phase and jitter with all filters adapting and the crystals 100 ppm apart: -5.34/128 UI at the master and -4.91/128 UI at the slave from the model's MMSE-optimal phase over 500,000 symbols, against 2/128, with an RMS jitter of 1.26 (master, against 1/128) and 0.30/128 UI (``make model-link``, same run as above). The RTL run of ``make link-targets`` was not repeated on this design. The Mueller and Mueller drift of the same run with ``CFG_SEQ.TRACK_MM_Z`` (not gated) leaves the mean phase +29.2 and +27.9/128 UI from the optimum, with an RMS jitter of 1.11 and 6.19/128 UI.
-* Reference loops 2 to 4 at their own rates (model link, each rate's beta table, 450,000 symbols): the slave now leaves the quiet state on every loop, but only loop4 reaches data mode, and no loop meets its targets. The RTL run of ``make link-loop2`` ends the same way (no data mode within 300,000 symbols), and ``make link-loop3`` and ``link-loop4`` were not run on the RTL of this design.
+* Reference loops 2 to 4 at their own rates (model link, each rate's beta table and ``CFG_SEQ.MASTER_LOOP_GEAR`` at 1, 100,000 symbols of data): loops 2 and 4 now reach data mode in most first activations, but no loop meets its SNR target, and loop3 reaches no data mode. The rows give every run. Two runs at seed 1 differ only in the few cycles that the register write takes at the start, and they show how much the outcome on these loops depends on small differences. With the reset value 2 the first activation on loop2 timed out in phase 2 at seeds 1, 2 and 3, and loop4 at seed 2 reached data mode at 165,199 symbols. ``make link-loop3`` and ``link-loop4`` were not run on the RTL of this design.
 
   .. list-table::
      :header-rows: 1
 
-     * - loop, rate
-       - data mode
+     * - loop, rate, seed
+       - data mode (master)
        - slicer SNR, master and slave (model)
        - echo return loss enhancement
        - phase from the model's optimum
-     * - loop2, 2 MBd
-       - none (master's phase 2 times out at 144,099, slave's phase 3B at 318,178)
-       - not measured (27.84 dB)
+     * - loop2, 2 MBd, 1
+       - 185,266 symbols, no retrain over 120,000 symbols, 23,399 master beats marked suspect
+       - 25.19 and 25.12 dB (27.84 dB)
+       - 44.5 and 51.3 dB
+       - +0.58 and +1.31/128 UI
+     * - loop2, 2 MBd, 1 (register written)
+       - none in 300,000 symbols (phase 2 timed out at 144,096 after M&M walked the phase 3.5 UI in gear 1, then phase 3A at 281,811)
        - not measured
        - not measured
-     * - loop3, 1 MBd
-       - none (master's phase 2 times out in each of three activations)
+       - not measured
+     * - loop2, 2 MBd, 2
+       - 185,587 symbols, no retrain, 21,389 master beats marked suspect
+       - 24.80 and 25.31 dB
+       - 45.2 and 51.7 dB
+       - +2.09 and +1.01/128 UI
+     * - loop2, 2 MBd, 3
+       - 174,463 symbols, no retrain, 18,731 master beats marked suspect
+       - 24.97 and 25.77 dB
+       - 45.9 and 52.2 dB
+       - +1.32 and -0.59/128 UI
+     * - loop3, 1 MBd, 1
+       - none (phase timeouts in every activation, see the design weaknesses)
        - not measured (27.55 dB)
        - not measured
        - not measured
-     * - loop4, 0.5 MBd
-       - 147,761 symbols, then a margin retrain of the master (cause 5) at 199,258
-       - 23.96 and 27.11 dB before the retrain (28.89 dB)
-       - 41.4 and 52.3 dB
-       - -15.15 and -9.07/128 UI, RMS jitter 0.37 and 0.33/128 UI
+     * - loop4, 0.5 MBd, 1
+       - 141,851 symbols, no retrain, 15,466 master beats marked suspect
+       - 25.93 and 27.15 dB (28.89 dB)
+       - 46.8 and 54.5 dB
+       - -9.24 and -9.87/128 UI
+     * - loop4, 0.5 MBd, 1 (register written)
+       - none (the slave's phase 3B timed out at 163,278 with its 2-PAM SNR at 19.5 to 22.5 dB)
+       - not measured
+       - not measured
+       - not measured
+     * - loop4, 0.5 MBd, 2
+       - 141,294 symbols, then the slave retrained on its margin (cause 5) at 147,458 with its slicer SNR at 22.5 to 24 dB, and the run ended in phase 2
+       - not measured
+       - not measured
+       - not measured
+
+  Before this change loop4 reached data mode at 147,761 symbols and the master retrained on its margin at 199,258, at 23.96 dB against the model's 28.89 dB and 15.15 steps early. Its loop started at gear 2 on an equalizer that had adapted for 12,000 symbols at an unlocked phase, and it ended its travel 15 steps from the optimum. From gear 1 it ended about 9 steps early and held data mode at seed 1, but the SNR of both ends stays 1.7 to 3 dB under the model on loops 2 and 4, and at seed 2 the slave's margin retrained the link soon after data mode.
 
 * Data constellations past PAM-4 (model link on this design, ``+const=N``). PAM-8 on loop 1 holds data mode over 100,000 symbols with no retrain, but the master's margin flag falls 17 times and 2,000 beats arrive marked suspect. PAM-16 on loop5 holds data mode at 41.23 and 41.52 dB against the model's 44.65 dB, with echo return loss enhancement 40.9 and 40.2 dB and 155 suspect beats at the slave. PAM-32 on loop5 reaches data mode at 142,266 symbols and the slave retrains on its margin at 149,033. The RTL tests of ``make link-extended`` were not run on this design.
 * The CI run took 1,975 and 2,006 s for ``make ci`` in two runs on this 8-core machine against the half hour it aims at, with other work on the machine (``.ci/run``). The longest chain is the link build followed by the cold start and the cases forked from it (Continuous integration notes).
@@ -70,6 +97,8 @@ Design weaknesses
 * The master's receive-alone loop starts at ``CFG_SEQ.MASTER_LOOP_GEAR``, which is 2 by reset and which software sets to 1 at 2 MBd and below. At 2 the master on loop2 starts where its equalizer does not open the 2-PAM eye in gears 0 and 1, M&M then pulls on wrong decisions, and phase 2 ends below the margin and times out (model link, seeds 1 to 3, every first activation). At 1 the first activation reached data mode at seeds 2 and 3 and timed out at seed 1, where M&M walked the phase 3.5 UI in gear 1 before the eye opened and phase 2 ended at 21.5 dB. The start phase of the master in phase 2 is set by the round trip, so these runs test one start phase of loop2, and no sweep of the start phase over a UI has been run. Nothing moves the master's start phase between attempts.
 * On loop3 at 1 MBd the equalizers of both ends do not open the 2-PAM eye from their decision-directed start. At the reset loop gains the slave's M&M in phase 1 then integrates wrong decisions to the frequency bound and its phase runs away (1,223 steps in 60,000 symbols). With slower gear-1 shifts (proportional 5 to 7, integral 8 to 12) the phase follows the crystals, but both receive-alone equalizers stall at a slicer SNR of 12 to 13 dB against the model's 27.55 dB, also with the equalizer's gear 0 and 1 steps two shifts slower or with leakage off. A search of the phase in quarter-UI jumps with the loop held at gear 0 found no phase where the eye opened, and on loop2 it let g collapse at the slave. The cause lies in the equalizer's convergence at this loop and is not found.
 * The slave leaves phase 1 only on a margin flag that has been up for a loss-of-signal time, so a flag that rises on the silent line after the residual power has fallen no longer ends phase 1. A flag that rises within the residual power's averaging time after the master goes silent can still count, and between the master going silent and the slave's loss-of-signal flag the slave's equalizer still adapts on noise.
+* The margin age starts at the first tick with the flag high and does not ask that it stay high, so a single high tick early in the stage counts at loss of signal. A continuous run was not taken, because the slave's flag flickers near its threshold on loop2. A real margin first reached in the master's last ``los_time`` symbols is refused, and the slave then times out in phase 1.
+* A master that resets or retrains while the slave is in its ADAPT stage falls silent as at the end of phase 1, so a slave with margin counted enters phase 2 and sends while the master starts again, and the link loses both ends' phase timers before it trains. The rule is as before the margin age.
 * On loops 2 to 4 with NEXT the model's MMSE-optimal phase lies 105 to 108 steps before the tracking optimum next to the M&M lock, with 0.7 to 0.9 dB more SNR. The beta tables and the SNR gate of the loop runs use the tracking optimum, which is the MMSE-optimal phase on loop1 and loop5 alone. The sequencer has no walk for loops on which the sign-LMS equalizer cannot follow the phase to a farther tracking point.
 * At 4 MBd the equalizer does not settle from its decision-directed start on any cable past 33 dB of loss at 2 MHz, so beta table indices 6 to 15 hold the entry of index 5. Tables for 2, 1 and 0.5 MBd are generated for software to write (``sw/beta_table_rate3.txt``, ``rate5`` and ``rate7``), and each copies its unmeasured indices from the nearest measured one. On loop2 the two ends settle at different indices.
 * The equalizer converges slowly when the normalization leaves its input near half the target's mean square, because g must climb from 2.0 to about 2.9.
