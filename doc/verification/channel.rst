@@ -849,8 +849,10 @@ The reset values of the beta table come from the bit-exact model, because the bl
 * The bit-exact receive front end, AGC and equalizer run the slave's receive-alone stages at the reset configuration: 200 symbols of wait, ``agc_time`` of PGA acquisition, the latch, then stage ADAPT through the gear schedule, with ``atten_from_g`` from ``gear_time_2``.
 * c[-1] is averaged over 30,000 symbols that start 10,000 symbols after ``gear_time_3``. The index is the one the AGC gives at the end of that window.
 
-A cable is settled when its decisions over the window match the far-end symbols (best lag, not inverted) with an error rate of at most 1e-3, the mean c[-1] of the two halves of the window differ by at most 0.005, which is less than one phase step of the c[-1] slope, and c[-1] lies within 0.15 of the model's at the tracking phase.
-The last rule rejects a walk that ends on another solution of the equalizer with error-free decisions (at 2 MBd, 0.5 mm 1,800 m settled with c[-1] at +0.154 against the model's -0.223), and it rejects no cable of the 4 MBd sweep.
+A cable is settled when its decisions over the window match the far-end symbols (best lag, not inverted) with an error rate of at most 1e-3, the mean c[-1] of the two halves of the window differ by at most 0.005, which is less than one phase step of the c[-1] slope, c[-1] lies within 0.05 of the model's at the tracking phase, and the SNR of the window is at most 3 dB below the model's bound.
+The last two rules reject an equalizer that ends on another solution of the sign-error LMS with error-free decisions.
+Such a cable reached 7 to 12 dB less SNR than the model at the same phase with c[-1] 0.08 to 0.14 short of the model's (0.4 mm 700 and 900 m, 0.5 mm 900 m), and in the mean of index 4 it moved the entry from 0.241 to 0.203, which put the tracking point of loop1 about 5 steps early.
+A settled cable falls 1 to 2 dB short of the model, which is the equalizer's own loss.
 A cable that does not settle at the fixed phase is run again from its M&M lock, and it steps to the tracking phase one step every 64 symbols from ``gear_time_2`` on, so that it arrives before gear 3.
 Its row gives the second run.
 
@@ -861,56 +863,56 @@ An index that no settled cable reaches takes the entry of the nearest index that
 The sweep runs both gauges from 100 m in 100 m steps, to 2,000 m of 0.4 mm and 2,600 m of 0.5 mm, which is past 73 dB of loss at 2 MHz.
 The estimate column is ``o_atten`` in dB at the end of the window.
 
-==========  ==========  ==================  =============  ============  ================  ===============  ===================  =============  =====  ===============
+==========  ==========  ==================  =============  ============  ================  ===============  ===================  =============  =====  ================
 gauge (mm)  length (m)  loss at 2 MHz (dB)  phase (steps)  c[-1], model  c[-1], bit-exact  SNR, model (dB)  SNR, bit-exact (dB)  estimate (dB)  index  result
-==========  ==========  ==================  =============  ============  ================  ===============  ===================  =============  =====  ===============
-0.4         100         3.67                2              -0.15016      -0.15026          45.83            40.07                5.0            1      settled
-0.4         200         7.33                12             -0.27403      -0.27397          41.49            37.94                7.5            1      settled
-0.4         300         10.99               8              -0.29461      -0.29444          39.21            36.71                10.0           2      settled
-0.4         400         14.65               -1             -0.27980      -0.27941          37.30            35.23                12.5           3      settled
-0.4         500         18.32               -11            -0.26443      -0.26363          35.47            33.86                14.5           3      settled
-0.4         600         21.98               -23            -0.24134      -0.23834          33.68            32.14                17.0           4      settled
-0.4         700         25.65               -36            -0.22014      -0.17074          31.86            24.93                19.0           4      settled
-0.4         800         29.31               -48            -0.21143      -0.20605          29.71            28.50                22.0           5      settled
-0.4         900         32.97               -57            -0.23084      -0.11073          27.03            20.08                23.5           5      settled, walked
-0.4         1000        36.64               -63            -0.27460                        23.95                                                       error rate 0.24
-0.4         1100        40.30               -71            -0.30988                        20.85                                                       inverted
-0.4         1200        43.97               -81            -0.33121                        17.98                                                       error rate 0.50
-0.4         1300        47.63               -95            -0.31208                        15.46                                                       inverted
-0.4         1400        51.29               -110           -0.26341                        13.33                                                       error rate 0.50
-0.4         1500        54.96               -128           -0.16899                        11.60                                                       inverted
-0.4         1600        58.62               -148           -0.03737                        10.21                                                       error rate 0.50
-0.4         1700        62.28               -169           0.11235                         9.10                                                        error rate 0.50
-0.4         1800        65.95               -193           0.29426                         8.20                                                        inverted
-0.4         1900        69.61               -217           0.46980                         7.46                                                        inverted
-0.4         2000        73.28               -243           0.66044                         6.84                                                        error rate 0.50
-0.5         100         2.94                -10            -0.07026      -0.07025          48.26            41.06                4.5            1      settled
-0.5         200         5.87                5              -0.20386      -0.20399          43.68            39.18                6.5            1      settled
-0.5         300         8.81                7              -0.26210      -0.26199          40.97            37.66                8.0            2      settled
-0.5         400         11.75               4              -0.28352      -0.28303          39.03            36.63                10.5           2      settled
-0.5         500         14.69               -2             -0.28466      -0.28429          37.37            35.34                12.5           3      settled
-0.5         600         17.63               -10            -0.27448      -0.27368          35.89            34.14                14.0           3      settled
-0.5         700         20.56               -20            -0.25611      -0.25458          34.58            33.03                16.0           4      settled
-0.5         800         23.50               -31            -0.23418      -0.23126          33.27            31.79                18.0           4      settled
-0.5         900         26.44               -40            -0.23344      -0.12579          31.53            20.21                18.5           4      settled
-0.5         1000        29.38               -44            -0.26900      -0.26461          29.05            28.01                22.0           5      settled
-0.5         1100        32.32               -45            -0.33359      -0.29770          26.07            24.07                23.5           5      settled
-0.5         1200        35.26               -47            -0.40038                        23.06                                                       drift -0.008
-0.5         1300        38.20               -53            -0.44174                        20.28                                                       error rate 0.29
-0.5         1400        41.13               -61            -0.47054                        17.81                                                       error rate 0.50
-0.5         1500        44.07               -71            -0.48340                        15.64                                                       error rate 0.50
-0.5         1600        47.01               -84            -0.46532                        13.78                                                       error rate 0.50
-0.5         1700        49.95               -99            -0.42150                        12.22                                                       inverted
-0.5         1800        52.89               -115           -0.35750                        10.92                                                       error rate 0.50
-0.5         1900        55.83               -133           -0.26493                        9.86                                                        inverted
-0.5         2000        58.76               -153           -0.14733                        9.01                                                        error rate 0.50
-0.5         2100        61.70               -174           -0.01992                        8.31                                                        inverted
-0.5         2200        64.64               -196           0.11954                         7.72                                                        inverted
-0.5         2300        67.58               -218           0.25638                         7.22                                                        inverted
-0.5         2400        70.52               -239           0.38573                         6.78                                                        error rate 0.50
-0.5         2500        73.46               -261           0.52407                         6.38                                                        inverted
-0.5         2600        76.40               -283           0.65989                         6.02                                                        error rate 0.50
-==========  ==========  ==================  =============  ============  ================  ===============  ===================  =============  =====  ===============
+==========  ==========  ==================  =============  ============  ================  ===============  ===================  =============  =====  ================
+0.4         100         3.67                10             -0.20881      -0.20890          44.65            42.52                5.0            1      settled
+0.4         200         7.33                13             -0.28254      -0.28262          41.30            39.73                7.5            1      settled
+0.4         300         10.99               8              -0.29461      -0.29458          39.14            37.72                10.0           2      settled
+0.4         400         14.65               0              -0.28790      -0.28771          37.27            35.99                12.5           3      settled
+0.4         500         18.32               -11            -0.26443      -0.26359          35.46            34.30                14.5           3      settled
+0.4         600         21.98               -23            -0.24134      -0.23857          33.68            32.48                17.0           4      settled
+0.4         700         25.65               -36            -0.22014      -0.13996          31.86            21.51                18.5           4      c[-1] 0.08 off
+0.4         800         29.31               -48            -0.21143      -0.20619          29.71            28.59                22.0           5      settled
+0.4         900         32.97               -57            -0.23084      -0.10953          27.03            20.04                23.5           5      c[-1] 0.12 off
+0.4         1000        36.64               -63            -0.27460                        23.95                                                       error rate 0.005
+0.4         1100        40.30               -71            -0.30988                        20.85                                                       error rate 0.43
+0.4         1200        43.97               -81            -0.33121                        17.98                                                       error rate 0.5
+0.4         1300        47.63               -95            -0.31208                        15.46                                                       error rate 0.32
+0.4         1400        51.29               -110           -0.26341                        13.33                                                       error rate 0.43
+0.4         1500        54.96               -128           -0.16899                        11.60                                                       error rate 0.5
+0.4         1600        58.62               -148           -0.03737                        10.21                                                       error rate 0.5
+0.4         1700        62.28               -169           0.11235                         9.10                                                        error rate 0.5
+0.4         1800        65.95               -193           0.29426                         8.20                                                        error rate 0.5
+0.4         1900        69.61               -217           0.46980                         7.46                                                        error rate 0.5
+0.4         2000        73.28               -243           0.66044                         6.84                                                        error rate 0.5
+0.5         100         2.94                1              -0.13851      -0.13857          46.74            44.01                4.5            1      settled
+0.5         200         5.87                9              -0.23464      -0.23475          43.09            41.29                6.5            1      settled
+0.5         300         8.81                9              -0.27847      -0.27842          40.77            39.32                8.0            2      settled
+0.5         400         11.75               5              -0.29171      -0.29130          38.94            37.61                10.5           2      settled
+0.5         500         14.69               -1             -0.29265      -0.29232          37.32            36.06                12.5           3      settled
+0.5         600         17.63               -9             -0.28213      -0.28118          35.87            34.63                14.0           3      settled
+0.5         700         20.56               -20            -0.25611      -0.25425          34.56            33.38                16.0           4      settled
+0.5         800         23.50               -31            -0.23419      -0.23078          33.26            32.02                18.0           4      settled
+0.5         900         26.44               -40            -0.23344                        31.53                                                       drift -0.005
+0.5         1000        29.38               -44            -0.26900      -0.26382          29.05            28.07                22.0           5      settled
+0.5         1100        32.32               -45            -0.33359      -0.29599          26.07            23.98                23.5           5      settled
+0.5         1200        35.26               -47            -0.40038                        23.06                                                       drift -0.009
+0.5         1300        38.20               -53            -0.44174                        20.28                                                       error rate 0.28
+0.5         1400        41.13               -61            -0.47054                        17.81                                                       error rate 0.43
+0.5         1500        44.07               -71            -0.48340                        15.64                                                       error rate 0.5
+0.5         1600        47.01               -84            -0.46532                        13.78                                                       error rate 0.5
+0.5         1700        49.95               -99            -0.42150                        12.22                                                       error rate 0.33
+0.5         1800        52.89               -115           -0.35750                        10.92                                                       error rate 0.48
+0.5         1900        55.83               -133           -0.26493                        9.86                                                        error rate 0.5
+0.5         2000        58.76               -153           -0.14733                        9.01                                                        error rate 0.5
+0.5         2100        61.70               -174           -0.01992                        8.31                                                        error rate 0.5
+0.5         2200        64.64               -196           0.11954                         7.72                                                        error rate 0.5
+0.5         2300        67.58               -218           0.25638                         7.22                                                        error rate 0.5
+0.5         2400        70.52               -239           0.38573                         6.78                                                        error rate 0.5
+0.5         2500        73.46               -261           0.52407                         6.38                                                        error rate 0.5
+0.5         2600        76.40               -283           0.65989                         6.02                                                        error rate 0.5
+==========  ==========  ==================  =============  ============  ================  ===============  ===================  =============  =====  ================
 
 The resulting table, at 4 MBd with background noise and NEXT from one disturber:
 
@@ -923,47 +925,46 @@ The resulting table, at 4 MBd with background noise and NEXT from one disturber:
      - hex
      - cables
    * - 0
-     - 0.17462
-     - 2861
-     - 0x0b2d
+     - 0.21621
+     - 3542
+     - 0x0dd6
      - none, entry of index 1
    * - 1
-     - 0.17462
-     - 2861
-     - 0x0b2d
+     - 0.21621
+     - 3542
+     - 0x0dd6
      - 0.4 mm 100 and 200 m, 0.5 mm 100 and 200 m
    * - 2
-     - 0.27982
-     - 4585
-     - 0x11e9
+     - 0.28810
+     - 4720
+     - 0x1270
      - 0.4 mm 300 m, 0.5 mm 300 and 400 m
    * - 3
-     - 0.27526
-     - 4510
-     - 0x119e
+     - 0.28120
+     - 4607
+     - 0x11ff
      - 0.4 mm 400 and 500 m, 0.5 mm 500 and 600 m
    * - 4
-     - 0.20414
-     - 3345
-     - 0x0d11
-     - 0.4 mm 600 and 700 m, 0.5 mm 700 to 900 m
+     - 0.24120
+     - 3952
+     - 0x0f70
+     - 0.4 mm 600 m, 0.5 mm 700 and 800 m
    * - 5
-     - 0.21977
-     - 3601
-     - 0x0e11
-     - 0.4 mm 800 and 900 m, 0.5 mm 1,000 and 1,100 m
+     - 0.25533
+     - 4183
+     - 0x1057
+     - 0.4 mm 800 m, 0.5 mm 1,000 and 1,100 m
    * - 6 to 15
-     - 0.21977
-     - 3601
-     - 0x0e11
+     - 0.25533
+     - 4183
+     - 0x1057
      - none, entry of index 5
 
 Note the following about this table:
 
-* No cable settles beyond 33 dB of loss at 2 MHz (0.4 mm past 900 m, 0.5 mm past 1,100 m), where the model's SNR bound falls below about 24 dB. There the decision-directed start of the equalizer fails at the fixed phase and from the M&M lock alike. It ends with wrong decisions, an inverted cursor or a c[-1] that still moves, so indices 6 to 15 hold no measured entry. Reference loop1 (0.5 mm, 750 m) lies between two rows of index 4, and loop2 to loop4 lie past the last settled row.
+* No cable settles beyond 33 dB of loss at 2 MHz (0.4 mm past 800 m, 0.5 mm past 1,100 m), where the model's SNR bound falls below about 24 dB. There the decision-directed start of the equalizer fails at the fixed phase and from the M&M lock alike. It ends with wrong decisions, an inverted cursor, a c[-1] that still moves or a solution far below the model, so indices 6 to 15 hold no measured entry. Reference loop1 (0.5 mm, 750 m) lands in index 4, whose entry lies within 0.001 of the model's c[-1] on loop1 (-0.2414), and loop2 to loop4 lie past the last settled row.
 * No cable of the sweep gives index 0, because the estimate of the shortest cable is already 4.5 dB.
-* Three settled rows (0.4 mm 700 and 900 m, 0.5 mm 900 m) reach an SNR 7 to 11 dB below the model's bound, with c[-1] well short of the model's. They settle at a worse point of the sign-error LMS, and they pull the mean of their index toward zero.
-* Within one index beta spreads by up to 0.2 (index 1), because c[-1] at the tracking phase is not a function of the estimate alone.
+* Within one index beta spreads by up to 0.14 (index 1), about 20 steps at the loop1 slope, because c[-1] at the tracking phase is not a function of the estimate alone.
 * The table holds for 4 MBd, the reset transmit gain and the reference noise only.
 
 Tables for the lower rates

@@ -32,7 +32,8 @@ constexpr double kPgaStepDb = 0.75;
 constexpr int kCoefFrac = 14;
 constexpr double kDriftLimit = 0.005;    // c[-1] change between the window halves, under one phase step
 constexpr double kErrorRateLimit = 1e-3;
-constexpr double kModelDistance = 0.15;   // c[-1] further from the model's at the phase is another solution
+constexpr double kModelDistance = 0.05;  // c[-1] further from the model's at the phase, about 7 steps on loop1
+constexpr double kSnrShortfallDb = 3.0;  // SNR further below the model's at the phase
 constexpr int kWalkInterval = 64;        // symbols a phase step on the walk from the M&M lock
 
 struct Cable {
@@ -248,8 +249,12 @@ Result run_cable(const Cable& cable, const std::string& dir, int rate, uint64_t 
   for (int j = first; j < static_cast<int>(decided.size()); ++j)
     if (j - result.lag < 0 || decided[j] != sign * sent[j - result.lag]) ++errors;
   result.error_rate = static_cast<double>(errors) / kWindowSymbols;
+  // An equalizer that ends several dB below the model at the same phase has found another
+  // solution, whose c[-1] can lie 0.05 to 0.1 from the model's with no drift and no errors.
+  // Such a cable is left out, because it pulls its index's entry by several steps.
   result.settled = std::fabs(result.drift) <= kDriftLimit && result.error_rate <= kErrorRateLimit && !result.inverted &&
-                   std::fabs(result.cm1 - cable.model_cm1) <= kModelDistance;
+                   std::fabs(result.cm1 - cable.model_cm1) <= kModelDistance &&
+                   result.snr_db >= cable.model_snr - kSnrShortfallDb;
   return result;
 }
 
