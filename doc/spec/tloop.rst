@@ -245,9 +245,65 @@ Gear 0 holds the loop, because M&M on the decisions of an equalizer that has not
 The sequencer's gear 1 starts after 4,000 symbols, by which a 100 ppm offset has moved the phase by 0.4 UI, within the pull-in range of gear 1.
 The tracking gear keeps the loop slower than the FFE's last gear, which the equalizer detector needs (c[-1] follows a phase change only at the FFE's step rate).
 For the master in full duplex we start with ``dead_band`` = 96 (1.5 steps), which covers the slave's one-step sawtooth, and ``min_step_interval`` = 32 (4,096 updates), which equals the default learning window of the step taps.
-The master travels to its tracking point in phase 2, so in full duplex its steps come only from wander, far below one step per learning window.
+The master travels to its tracking point in phase 2, but it still enters data mode 3 to 4 steps early.
+At the end of phase 2 c[-1] lags the travel, so the detector shows about 1.7 steps of error where the phase is 5 steps early.
+In phase 3A the master's loop is off while the slave's integrator settles again at gear 3 and moves the slave's transmit phase about 2 steps later.
+The master then steps later about 4 times in its first 80,000 symbols of data mode.
+With both crystals at 0 ppm it steps 5 times in its first 50,000, so the slave's steps against the crystal offset do not cause them.
+After that it steps about once in 100,000 symbols.
+The detector's zero lies between two step values, and the proportional path integrates the error into P, so A moves between those two values each time P has crossed the dead band.
 The sequencer holds a master's integrator in every phase (``mode.tloop_int_freeze``), so the master's loop is proportional only.
 Its received signal has no frequency to follow, and an integrator would only learn the transient of M&M pull-in and the slave's flywheel error in phase 2 (15 to 17 ppm in link runs) and then unlearn it in full duplex by stepping.
+
+We kept ``dead_band`` and ``min_step_interval`` after the runs below.
+Each is a model link on loop1 with the crystals at +50 and -50 ppm and 500,000 symbols of data mode after 10,000 of settling.
+The first row is the reset configuration, and the others change one master field or both ends' gear 3 shifts, with every beta entry at the index 4 value (3,952).
+The phase figures are the master's, from the model's MMSE-optimal phase.
+
+.. list-table::
+   :header-rows: 1
+
+   * - configuration
+     - master steps, first 100,000 symbols
+     - master steps, 500,000 symbols
+     - mean phase (1/128 UI)
+     - RMS jitter (1/128 UI)
+     - master echo return loss enhancement (dB)
+   * - reset values
+     - 4
+     - 6
+     - +0.36
+     - 0.85
+     - 48.4
+   * - ``dead_band`` = 192
+     - 4
+     - 6
+     - +0.42
+     - 1.05
+     - 48.5
+   * - ``dead_band`` = 255
+     - 4
+     - 5
+     - +0.47
+     - 1.15
+     - 48.8
+   * - ``min_step_interval`` = 255
+     - 3
+     - 12
+     - +0.29
+     - 1.74
+     - 47.0
+   * - ``kp_shift_3`` = 10, ``ki_shift_3`` = 18
+     - 5 in the first 50,000
+     - not run further
+     - -3.78 over the first 50,000
+     - 1.62 over the first 50,000
+     - 42.9 over the first 50,000
+
+A wider dead band saves at most one step and leaves A longer away from the detector's zero, which costs more jitter than the steps are worth.
+A longer interval lets P run ahead of A, so A overshoots and the master steps back and forth.
+A lower gear 3 gain leaves the master further from its tracking point at the end of phase 2.
+The steps that remain are the catch-up after phase 3A, so fewer master steps need the master aligned before data mode rather than a slower loop.
 
 The integrator is bounded at ``freq_limit`` = 3,355 (200 ppm), twice the largest crystal offset, which leaves room for the overshoot of pull-in at gear 1.
 M&M on the decisions of an equalizer that started at a phase where the eye does not open (a reset or retrain can leave the phase anywhere in the UI) has a bias of its own, which without the bound wound the slave's integrator up to its 32-bit limit (1,950 ppm) in a link run after the master's soft reset.
