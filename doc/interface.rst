@@ -400,7 +400,7 @@ Register list
    * - 0x12C
      - CFG_DFE_LEAK
      - RW
-     - equalizer leakage
+     - equalizer leakage and data-mode settling
    * - 0x130
      - CFG_DFE
      - RW
@@ -968,13 +968,23 @@ The configuration path names the field of ``cfg_t`` that the register drives.
    * - CFG_DFE_LEAK
      - 4:0
      - LEAK_SHIFT
-     - 0x10
+     - 0x12
      - leakage shift (``cfg.dfe.leak_shift``)
    * - CFG_DFE_LEAK
      - 15:8
      - LEAK_INTERVAL
      - 0x40
      - symbols between leakage steps, 0 off (``cfg.dfe.leak_interval``)
+   * - CFG_DFE_LEAK
+     - 18:16
+     - SETTLE_MAX
+     - 3
+     - shift added to the FBF gear 3 step in data mode at most, 0 off (``cfg.dfe.settle_max``)
+   * - CFG_DFE_LEAK
+     - 31:24
+     - SETTLE_TIME
+     - 0x10
+     - passes at the first settle shift, in 256s, doubling at each (``cfg.dfe.settle_time``)
    * - CFG_DFE
      - 15:0
      - G_INIT

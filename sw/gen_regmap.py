@@ -233,9 +233,11 @@ REGS = [
         shifts4("MU_SHIFT", "dfe.fbf_mu_shift", [4, 5, 6, 10], "step shift")),
     Reg("CFG_G_MU", 0x128, "RW", "gain step shifts",
         shifts4("MU_SHIFT", "dfe.g_mu_shift", [4, 5, 6, 10], "step shift")),
-    Reg("CFG_DFE_LEAK", 0x12C, "RW", "equalizer leakage", [
-        f("LEAK_SHIFT", 0, 5, 16, "leakage shift", "dfe.leak_shift"),
+    Reg("CFG_DFE_LEAK", 0x12C, "RW", "equalizer leakage and data-mode settling", [
+        f("LEAK_SHIFT", 0, 5, 18, "leakage shift", "dfe.leak_shift"),
         f("LEAK_INTERVAL", 8, 8, 64, "symbols between leakage steps, 0 off", "dfe.leak_interval"),
+        f("SETTLE_MAX", 16, 3, 3, "shift added to the FBF gear 3 step in data mode at most, 0 off", "dfe.settle_max"),
+        f("SETTLE_TIME", 24, 8, 16, "passes at the first settle shift, in 256s, doubling at each", "dfe.settle_time"),
     ]),
     Reg("CFG_DFE", 0x130, "RW", "equalizer gain and large-error threshold", [
         f("G_INIT", 0, 16, 0x2000, "initial g, unsigned Q4.12", "dfe.g_init"),

@@ -127,9 +127,9 @@ Formats
      - 2 fractional bits, quarter z LSB per level unit
      - used by the filter, snapshot
    * - b stored
-     - 24
-     - 6 fractional bits below b visible
-     - b visible is b stored >> 6
+     - 28
+     - 10 fractional bits below b visible
+     - b visible is b stored >> 10
    * - FFE accumulator
      - 36
      - 14 fractional bits below x LSB
@@ -153,6 +153,7 @@ Every visible coefficient is the upper 16 bits (18 for b) of its stored word, so
 
 b keeps two bits below the z LSB because the FBF's resolution sets a floor under the slicer error.
 Rounding the receiver model's MMSE FBF on reference loop 1 (white and NEXT noise) to whole z LSB costs 0.35 dB of slicer SNR, and rounding it to quarter LSB costs 0.02 dB.
+The stored b carries 10 bits below the visible b, so that the FBF step R(a * 2^12, mu) stays exact down to mu = 13 on PAM-4 and mu = 11 on PAM-32.
 
 Datapath
 --------
@@ -217,7 +218,7 @@ The update of pass n uses:
 - e = e[n-1] and its large-error flag, both from the previous pass,
 - x[n-1+i] for c[-i], u[n-1] for g, and a[n-1-j] for b[j].
 
-All conditions below are sampled in the i_res_valid cycle that starts pass n (mode, i_freeze, i_g_release, i_snap_hold, the shift fields and the leak fields of i_cfg).
+All conditions below are sampled in the i_res_valid cycle that starts pass n (mode, i_freeze, i_g_release, i_snap_hold, the shift, leak and settle fields of i_cfg).
 
 The update of a filter is enabled when all of these hold:
 
@@ -229,7 +230,7 @@ The update of a filter is enabled when all of these hold:
 
 The update of g is also enabled while i_g_release is high, when the previous pass made a decision, mode.phase is not PHASE_QUIET, i_snap_hold is low, mode.g_adapt is set and z[n-1] lay inside the outer decision boundaries (the slicer's clamp of q did not act).
 i_freeze and the large-error flag do not stop it then.
-A released update uses no gear shift: its step is d = sign(u[n-1]) * (g >> 9) in stored LSB (sign(0) taken as +1), so g moves by 2^-9 of itself a decision toward sign(e) sign(u).
+A released update uses no gear shift: its step is d = sign(u[n-1]) * (G >> 9) in stored LSB, where G is the stored 24-bit g (sign(0) taken as +1), so g moves by 2^-9 of itself a decision toward sign(e) sign(u).
 Leakage applies as to any other update of g.
 
 The monitor raises the release in a burst that outlasts an impulse, which is how a step of the far-end level shows.
@@ -240,8 +241,16 @@ The sign-error step u >> mu of the gears was tried first: at gear 0, and at twic
 Decisions beyond the grid are skipped, because the slicer error of a clipped impulse sample there drives g down at every decision.
 
 sign(e) is +1 for e > 0, -1 for e < 0 and 0 for e = 0.
-mu is the filter's shift for the gear in mode.dfe_gear (for example cfg.dfe.ffe_mu_shift_2 at gear 2).
-The step d is formed from the regressor, then the error sign is applied:
+mu is the filter's shift for the gear in mode.dfe_gear (for example cfg.dfe.ffe_mu_shift_2 at gear 2), plus the settle shift y for the FBF on a settling pass (see Settling below).
+The step d is formed from the regressor v and rounded half away from zero:
+
+- R(v, mu) = v for mu = 0,
+- R(v, mu) = sign(v) * ((abs(v) + 2^(mu - 1)) >> mu) for mu > 0.
+
+R(-v, mu) is exactly -R(v, mu).
+An arithmetic shift in its place would step one LSB further for a negative regressor than for the positive one, which adds a drift of half an LSB in the direction of sign(e) to every coefficient.
+With the FBF at mu = 13 on loop 1 that drift took the slicer SNR from 33.5 to 26 dB within 300,000 symbols, and at gear 3 it already biases the FBF step of the PAM-16 and PAM-32 levels.
+The error sign is then applied:
 
 .. list-table::
    :header-rows: 1
@@ -251,22 +260,25 @@ The step d is formed from the regressor, then the error sign is applied:
      - new stored value before the clamp
      - clamp
    * - c[-i]
-     - x[n-1+i] >> mu
+     - R(x[n-1+i], mu)
      - c + sign(e) * d - L(c)
      - -2^23 .. 2^23 - 1
    * - g
-     - u[n-1] >> mu
+     - R(u[n-1], mu)
      - g + sign(e) * d - L(g)
      - 0 .. 2^24 - 1
    * - b[j]
-     - (a[n-1-j] * 2^8) >> mu
+     - R(a[n-1-j] * 2^12, mu)
      - b - sign(e) * d - L(b)
-     - -2^23 .. 2^23 - 1
+     - -2^27 .. 2^27 - 1
 
 The signs reduce e squared.
 z grows with c[-i] by g x[n+i], with g by u, and falls with b[j] by a[n-j], while e = a - z, so c and g move with sign(e) times their regressor and b against it.
 
-Leakage L(v) is v >> cfg.dfe.leak_shift in a leak pass and 0 otherwise, taken from the stored value before this pass's step.
+Leakage L(v) is sign(v) * (abs(v) >> cfg.dfe.leak_shift) in a leak pass and 0 otherwise, taken from the stored value before this pass's step.
+It truncates toward zero, so a coefficient decays alike at either sign, and a coefficient below 2^leak_shift stored LSB in magnitude does not leak.
+An arithmetic shift would take one LSB from every negative coefficient at each leak pass and leave the positive ones below 2^leak_shift, which is a drift of its own.
+The leak shift does not follow the settle shift.
 A leak counter decides leak passes.
 
 - A pass that sampled PHASE_QUIET sets the counter to 0 and is no leak pass.
@@ -274,6 +286,18 @@ A leak counter decides leak passes.
 
 Leakage, like the step, acts only on a filter whose update is enabled.
 An enabled update with e[n-1] = 0 still leaks.
+
+Settling.
+In data mode the gear 3 steps are the largest part of the slicer error that adaptation adds, and most of it comes from the 96 FBF taps.
+A pass is a settling pass when its update is allowed (the five conditions above, less the filter's own adapt bit), mode.phase is PHASE_4 and mode.dfe_gear is 3.
+It uses mu = cfg.dfe.fbf_mu_shift_3 + y for the FBF, where y is the settle shift.
+While y is below cfg.dfe.settle_max the pass then counts up by one, and when the count reaches 256 cfg.dfe.settle_time 2^y, y goes up by one and the count returns to 0.
+Each level therefore lasts twice as long as the one before, in step with the doubling time constant.
+With settle_time = 0 the limit is 0, so y rises on every settling pass until it reaches settle_max.
+Any other allowed pass sets y and its count to 0, and so does a clearing pass, so the shift starts again from gear 3 whenever the sequencer leaves data mode or lowers the gear.
+A pass whose update is not allowed (a freeze, a snapshot hold or a large error under burst_arm) leaves both unchanged, and so does a pass in which only the gain release updates g.
+A shift above 31 is taken as 31.
+The FFE and g keep their gear 3 shifts, because the tracking loop reads c[-1] and must not see it follow the phase more slowly, and because g must follow a step of the far-end level.
 
 Each of o_sat_ffe, o_sat_fbf and o_sat_g pulses once in a pass in which the clamp acted on at least one coefficient of that filter.
 These three and o_sat_u, o_sat_z and o_sat_err pulse in the o_dec_valid cycle, so a pass without a decision pulses none of them.
@@ -284,6 +308,7 @@ Clear at retrain
 
 A pass that sampled mode.phase = PHASE_QUIET makes no update.
 It writes c = 0, b = 0 and g = cfg.dfe.g_init * 2^8 instead, before its filter reads them, so its z already uses the cleared coefficients.
+It also sets the settle shift and its count to 0.
 The decision histories and the x window are not cleared.
 
 Timing
@@ -354,7 +379,7 @@ Reset
 
 The unit has one clock and one synchronous reset, which is the datapath reset of the block (hard or soft).
 While reset is asserted the unit ignores i_res_valid and i_snap_rd, and an unfinished pass is dropped.
-Reset leaves every coefficient at its cleared value (c = 0, b = 0, g = cfg.dfe.g_init * 2^8), every history entry and index at zero, the leak counter at zero, the slicer on 2-PAM with the switch disarmed, and every output at zero.
+Reset leaves every coefficient at its cleared value (c = 0, b = 0, g = cfg.dfe.g_init * 2^8), every history entry and index at zero, the leak counter, the settle shift and its count at zero, the slicer on 2-PAM with the switch disarmed, and every output at zero.
 A residual in the first cycle after reset starts a pass.
 
 Settings
@@ -364,6 +389,9 @@ The reset values were set by replaying residuals recorded from the loop1 link te
 
 * ``ffe_mu_shift`` = 1, 1, 2, 6, ``fbf_mu_shift`` = 4, 5, 6, 10 and ``g_mu_shift`` = 4, 5, 6, 10 open the eye from a cold start within about 20,000 symbols, and the last gear leaves the slicer error about 1 dB above the least-squares equalizer's.
   A faster FBF or g at gear 0 lets the FBF take over the decisions and drives g to zero.
+  The FFE's step at gear 3 also settles well on its own, but a slower FFE makes the master's loop see c[-1] follow each of its steps later, and its slicer SNR fell by up to 1.1 dB in the two-end model of loop 1.
+* ``leak_shift`` = 18 at ``leak_interval`` = 64 pulls back every c above 1/16, every b above 1/8 of a level per level and g, and costs 0.01 dB of slicer SNR in the equalizer's channel run on loop 1, where shift 16 costs 0.32 dB against the settled FBF step.
+* ``settle_max`` = 3 and ``settle_time`` = 16 take the FBF's gear 3 shift from 10 to 13 in data mode, in levels of 4,096, 8,192 and 16,384 passes, and recover the 0.39 dB that the FBF's gear 3 steps cost on loop 1. A fourth level gains 0.02 dB more.
 * ``g_init`` = 2.0 starts g near its final value on the short reference loops (the AGC specification gives the range).
   With 1.5 the master's equalizer stalled from some starting phases of phase 2 on loop1, because g has to climb while the eye is still closed.
 * ``err_large`` = 8 levels is half the 2-PAM half spacing, so the burst detector marks impulse errors in the 2-PAM phases and not the ordinary errors of phase 3B, where the echo canceller is still converging on this error.
@@ -405,3 +433,4 @@ Assertions
 - No residual arrives while a pass holds its resources (T + 1 .. T + 20).
 - Residuals are at least 21 clocks apart (``DFE_PASS_CLOCKS``), the unit's own limit, two clocks inside the block's 23.
 - An issue slot is never outside 0 .. 11.
+- The settle shift is 0 after every allowed pass outside data mode or below gear 3, and after every clearing pass.

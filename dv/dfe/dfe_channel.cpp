@@ -42,7 +42,7 @@ void shifts(const std::string& text, std::array<int, 4>& out) {
 
 int main(int argc, char** argv) {
   if (argc < 2) {
-    std::fprintf(stderr, "usage: dfe_channel FILE [ffe=a,b,c,d] [fbf=...] [g=...] [leak=interval,shift] [window=N]\n");
+    std::fprintf(stderr, "usage: dfe_channel FILE [ffe=a,b,c,d] [fbf=...] [g=...] [leak=interval,shift] [settle=max,time] [window=N]\n");
     return 2;
   }
 
@@ -62,6 +62,10 @@ int main(int argc, char** argv) {
       cfg.dfe.leak_interval = std::atoi(value.c_str());
       const char* comma = std::strchr(value.c_str(), ',');
       if (comma) cfg.dfe.leak_shift = std::atoi(comma + 1);
+    } else if (option(argv[i], "settle", value)) {
+      cfg.dfe.settle_max = std::atoi(value.c_str());
+      const char* comma = std::strchr(value.c_str(), ',');
+      if (comma) cfg.dfe.settle_time = std::atoi(comma + 1);
     } else if (option(argv[i], "window", value)) {
       schedule.window = std::atoi(value.c_str());
     } else {
@@ -130,7 +134,8 @@ int main(int argc, char** argv) {
     block_error += static_cast<double>(decision.err) * static_cast<double>(decision.err);
     if (decision.level != words[2 * n + 1]) ++block_wrong;
     if (++block_count == 10000) {
-      std::printf("to %lld gear %d snr_dB %.2f wrong %lld g %lld cm1 %lld\n", static_cast<long long>(n), mode.dfe_gear,
+      std::printf("to %lld gear %d settle %d snr_dB %.2f wrong %lld g %lld cm1 %lld\n", static_cast<long long>(n),
+                  mode.dfe_gear, decision.settle_shift,
                   10.0 * std::log10(symbol_power * block_count / block_error), static_cast<long long>(block_wrong),
                   static_cast<long long>(decision.g), static_cast<long long>(decision.cm1));
       block_error = 0.0;

@@ -571,6 +571,33 @@ void dfe_controls(DfeBench& bench) {
   bench.cfg.dfe.leak_interval = 0;
   bench.stage();
 
+  // Data-mode settling: levels of 256, 512 and 1024 passes, a freeze holds it, a lower gear restarts it
+  bench.cfg.dfe.settle_max = 3;
+  bench.cfg.dfe.settle_time = 1;
+  bench.cfg.dfe.leak_interval = 8;
+  bench.stage();
+  bench.mode.phase = kPhase4;
+  bench.mode.dfe_gear = 3;
+  bench.run(1000);
+  bench.checks.equal(bench.model().settle_shift(), 2, "settle shift after 1,000 passes at gear 3 in data mode");
+  bench.freeze = true;
+  bench.run(40);
+  bench.checks.equal(bench.model().settle_shift(), 2, "settle shift held through a freeze");
+  bench.freeze = false;
+  bench.run(1000);
+  bench.checks.equal(bench.model().settle_shift(), 3, "settle shift at its limit");
+  bench.mode.dfe_gear = 2;
+  bench.run(3);
+  bench.checks.equal(bench.model().settle_shift(), 0, "settle shift restarted at gear 2");
+  bench.mode.dfe_gear = 3;
+  bench.mode.phase = kPhase3b;
+  bench.run(300);
+  bench.checks.equal(bench.model().settle_shift(), 0, "no settling in phase 3B");
+  bench.mode.phase = kPhase1;
+  bench.cfg.dfe.settle_max = 0;
+  bench.cfg.dfe.leak_interval = 0;
+  bench.stage();
+
   // Quiet phase clears to g_init, then training again
   bench.cfg.dfe.g_init = 3000;
   bench.stage();
@@ -696,6 +723,8 @@ void dfe_random(DfeBench& bench) {
     bench.cfg.dfe.err_large = std::uniform_int_distribution<int>(500, 0xffff)(rng);
     bench.cfg.dfe.leak_interval = pick(rng) < 30 ? std::uniform_int_distribution<int>(1, 60)(rng) : 0;
     bench.cfg.dfe.leak_shift = std::uniform_int_distribution<int>(4, 20)(rng);
+    bench.cfg.dfe.settle_max = std::uniform_int_distribution<int>(0, 7)(rng);
+    bench.cfg.dfe.settle_time = std::uniform_int_distribution<int>(0, 1)(rng);
     bench.cfg.dfe.g_init = std::uniform_int_distribution<int>(2048, 8192)(rng);
     bench.stage();
     bench.norm_shift = pick(rng) < 80 ? 4 : std::uniform_int_distribution<int>(0, 15)(rng);

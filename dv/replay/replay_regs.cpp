@@ -140,6 +140,8 @@ void RegShadow::decode() {
                       FIELD(CFG_G_MU, MU_SHIFT_3)};
   c.dfe.leak_shift = FIELD(CFG_DFE_LEAK, LEAK_SHIFT);
   c.dfe.leak_interval = FIELD(CFG_DFE_LEAK, LEAK_INTERVAL);
+  c.dfe.settle_max = FIELD(CFG_DFE_LEAK, SETTLE_MAX);
+  c.dfe.settle_time = FIELD(CFG_DFE_LEAK, SETTLE_TIME);
   c.dfe.g_init = FIELD(CFG_DFE, G_INIT);
   c.dfe.err_large = FIELD(CFG_DFE, ERR_LARGE);
 

@@ -4,10 +4,28 @@
 #include <algorithm>
 
 namespace gdf_tlm {
+namespace {
 
 constexpr int64_t kCoefLow = -(int64_t{1} << 23);
 constexpr int64_t kCoefHigh = (int64_t{1} << 23) - 1;
 constexpr int64_t kGainHigh = (int64_t{1} << 24) - 1;
+constexpr int64_t kFbfLow = -(int64_t{1} << 27);
+constexpr int64_t kFbfHigh = (int64_t{1} << 27) - 1;
+
+// An LMS step rounded half away from zero, so that -v steps exactly as far as v
+int64_t round_step(int64_t value, int shift) {
+  if (shift == 0) return value;
+  const int64_t magnitude = ((value < 0 ? -value : value) + (int64_t{1} << (shift - 1))) >> shift;
+  return value < 0 ? -magnitude : magnitude;
+}
+
+// Leakage truncated toward zero, so that a tap decays alike at either sign
+int64_t leak_of(int64_t value, int shift) {
+  const int64_t magnitude = (value < 0 ? -value : value) >> shift;
+  return value < 0 ? -magnitude : magnitude;
+}
+
+}  // namespace
 
 void DfeModel::reset(int g_init) {
   c_.fill(0);
@@ -24,6 +42,8 @@ void DfeModel::reset(int g_init) {
   prev_outside_ = false;
   prev_u_ = 0;
   leak_count_ = 0;
+  settle_shift_ = 0;
+  settle_count_ = 0;
   armed_ = false;
   arm_idx_ = 0;
   data_flag_ = false;
@@ -83,9 +103,27 @@ DfeModel::Start DfeModel::residual(int64_t cycle, int64_t r, int idx, int norm_s
     c_.fill(0);
     b_.fill(0);
     g_ = int64_t{cfg.dfe.g_init} << 8;
+    settle_shift_ = 0;
+    settle_count_ = 0;
   } else {
     const bool allowed =
         prev_decided_ && !freeze && !snap_hold && !(mode.burst_arm && prev_large_);
+
+    // SETTLING
+    const bool settling = allowed && mode.phase == kPhase4 && mode.dfe_gear == 3;
+    const int settle = settling ? settle_shift_ : 0;
+    if (settling) {
+      if (settle_shift_ < cfg.dfe.settle_max &&
+          ++settle_count_ >= (cfg.dfe.settle_time << (kDfeSettleUnit + settle_shift_))) {
+        ++settle_shift_;
+        settle_count_ = 0;
+      }
+    } else if (allowed) {
+      settle_shift_ = 0;
+      settle_count_ = 0;
+    }
+    out.settle_shift = settle;
+
     out.ffe_update = allowed && mode.ffe_adapt;
     out.fbf_update = allowed && mode.fbf_adapt;
     const bool released = prev_decided_ && !snap_hold && g_release && !prev_outside_;
@@ -95,28 +133,28 @@ DfeModel::Start DfeModel::residual(int64_t cycle, int64_t r, int idx, int norm_s
     const int leak_shift = cfg.dfe.leak_shift;
 
     if (out.ffe_update) {
-      int mu = cfg.dfe.ffe_mu_shift[gear];
+      const int mu = cfg.dfe.ffe_mu_shift[gear];
       for (int i = 1; i < kFfeTaps; ++i) {
-        int64_t step = asr(window_[i - 1], mu);  // x[n - 1 + i]
-        int64_t leak = out.leak ? asr(c_[i], leak_shift) : 0;
+        int64_t step = round_step(window_[i - 1], mu);  // x[n - 1 + i]
+        int64_t leak = out.leak ? leak_of(c_[i], leak_shift) : 0;
         bool hit = false;
         c_[i] = clamp(c_[i] + s * step - leak, kCoefLow, kCoefHigh, hit);
         out.sat_ffe = out.sat_ffe || hit;
       }
     }
     if (out.g_update) {
-      int64_t step = asr(prev_u_, cfg.dfe.g_mu_shift[gear]);
+      int64_t step = round_step(prev_u_, cfg.dfe.g_mu_shift[gear]);
       if (g_release) step = prev_u_ < 0 ? -(g_ >> kGainRelativeShift) : g_ >> kGainRelativeShift;
-      int64_t leak = out.leak ? asr(g_, leak_shift) : 0;
+      int64_t leak = out.leak ? leak_of(g_, leak_shift) : 0;
       g_ = clamp(g_ + s * step - leak, 0, kGainHigh, out.sat_g);
     }
     if (out.fbf_update) {
-      int mu = cfg.dfe.fbf_mu_shift[gear];
+      const int mu = std::min(cfg.dfe.fbf_mu_shift[gear] + settle, 31);
       for (int j = 1; j <= kFbfTaps; ++j) {
-        int64_t step = asr(int64_t{decisions_[j]} * 256, mu);  // a[n - 1 - j]
-        int64_t leak = out.leak ? asr(b_[j], leak_shift) : 0;
+        int64_t step = round_step(int64_t{decisions_[j]} * (int64_t{1} << kFbfStepShift), mu);  // a[n - 1 - j]
+        int64_t leak = out.leak ? leak_of(b_[j], leak_shift) : 0;
         bool hit = false;
-        b_[j] = clamp(b_[j] - s * step - leak, kCoefLow, kCoefHigh, hit);
+        b_[j] = clamp(b_[j] - s * step - leak, kFbfLow, kFbfHigh, hit);
         out.sat_fbf = out.sat_fbf || hit;
       }
     }

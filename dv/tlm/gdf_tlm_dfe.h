@@ -10,7 +10,9 @@
 
 namespace gdf_tlm {
 
-constexpr int kFbfFrac = 2;  // visible b bits below one z LSB
+constexpr int kFbfFrac = 2;       // visible b bits below one z LSB
+constexpr int kFbfStored = 10;    // stored b bits below the visible b
+constexpr int kFbfStepShift = 12;  // the FBF step is formed from a * 2^12
 
 struct DfeDecision {
   bool valid = false;  // false for the first 23 residuals after reset
@@ -29,6 +31,7 @@ struct DfeDecision {
   int64_t u = 0;
   bool leak = false;
   bool ffe_update = false, fbf_update = false, g_update = false;
+  int settle_shift = 0;
 };
 
 // Calls come in cycle order; cycle is the clock count. A slicer switch pulse
@@ -54,11 +57,12 @@ class DfeModel {
 
   // Visible coefficients: c[-i] for i = 1..23, b[j] for j = 1..96, and g.
   int64_t c_visible(int i) const { return asr(c_[i], 8); }
-  int64_t b_visible(int j) const { return asr(b_[j], 8 - kFbfFrac); }
+  int64_t b_visible(int j) const { return asr(b_[j], kFbfStored); }
   int64_t g_visible() const { return g_ >> 8; }
   // Word of the unit-local snapshot address, as the read port returns it.
   uint32_t snap_word(int address) const;
   bool data_flag() const { return data_flag_; }
+  int settle_shift() const { return settle_shift_; }
   uint64_t residuals() const { return residuals_; }
 
  private:
@@ -90,6 +94,8 @@ class DfeModel {
   static constexpr int kGainRelativeShift = 9;  // a released g steps by 2^-9 of itself
   int64_t prev_u_ = 0;
   int leak_count_ = 0;
+  int settle_shift_ = 0;  // added to the gear 3 shifts in data mode
+  int settle_count_ = 0;
   bool armed_ = false;
   int arm_idx_ = 0;
   bool data_flag_ = false;

@@ -58,6 +58,8 @@ Bits pack(const Package& package, const Cfg& cfg) {
   }
   field("dfe.leak_shift", cfg.dfe.leak_shift);
   field("dfe.leak_interval", cfg.dfe.leak_interval);
+  field("dfe.settle_max", cfg.dfe.settle_max);
+  field("dfe.settle_time", cfg.dfe.settle_time);
   field("dfe.g_init", cfg.dfe.g_init);
   field("dfe.err_large", cfg.dfe.err_large);
 
@@ -193,6 +195,8 @@ Cfg unpack_cfg(const Package& package, const Bits& bits) {
   }
   cfg.dfe.leak_shift = get("dfe.leak_shift");
   cfg.dfe.leak_interval = get("dfe.leak_interval");
+  cfg.dfe.settle_max = get("dfe.settle_max");
+  cfg.dfe.settle_time = get("dfe.settle_time");
   cfg.dfe.g_init = get("dfe.g_init");
   cfg.dfe.err_large = get("dfe.err_large");
   // TIMING

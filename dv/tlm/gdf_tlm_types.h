@@ -19,6 +19,7 @@ constexpr int kEcResLatency = 33;
 constexpr int kFfeTaps = 24;
 constexpr int kFbfTaps = 96;
 constexpr int kDfeDecLatency = 21;
+constexpr int kDfeSettleUnit = 8;  // settle_time counts 2^8 passes
 constexpr int kSnapReadLatency = 3;
 constexpr int kBurstWindowMax = 64;  // BURST_WINDOW_MAX
 
@@ -74,6 +75,7 @@ struct CfgEc {
 struct CfgDfe {
   std::array<int, 4> ffe_mu_shift{}, fbf_mu_shift{}, g_mu_shift{};
   int leak_shift = 0, leak_interval = 0, g_init = 0, err_large = 0;
+  int settle_max = 0, settle_time = 0;
 };
 struct CfgTed {
   int mm_negate = 0, mm_shift = 0, eq_negate = 0, eq_shift = 0, beta_slew = 0;

@@ -178,6 +178,47 @@ module gdf_dfe
     end
   end
 
+  // DATA-MODE SETTLING
+  // The settle shift slows the FBF step in data mode. It counts allowed passes only, so a freeze or
+  // a snapshot hold neither advances nor restarts it.
+  localparam int SETTLE_COUNT_W = 8 + DFE_SETTLE_UNIT + (1 << DFE_SETTLE_W) - 1;
+
+  logic [  DFE_SETTLE_W-1:0] settle_r;
+  logic [SETTLE_COUNT_W-1:0] settle_count_r;
+  logic                      upd_base;
+  logic                      settle_pass;
+  logic                      settle_counting;
+  logic                      settle_up;
+  logic [SETTLE_COUNT_W-1:0] settle_count;
+  logic [SETTLE_COUNT_W-1:0] settle_limit;
+  logic [       SHIFT_W-1:0] pass_mu_ffe_nxt;
+  logic [         SHIFT_W:0] mu_fbf_sum;
+
+  always_comb begin
+    settle_pass     = upd_base && i_mode.phase == PHASE_4 && i_mode.dfe_gear == GEAR_W'(3);
+    settle_count    = settle_count_r + 1'b1;
+    settle_limit    = SETTLE_COUNT_W'(i_cfg.dfe.settle_time) << (DFE_SETTLE_UNIT + 32'(settle_r));
+    settle_counting = settle_pass && settle_r < i_cfg.dfe.settle_max;
+    settle_up       = settle_counting && settle_count >= settle_limit;
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      settle_r       <= '0;
+      settle_count_r <= '0;
+    end else if (i_res_valid) begin
+      if (quiet || (upd_base && !settle_pass)) begin
+        settle_r       <= '0;
+        settle_count_r <= '0;
+      end else if (settle_up) begin
+        settle_r       <= settle_r + 1'b1;
+        settle_count_r <= '0;
+      end else if (settle_counting) begin
+        settle_count_r <= settle_count;
+      end
+    end
+  end
+
   // PASS CONTROL
   // Sampled with the residual and held for the whole pass.
   logic               pass_dec_r;
@@ -195,9 +236,37 @@ module gdf_dfe
   logic               pass_data_ok_r;
   idx_t               pass_regr_idx_r;
   logic               pass_g_relative_r;
-  logic               upd_base;
   logic               upd_release;
   logic               err_outside_r;  // z of the last decision beyond the outer decision boundary
+
+  // STEP SHIFTS
+  function automatic logic [SHIFT_W-1:0] shift_clamp(input logic [SHIFT_W:0] value);
+    return value[SHIFT_W] ? '1 : value[SHIFT_W-1:0];
+  endfunction
+
+  always_comb begin
+    case (i_mode.dfe_gear)
+      2'd0: begin
+        pass_mu_ffe_nxt = i_cfg.dfe.ffe_mu_shift_0;
+        mu_fbf_sum      = {1'b0, i_cfg.dfe.fbf_mu_shift_0};
+      end
+      2'd1: begin
+        pass_mu_ffe_nxt = i_cfg.dfe.ffe_mu_shift_1;
+        mu_fbf_sum      = {1'b0, i_cfg.dfe.fbf_mu_shift_1};
+      end
+      2'd2: begin
+        pass_mu_ffe_nxt = i_cfg.dfe.ffe_mu_shift_2;
+        mu_fbf_sum      = {1'b0, i_cfg.dfe.fbf_mu_shift_2};
+      end
+      default: begin
+        pass_mu_ffe_nxt = i_cfg.dfe.ffe_mu_shift_3;
+        mu_fbf_sum      = {1'b0, i_cfg.dfe.fbf_mu_shift_3};
+      end
+    endcase
+    if (settle_pass) begin
+      mu_fbf_sum = mu_fbf_sum + (SHIFT_W + 1)'(settle_r);
+    end
+  end
 
   // A released g adapts through the burst on large errors as well. It skips a decision beyond the
   // grid, because clipped impulse samples there would pull g down.
@@ -234,24 +303,8 @@ module gdf_dfe
       pass_err_zero_r   <= o_err == '0;
       pass_leak_r       <= leak_nxt;
       pass_leak_shift_r <= i_cfg.dfe.leak_shift;
-      case (i_mode.dfe_gear)
-        2'd0: begin
-          pass_mu_ffe_r <= i_cfg.dfe.ffe_mu_shift_0;
-          pass_mu_fbf_r <= i_cfg.dfe.fbf_mu_shift_0;
-        end
-        2'd1: begin
-          pass_mu_ffe_r <= i_cfg.dfe.ffe_mu_shift_1;
-          pass_mu_fbf_r <= i_cfg.dfe.fbf_mu_shift_1;
-        end
-        2'd2: begin
-          pass_mu_ffe_r <= i_cfg.dfe.ffe_mu_shift_2;
-          pass_mu_fbf_r <= i_cfg.dfe.fbf_mu_shift_2;
-        end
-        default: begin
-          pass_mu_ffe_r <= i_cfg.dfe.ffe_mu_shift_3;
-          pass_mu_fbf_r <= i_cfg.dfe.fbf_mu_shift_3;
-        end
-      endcase
+      pass_mu_ffe_r     <= pass_mu_ffe_nxt;
+      pass_mu_fbf_r     <= shift_clamp(mu_fbf_sum);
       if (i_g_release) begin
         pass_mu_g_r <= '0;
       end else begin
@@ -575,6 +628,10 @@ module gdf_dfe
   // Residual spacing of the block
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       i_res_valid && seen_res_r |-> gap_r >= GAP_W'(RES_SPACING_MIN));
+
+  // Only a data-mode pass at gear 3 keeps the settle shift
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_res_valid && (quiet || (upd_base && !settle_pass)) |=> settle_r == '0);
 
   // An update needs the decision of the previous pass
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

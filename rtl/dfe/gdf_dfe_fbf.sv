@@ -36,7 +36,7 @@ module gdf_dfe_fbf
 
   // STATE
   // Index m holds b[m + 1], and hist_r[m] holds a[n - 1 - m] during the pass of n.
-  logic   [DFE_COEF_ACC_W-1:0] coef_r[FBF_TAPS];
+  logic   [DFE_FBF_COEF_W-1:0] coef_r[FBF_TAPS];
   level_t                      hist_r[    HIST];
 
   always_ff @(posedge i_clk) begin
@@ -60,7 +60,7 @@ module gdf_dfe_fbf
   logic                        rd_valid_r;
   logic                        rd_first_r;
   logic   [         LANES-1:0] rd_lane_r;
-  logic   [DFE_COEF_ACC_W-1:0] rd_coef_r  [LANES];
+  logic   [DFE_FBF_COEF_W-1:0] rd_coef_r  [LANES];
   level_t                      rd_a_prod_r[LANES];
   level_t                      rd_a_upd_r [LANES];
   logic   [     TAP_IDX_W-1:0] rd_tap_r   [LANES];
@@ -88,7 +88,7 @@ module gdf_dfe_fbf
   end
 
   // Each lane sees only its own twelve taps, so its read mux is selected by the slot alone.
-  logic   [DFE_COEF_ACC_W-1:0] rd_coef_nxt  [LANES];
+  logic   [DFE_FBF_COEF_W-1:0] rd_coef_nxt  [LANES];
   level_t                      rd_a_prod_nxt[LANES];
   level_t                      rd_a_upd_nxt [LANES];
 
@@ -118,17 +118,17 @@ module gdf_dfe_fbf
 
   // UPDATE STAGE
   // b[1] is updated with the first slot, from its own registers.
-  logic [DFE_COEF_ACC_W-1:0] lms_coef       [LANES];
+  logic [DFE_FBF_COEF_W-1:0] lms_coef       [LANES];
   logic [         LANES-1:0] lms_sat;
-  logic [DFE_COEF_ACC_W-1:0] new_coef       [LANES];
-  logic [DFE_COEF_ACC_W-1:0] lms_newest;
+  logic [DFE_FBF_COEF_W-1:0] new_coef       [LANES];
+  logic [DFE_FBF_COEF_W-1:0] lms_newest;
   logic                      lms_newest_sat;
 
   for (genvar l = 0; l < LANES; l++) begin : g_lane_lms
     gdf_dfe_lms #(
-        .COEF_W   (DFE_COEF_ACC_W),
+        .COEF_W   (DFE_FBF_COEF_W),
         .REG_W    (LEVEL_W),
-        .PRE_SHIFT(DFE_COEF_EXT),
+        .PRE_SHIFT(DFE_COEF_EXT + DFE_FBF_EXT),
         .UNSIGNED (1'b0)
     ) u_lms (
         .i_coef      (rd_coef_r[l]),
@@ -145,9 +145,9 @@ module gdf_dfe_fbf
   end
 
   gdf_dfe_lms #(
-      .COEF_W   (DFE_COEF_ACC_W),
+      .COEF_W   (DFE_FBF_COEF_W),
       .REG_W    (LEVEL_W),
-      .PRE_SHIFT(DFE_COEF_EXT),
+      .PRE_SHIFT(DFE_COEF_EXT + DFE_FBF_EXT),
       .UNSIGNED (1'b0)
   ) u_lms_newest (
       .i_coef      (coef_r[0]),
@@ -215,7 +215,7 @@ module gdf_dfe_fbf
 
   always_ff @(posedge i_clk) begin
     for (int l = 0; l < LANES; l++) begin
-      up_coef_r[l] <= new_coef[l][DFE_COEF_ACC_W-1-:B_W];
+      up_coef_r[l] <= new_coef[l][DFE_FBF_COEF_W-1-:B_W];
       up_a_r[l]    <= rd_a_prod_r[l];
     end
   end
@@ -292,7 +292,7 @@ module gdf_dfe_fbf
   logic signed [PROD_W-1:0] newest_prod;
 
   always_comb begin
-    newest_prod = $signed(coef_r[0][DFE_COEF_ACC_W-1-:B_W]) * hist_r[0];
+    newest_prod = $signed(coef_r[0][DFE_FBF_COEF_W-1-:B_W]) * hist_r[0];
   end
 
   logic signed [DFE_FBF_ACC_W-1:0] sum_r;
@@ -308,7 +308,7 @@ module gdf_dfe_fbf
   // OUTPUTS
   always_comb begin
     for (int m = 0; m < FBF_TAPS; m++) begin
-      o_coef[m] = coef_r[m][DFE_COEF_ACC_W-1-:B_W];
+      o_coef[m] = coef_r[m][DFE_FBF_COEF_W-1-:B_W];
     end
   end
 

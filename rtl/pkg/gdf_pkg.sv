@@ -132,6 +132,11 @@ package gdf_pkg;
   // EQUALIZER
   localparam int DFE_COEF_EXT = 8;  // stored fraction bits below the visible c, b and g
   localparam int DFE_COEF_ACC_W = C_W + DFE_COEF_EXT;
+  localparam int DFE_FBF_EXT = 4;  // stored b carries these fraction bits beyond DFE_COEF_EXT
+  localparam int DFE_FBF_COEF_W = DFE_COEF_ACC_W + DFE_FBF_EXT;
+  localparam int DFE_SETTLE_W = 3;  // shift that data-mode settling adds at most
+  localparam int DFE_SETTLE_UNIT = 8;  // settle_time counts 2^8 passes
+  typedef logic [DFE_SETTLE_W-1:0] dfe_settle_t;
   localparam int DFE_SLOTS = 12;  // issue slots of a pass
   localparam int DFE_SLOT_W = 4;
   localparam int DFE_GAIN_PROD_W = G_W + X_W + 1;  // g u before rounding
@@ -321,6 +326,8 @@ package gdf_pkg;
     logic [SHIFT_W-1:0] g_mu_shift_3;
     logic [SHIFT_W-1:0] leak_shift;
     logic [7:0]         leak_interval;
+    dfe_settle_t        settle_max;      // data-mode settling, 0 turns it off
+    logic [7:0]         settle_time;     // passes at the first settle shift, 256 each
     gain_t              g_init;
     logic [Z_W-1:0]     err_large;       // |e| above this marks a large error
   } cfg_dfe_t;

@@ -429,6 +429,8 @@ module gdf_regs
     o_cfg.dfe.g_mu_shift_3         = cfg_word_r[CFG_G_MU_WORD][CFG_G_MU_MU_SHIFT_3_LSB+:CFG_G_MU_MU_SHIFT_3_W];
     o_cfg.dfe.leak_shift           = cfg_word_r[CFG_DFE_LEAK_WORD][CFG_DFE_LEAK_LEAK_SHIFT_LSB+:CFG_DFE_LEAK_LEAK_SHIFT_W];
     o_cfg.dfe.leak_interval        = cfg_word_r[CFG_DFE_LEAK_WORD][CFG_DFE_LEAK_LEAK_INTERVAL_LSB+:CFG_DFE_LEAK_LEAK_INTERVAL_W];
+    o_cfg.dfe.settle_max           = cfg_word_r[CFG_DFE_LEAK_WORD][CFG_DFE_LEAK_SETTLE_MAX_LSB+:CFG_DFE_LEAK_SETTLE_MAX_W];
+    o_cfg.dfe.settle_time          = cfg_word_r[CFG_DFE_LEAK_WORD][CFG_DFE_LEAK_SETTLE_TIME_LSB+:CFG_DFE_LEAK_SETTLE_TIME_W];
     o_cfg.dfe.g_init = cfg_word_r[CFG_DFE_WORD][CFG_DFE_G_INIT_LSB+:CFG_DFE_G_INIT_W];
     o_cfg.dfe.err_large = cfg_word_r[CFG_DFE_WORD][CFG_DFE_ERR_LARGE_LSB+:CFG_DFE_ERR_LARGE_W];
 

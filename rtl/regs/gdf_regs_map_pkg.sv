@@ -343,10 +343,16 @@ package gdf_regs_map_pkg;
   localparam int CFG_DFE_LEAK_WORD = 11;
   localparam int CFG_DFE_LEAK_LEAK_SHIFT_LSB = 0;
   localparam int CFG_DFE_LEAK_LEAK_SHIFT_W = 5;
-  localparam int CFG_DFE_LEAK_LEAK_SHIFT_RESET = 'h10;
+  localparam int CFG_DFE_LEAK_LEAK_SHIFT_RESET = 'h12;
   localparam int CFG_DFE_LEAK_LEAK_INTERVAL_LSB = 8;
   localparam int CFG_DFE_LEAK_LEAK_INTERVAL_W = 8;
   localparam int CFG_DFE_LEAK_LEAK_INTERVAL_RESET = 'h40;
+  localparam int CFG_DFE_LEAK_SETTLE_MAX_LSB = 16;
+  localparam int CFG_DFE_LEAK_SETTLE_MAX_W = 3;
+  localparam int CFG_DFE_LEAK_SETTLE_MAX_RESET = 'h3;
+  localparam int CFG_DFE_LEAK_SETTLE_TIME_LSB = 24;
+  localparam int CFG_DFE_LEAK_SETTLE_TIME_W = 8;
+  localparam int CFG_DFE_LEAK_SETTLE_TIME_RESET = 'h10;
 
   // CFG_DFE
   localparam int CFG_DFE_ADDR = 'h130;
@@ -645,7 +651,7 @@ package gdf_regs_map_pkg;
       32'h1F1F1F1F,
       32'h1F1F1F1F,
       32'h1F1F1F1F,
-      32'h0000FF1F,
+      32'hFF07FF1F,
       32'hFFFFFFFF,
       32'h00FFF1F1,
       32'h1F1F1F1F,
@@ -776,7 +782,7 @@ package gdf_regs_map_pkg;
       32'h06020101,
       32'h0A060504,
       32'h0A060504,
-      32'h00004010,
+      32'h10034012,
       32'h10002000,
       32'h00013051,
       32'h0906041F,
