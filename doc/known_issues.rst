@@ -22,7 +22,7 @@ Failing checks
 Missed targets
 --------------
 
-* Slicer SNR on reference loop 1 at 4 MBd: 32.74 dB at the master and 33.07 dB at the slave over 100,000 symbols of data, against the model's 33.93 dB within 0.5 dB (``make test-link_cold_start``), and 32.95 and 33.03 dB over 500,000 symbols with the crystals 100 ppm apart (``make model-link MODEL_LINK_ARGS="+ppm_master=50 +ppm_slave=-50 +traffic=500000"``). With an ideal canceller the model link gives 33.02 and 33.12 dB, so the equalizer's own loss is about 0.9 dB: 0.24 dB from leakage and about 0.66 dB from sign-error adaptation (``make dfe-channel``, Channel, noise and receiver models, section Equalizer against the model). The rest at the master is residual echo.
+* Slicer SNR on reference loop 1 at 4 MBd: in the model link 33.00 dB at the master and 33.80 dB at the slave over 100,000 symbols of data, against the model's 33.93 dB within 0.5 dB (``make model-link``), and 33.47 and 33.69 dB over 500,000 symbols with the crystals 100 ppm apart (``make model-link MODEL_LINK_ARGS="+ppm_master=50 +ppm_slave=-50 +traffic=500000"``), which meet it. The master misses it over the first 100,000 symbols. With an ideal canceller the model link gives 33.20 and 33.72 dB, so the master loses about 0.2 dB to residual echo and 0.5 dB more than the slave around its own phase steps (RMS jitter 1.45/128 UI against the slave's 0.31). The equalizer alone is 0.28 dB below the model, nearly all of it from the sign-error steps of the FFE and g at gear 3 (``make dfe-channel``, Channel, noise and receiver models, section Equalizer against the model).
 * Echo return loss enhancement after activation: 44.2 dB at the master and 49.7 dB at the slave over 100,000 symbols (``make test-link_cold_start``), and 47.9 and 51.1 dB over 500,000 symbols as the canceller's data-mode settling proceeds (``make model-link``, same run as above). The master loses most at its own steps: a master step leaves about 38 dB, and the canceller settles again from gear 3 after each. Step-tap learning is off by reset, because the taps learned in the dither stage, now on the equalizer's error, still miss a step's real change (master 40.8 dB with learning against 43.9 dB without on the model link).
 * Mean sampling phase and jitter with all filters adapting and the crystals 100 ppm apart: -5.34/128 UI at the master and -4.91/128 UI at the slave from the model's MMSE-optimal phase over 500,000 symbols, against 2/128, with an RMS jitter of 1.26 (master, against 1/128) and 0.30/128 UI (``make model-link``, same run as above). The RTL run of ``make link-targets`` was not repeated on this design. The Mueller and Mueller drift of the same run with ``CFG_SEQ.TRACK_MM_Z`` (not gated) leaves the mean phase +29.2 and +27.9/128 UI from the optimum, with an RMS jitter of 1.11 and 6.19/128 UI.
 * Reference loops 2 to 4 at their own rates (model link, each rate's beta table, 450,000 symbols): the slave now leaves the quiet state on every loop, but only loop4 reaches data mode, and no loop meets its targets. The RTL run of ``make link-loop2`` ends the same way (no data mode within 300,000 symbols), and ``make link-loop3`` and ``link-loop4`` were not run on the RTL of this design.
@@ -71,7 +71,9 @@ Design weaknesses
 * The slave's margin flag can rise on the silent line between the master going silent and loss of signal, and the exit from phase 1 takes it as margin seen. Between the master going silent and the slave's loss-of-signal flag the slave's equalizer also adapts on noise.
 * On loops 2 to 4 with NEXT the model's MMSE-optimal phase lies 105 to 108 steps before the tracking optimum next to the M&M lock, with 0.7 to 0.9 dB more SNR. The beta tables and the SNR gate of the loop runs use the tracking optimum, which is the MMSE-optimal phase on loop1 and loop5 alone. The sequencer has no walk for loops on which the sign-LMS equalizer cannot follow the phase to a farther tracking point.
 * At 4 MBd the equalizer does not settle from its decision-directed start on any cable past 33 dB of loss at 2 MHz, so beta table indices 6 to 15 hold the entry of index 5. Tables for 2, 1 and 0.5 MBd are generated for software to write (``sw/beta_table_rate3.txt``, ``rate5`` and ``rate7``), and each copies its unmeasured indices from the nearest measured one. On loop2 the two ends settle at different indices.
-* The equalizer converges slowly when the normalization leaves its input near half the target's mean square, because g must climb from 2.0 to about 2.9.
+* The equalizer converges slowly when the normalization leaves its input near half the target's mean square, because g must climb from 2.0 to about 3.1 and the FFE follows it. On loop 1 the equalizer alone gives 25.9 dB 70,000 symbols into gear 3 and reaches its final 33.7 dB only after about 400,000 (``make dfe-channel DFE_CHANNEL_ARGS="--norm-scale 0.5 --symbols 1000000"``).
+* The equalizer's leakage truncates toward zero at shift 18, so c below 1/16 and b below 1/8 of a level per level never leak. A drift of the small taps is bounded only by that size.
+* The equalizer's data-mode settling does not restart at the master's own phase steps, so after a step the FBF follows the new phase at the settled step.
 * The canceller places a master step by the rule that the front end moves every ADC strobe after the cycle of ``i_phase_ack``. The interface's front end section says only that a step moves every later strobe, so a front end that also moves the strobe of the acknowledge cycle makes the compensation one symbol late in some cases. A snapshot hold defers a step's compensation to the first pass after the hold.
 * Nothing compensates a slave's own steps. The loop model puts their echo error at about -52 dB on average at 100 ppm (R47).
 * A transmit opening whose marker the far end does not find opens no receive direction there, so its beats are lost until both ends retrain on their phase timers. The beats that one end sends after the far end's receive direction has closed are lost, and after the far end goes quiet the receiving end delivers beats decoded from the silent line without the suspect mark until its monitor sees the silence.

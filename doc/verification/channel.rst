@@ -1020,6 +1020,7 @@ The run fails on any wrong decision in its window.
 
 On loop 1 at 4 MBd with the reference noise and no residual echo the MMSE optimum is at -25/128 UI with 34.01 dB.
 Each row below ran 1,000,000 symbols with seed 1 and measured the last 200,000, and the SNR is the PAM-4 symbol power over the mean square slicer error.
+The last two rows measure symbols 60,000 to 160,000, which starts 30,000 symbols into gear 3, about where the link's window starts after data mode.
 
 .. list-table::
    :header-rows: 1
@@ -1028,49 +1029,59 @@ Each row below ran 1,000,000 symbols with seed 1 and measured the last 200,000, 
      - SNR, dB
      - against the model, dB
      - ``DFE_CHANNEL_ARGS``
-   * - b in whole z LSB (the previous format), reset registers
-     - 32.75
-     - -1.26
+   * - reset registers
+     - 33.73
+     - -0.28
      - ``--symbols 1000000 -- window=200000``
-   * - b in quarter z LSB, reset registers
-     - 33.11
-     - -0.90
-     - as above
-   * - leakage off
-     - 33.35
-     - -0.66
-     - ``... -- leak=0 window=200000``
-   * - leakage shift 20 instead of 16
+   * - settling off
      - 33.34
      - -0.67
-     - ``... -- leak=64,20 window=200000``
-   * - leakage off, gear-3 shifts one slower (7, 11 and 11)
-     - 33.65
-     - -0.36
-     - ``... -- ffe=1,1,2,7 fbf=4,5,6,11 g=4,5,6,11 leak=0 window=200000``
-   * - leakage off, gear-3 shifts two slower, 2,000,000 symbols
-     - 33.37
-     - -0.64
-     - ``--symbols 2000000 -- ffe=1,1,2,8 fbf=4,5,6,12 g=4,5,6,12 leak=0 window=400000``
+     - ``... -- settle=0 window=200000``
+   * - leakage off
+     - 33.74
+     - -0.27
+     - ``... -- leak=0 window=200000``
+   * - leakage shift 16
+     - 33.42
+     - -0.59
+     - ``... -- leak=64,16 window=200000``
+   * - settling up to 4
+     - 33.74
+     - -0.27
+     - ``... -- settle=4,16 window=200000``
+   * - reset registers, 160,000 symbols
+     - 33.89
+     - -0.12
+     - ``-- window=100000``
+   * - settling off, 160,000 symbols
+     - 33.50
+     - -0.51
+     - ``-- settle=0 window=100000``
 
-The equalizer alone loses what the model link loses with its ideal canceller (1.06 to 1.19 dB), so that remainder of the link's loss budget is the equalizer's own.
-We split the 1.26 dB as follows:
+We split the loss at the reset registers as follows:
 
-* The FBF's resolution took 0.36 dB. Rounding the model's MMSE FBF to whole z LSB costs 0.35 dB, and to quarter LSB 0.02 dB, so b now keeps two bits below the z LSB.
-* Leakage at the reset setting (every 64 symbols, shift 16) takes 0.24 dB. At shift 20 it takes 0.01 dB.
-* The sign-error steps of gear 3 take about 0.3 dB, which one shift slower recovers once leakage is off. With leakage on, the slower steps lose 0.47 dB instead, because the same leakage then pulls harder against a smaller step.
-* The last 0.36 dB stays with sign-error adaptation. Two shifts slower does not converge within 2,000,000 symbols, so a smaller step cannot take it.
+* The FBF steps of gear 3 take 0.39 dB when they are not settled, and settling up to 3 recovers it. One level more gains 0.02 dB.
+* Leakage at the reset setting (every 64 symbols, shift 18) costs 0.01 dB, where shift 16 costs 0.32 dB.
+* The last 0.27 dB stays with the sign-error steps of the FFE and g at gear 3, which do not settle (Decision feedback equalizer, section Coefficient update).
 
-The other word lengths and the noise's colour were ruled out with 260,000-symbol runs of the previous format (32.81 dB at the reset registers).
+Before the LMS steps were rounded symmetrically, the same driver gave 33.11 dB at the reset registers of that design (leakage shift 16, no settling).
+A floored step moves a coefficient one LSB further for a negative regressor than for a positive one.
+With one or two shifts more on the FBF the step of the smaller PAM-4 levels is no longer exact, and the equalizer then fell from 33.5 to about 26 dB over 300,000 symbols.
+Slower steps had looked as if they did not converge for that reason.
+
+The other word lengths and the noise's colour were ruled out with 260,000-symbol runs of an earlier format (32.81 dB at its reset registers).
 Rounding c to Q2.14 costs 0.00 dB against the MMSE solution, twice the input mean square (``--norm-scale 2``) gave 32.88 dB, and white noise of the same power (``--white``) lost 1.27 dB against its own MMSE solution.
-Half the input mean square (``--norm-scale 0.5``) gave 25.5 dB and was still climbing, because the equalizer converges far more slowly when g starts at 2.0 against a final value of about 2.9.
 
-In the model link with the ideal canceller, the quarter-LSB FBF raised the monitor's SNR from 32.74 to 33.02 dB at the master and from 32.87 to 33.12 dB at the slave (``make model-link MODEL_LINK_ARGS=+ideal_canceller=1``).
-With the real canceller it gave 30.45 and 32.88 dB, where the previous format gave 30.12 and 32.51 dB.
-Leakage shift 20 made both ends retrain early in the window of the model link (``+cfg=CFG_DFE_LEAK.LEAK_SHIFT=20``), so the reset leakage stays, and its 0.24 dB stays in the difference below.
-Together with gear-3 shifts one slower (``CFG_FFE_MU.MU_SHIFT_3=7``, ``CFG_FBF_MU.MU_SHIFT_3=11`` and ``CFG_G_MU.MU_SHIFT_3=11``) it held data mode and gave 29.87 dB at the master and 33.49 dB at the slave, one seed only.
+Half the input mean square (``--norm-scale 0.5``) converges far more slowly, because g must climb from 2.0 to about 3.1 and the FFE follows it.
+At the reset registers it gave 25.9 dB over symbols 90,000 to 100,000, 31.1 dB at 200,000 and 33.6 dB at 400,000, and 33.73 dB over the last 200,000 of 1,000,000. Settling off is no faster.
 
-The leakage's 0.24 dB and the last 0.36 dB are a known difference from the model, which takes exact MMSE coefficients where the block adapts by sign-error LMS with fixed steps and leakage.
+In the model link on loop 1 at the reset registers (``make model-link``, seed 1) the monitor read 33.00 dB at the master and 33.80 dB at the slave, against 32.76 and 33.09 dB before the symmetric rounding, the FBF fraction bits and settling.
+With the ideal canceller (``+ideal_canceller=1``) it read 33.20 and 33.72 dB, and over 500,000 symbols with the crystals 100 ppm apart (``+ppm_master=50 +ppm_slave=-50 +traffic=500000``) 33.47 and 33.69 dB.
+The master's figure over the first 100,000 symbols is set by its residual echo (45.1 dB of echo return loss enhancement) and by its own phase steps.
+A trial that settled the FFE as well raised the slave to 33.82 dB but took the master to 32.50 dB, and with leakage shift 16 to 31.68 dB, with its RMS jitter up to 1.85/128 UI, because the master's loop then sees c[-1] follow each of its steps more slowly.
+Leakage shift 18 and 20 held data mode with no retrain on this design.
+
+The remaining 0.28 dB is a known difference from the model, which takes exact MMSE coefficients where the block adapts by sign-error LMS with fixed steps.
 The target stays as it is.
 
 The monitor's SNR and the SNR from the decision words measure the same error over the same symbols.
