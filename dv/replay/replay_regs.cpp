@@ -140,6 +140,8 @@ void RegShadow::decode() {
                       FIELD(CFG_G_MU, MU_SHIFT_3)};
   c.dfe.leak_shift = FIELD(CFG_DFE_LEAK, LEAK_SHIFT);
   c.dfe.leak_interval = FIELD(CFG_DFE_LEAK, LEAK_INTERVAL);
+  c.dfe.settle_max = FIELD(CFG_DFE_LEAK, SETTLE_MAX);
+  c.dfe.settle_time = FIELD(CFG_DFE_LEAK, SETTLE_TIME);
   c.dfe.g_init = FIELD(CFG_DFE, G_INIT);
   c.dfe.err_large = FIELD(CFG_DFE, ERR_LARGE);
 
@@ -174,6 +176,7 @@ void RegShadow::decode() {
   c.seq.ready_count = FIELD(CFG_READY_COUNT, VALUE);
   c.seq.margin_time = FIELD(CFG_MARGIN_TIME, VALUE);
   c.seq.track_mm_z = FIELD(CFG_SEQ, TRACK_MM_Z);
+  c.seq.master_loop_gear = FIELD(CFG_SEQ, MASTER_LOOP_GEAR);
   c.seq.settle_time = FIELD(CFG_SETTLE_TIME, VALUE);
   c.seq.freq_window = FIELD(CFG_FREQ_HOLD, WINDOW);
   c.seq.freq_band = FIELD(CFG_FREQ_HOLD, BAND);

@@ -58,6 +58,8 @@ Bits pack(const Package& package, const Cfg& cfg) {
   }
   field("dfe.leak_shift", cfg.dfe.leak_shift);
   field("dfe.leak_interval", cfg.dfe.leak_interval);
+  field("dfe.settle_max", cfg.dfe.settle_max);
+  field("dfe.settle_time", cfg.dfe.settle_time);
   field("dfe.g_init", cfg.dfe.g_init);
   field("dfe.err_large", cfg.dfe.err_large);
 
@@ -100,6 +102,7 @@ Bits pack(const Package& package, const Cfg& cfg) {
   field("seq.freq_window", cfg.seq.freq_window);
   field("seq.freq_band", cfg.seq.freq_band);
   field("seq.handover_limit", cfg.seq.handover_limit);
+  field("seq.master_loop_gear", cfg.seq.master_loop_gear);
 
   // MONITOR
   field("mon.mse_shift", cfg.mon.mse_shift);
@@ -193,6 +196,8 @@ Cfg unpack_cfg(const Package& package, const Bits& bits) {
   }
   cfg.dfe.leak_shift = get("dfe.leak_shift");
   cfg.dfe.leak_interval = get("dfe.leak_interval");
+  cfg.dfe.settle_max = get("dfe.settle_max");
+  cfg.dfe.settle_time = get("dfe.settle_time");
   cfg.dfe.g_init = get("dfe.g_init");
   cfg.dfe.err_large = get("dfe.err_large");
   // TIMING
@@ -229,6 +234,7 @@ Cfg unpack_cfg(const Package& package, const Bits& bits) {
   cfg.seq.freq_window = get("seq.freq_window");
   cfg.seq.freq_band = get("seq.freq_band");
   cfg.seq.handover_limit = get("seq.handover_limit");
+  cfg.seq.master_loop_gear = get("seq.master_loop_gear");
   // MONITOR
   cfg.mon.mse_shift = get("mon.mse_shift");
   cfg.mon.margin_mse = get("mon.margin_mse");
