@@ -112,6 +112,11 @@ If the other mutants gain as much as m01 and m15, the mutants drop by about 1,50
 On 8 cores that is at least 1,380 s, and the longest chain (the link harness build, the activation and the rate change) took 1,373 s in the last complete run, so a run on a machine with no more load than then should meet the target.
 This is an estimate and not a measurement.
 
+The four cover runs at rate steps 2 to 5 joined CI after that run.
+They simulate 38.5 million cycles of both ends from reset, about 1,700 processor seconds, which raises the estimate to about 12,700 processor seconds, or at least 1,590 s on 8 cores.
+The longest of them, ``link_rate5_pam4`` (14.8 million cycles), starts as soon as the link harness is built and is shorter than the chain through the cold start's activation (7.3 million cycles) and its longest forked case, the master's soft reset (14.7 million) or the rate change (10.3 million, but last to end in the measured run).
+That chain therefore stays the longest, but the run is now bound by its total work more than by any chain, so the target is at risk even on a machine with no other load.
+
 On a more loaded machine (25 to 42 on 8 cores) a check gets 5 to 15% of a core, builds take ten times their processor time, and checks with wall-clock limits fail that pass on a quieter machine (the ``stream_rx`` and ``stream_tx`` proofs at 900 s, ``seq_cover_slave`` at 1,800 s, and ``tlm_ted_bounds`` and ``tlm_tloop`` at 300 s).
 The summary therefore gives each check's processor seconds beside its wall time.
 Before these changes the link harness build compiled one file at a time (1,357 s), because the simulator leaves its job count to the calling make's job server and the slots were taken, and 13 link tests held 7 of the 8 slots while they waited on its lock.
