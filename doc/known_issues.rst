@@ -80,7 +80,7 @@ Missed targets
 
 * Data constellations past PAM-4 (``make link-extended`` and the model link at the same settings, Link testbench, section Data constellations). Every constellation reaches data mode straight and crossed, but PAM-32 does not hold it on loop5 either way: straight, the slave retrains on its margin (cause 5) at 149,033 symbols, 6,800 symbols into data mode, and crossed, the master does so at 170,368 with 16,470 of 17,744 beats marked suspect. The block reaches about 41.2 dB on loop5 against the model's 44.65 dB and the PAM-32 threshold near 42 dB. PAM-16 on loop5 holds, at 41.10 and 41.41 dB (crossed 41.23 and 41.65 dB), with echo return loss enhancement near 40 dB and 155 suspect beats at the slave. ``test-link_pam8`` fails on the RTL (seed 1, loop1, data mode at 149,980 and 149,926 symbols): in the 10,000 symbols of data before its window only 1,219 beats from the slave arrive unmarked, because the master's margin flag falls at every dip after its own phase steps (its SNR is 1 to 3 dB above the PAM-8 threshold near 30 dB), and 10,676 beats are marked suspect in all. No beat is wrong, and the model link gives the same cycle count and figures.
 * The CI run took 1,975 and 2,006 s for ``make ci`` in two runs on this 8-core machine against the half hour it aims at, with other work on the machine (``.ci/run``). Those runs predate the margin fork, the compiler cache, the unoptimized start-up code of the link harness and the earlier start of the replay tests, which are estimated to save about 1,900 of its 12,781 processor seconds, while the four cover runs added since take about 1,700. A run with the savings was stopped unfinished at a load of 31 to 40 (Continuous integration notes, section Wall time), so no figure for this design has been measured.
-* Whole block synthesis (``make synth``): 188,182 cells, and the synthesis tool's layout estimate meets the 10.42 ns clock with only 0.04 ns to spare. By ideal clocks before repair the worst slack is -2.92 ns, on the first stage of the canceller's adder tree, followed by the front end near -2.28 ns.
+* Whole block synthesis (``make synth``): 194,078 cells, and the synthesis tool's layout estimate meets the 10.42 ns clock with only 0.03 ns to spare, on a path inside the timing error detector. By ideal clocks before repair the worst slack is -2.96 ns, on the first stage of the canceller's adder tree, followed by the front end near -2.41 ns.
 
 Design weaknesses
 -----------------

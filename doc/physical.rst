@@ -48,25 +48,35 @@ The unit results below were judged when only setup at the slow corner and hold a
 Whole-block synthesis
 ---------------------
 
-``make synth`` gave the following for ``gdf_top`` at commit 6a31068.
+``make synth`` gave the following for ``gdf_top`` at commit 6a31068 and on the RTL of commit 37d930c, which adds the equalizer's symmetric rounding, the master's loop gear and the new beta table.
 
 .. list-table::
    :header-rows: 1
 
    * - figure
-     - value
+     - 6a31068
+     - 37d930c
    * - cells
      - 188,182
+     - 194,078
    * - registers
      - 29,730
+     - 30,157
    * - area, both SRAM macros included
      - 3,202,988 um2
+     - 3,277,565 um2
    * - slack by the synthesis estimate of the layout
      - +0.04 ns
+     - +0.03 ns
    * - worst slack with ideal clocks, before any repair
      - -2.920 ns
+     - -2.957 ns
    * - total negative slack with ideal clocks
      - -3,992 ns
+     - -4,988 ns
+
+At 37d930c the estimate's latest path runs from ``u_ted.s1_first_r`` to ``u_ted.beta_settled_r`` in the timing error detector, and the worst ideal-clock path from ``u_ec.g_lane[0].u_lane.o_product[0]`` to ``u_ec.u_sum.part_r[0][30]``, followed by the front end near -2.41 ns (``u_rxfe.s1_code_r`` to ``u_rxfe.s2_high_r``).
+The rest of this section describes the run at 6a31068.
 
 The estimate counts wires, the clock tree and port buffers, and its latest path runs from ``u_ec.lane_slot_r[0]`` to ``u_ec.g_lane[8].u_lane.ring_r[19][20]``, the slot select into one lane's step-tap ring.
 The ideal-clock slack has wires by fan-out alone and no repair.
