@@ -117,4 +117,5 @@ Not built or not run
 
 * No layout of the whole block, no equivalence check of the whole block, no LVS and no full sign-off DRC (see the physical design notes). The monitor's layout was taken with one snapshot macro, and it now has two. The canceller and the equalizer were not laid out again after this round's changes.
 * The cover runs at rate steps 6 and 7 (``make link-extended``) were checked on the model link alone and not run on the RTL.
+* The netlist replay (``make gate-replay``) and the gate-level reset passed on the netlist of commit 6a31068, and were not run on the netlist with the equalizer's symmetric rounding, the master's loop gear and the slave's margin age rule.
 * ``make link-targets`` and ``make link-loops`` were not run on the RTL of this design. Of ``make link-extended`` only ``link_pam8`` ran to its end on the RTL.
