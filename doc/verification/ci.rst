@@ -91,7 +91,7 @@ We measured the changes one at a time instead, in processor seconds.
      - after
    * - margin retrain forked from the converged start
      - 615 processor seconds and 904 s from reset, of which the activation is about 7.3 million of its cycles
-     - the activation is shared with the other forked cases (not measured alone)
+     - ``make test-link_margin``, forked from a cold start of its own on the merged design, passed 34 checks in 14.5 million cycles of both ends with the activation, and used 324 processor seconds after the fork
    * - link harness start-up code at ``-O0``
      - 344 processor seconds to build
      - 302 at a load of 34
