@@ -316,7 +316,9 @@ Data constellations
 -------------------
 
 ``make link-extended`` runs each data constellation past PAM-4 from cold start, straight and on a crossed pair, and we ran the model link (Replay of one end against the model, section Model link) at the same settings for each: ``+const=N``, ``+loop=loop5`` for PAM-16 and PAM-32, ``+crossed=1`` for the crossed pair, and ``+traffic`` of the test's window.
-Where both ran, the RTL test and the model link gave the same link-up symbols, the same clock cycle count and every printed figure to its last digit, so the model link's figures stand for the RTL below.
+On loop 1 the RTL test and the model link gave the same link-up symbols, the same clock cycle count and every printed figure to its last digit.
+On loop 5 they differ: the RTL reaches data mode 15 symbols earlier at both ends, straight and crossed, and its figures differ by up to 0.6 dB of SNR and 0.9 dB of echo return loss enhancement (below).
+The table gives the model link's figures, and the RTL's where it ran.
 The model link counts retrains and suspect beats over the window alone, and the test also over the 10,000 symbols of data before it.
 
 .. list-table::
@@ -342,7 +344,7 @@ The model link counts retrains and suspect beats over the window alone, and the 
      - 41.10 and 41.41 (model 44.65)
      - 40.6 and 40.0
      - no retrain, 155 beats marked suspect at the slave
-     - not run
+     - pass: data mode at 139,609 and 139,567, SNR 41.12 and 41.22 dB, echo return loss enhancement 40.1 and 39.8 dB, 94 beats marked suspect at the slave, none wrong
    * - link_pam32 (loop5)
      - 142,265 and 142,215
      - 50,000
@@ -363,7 +365,7 @@ The model link counts retrains and suspect beats over the window alone, and the 
      - 41.23 and 41.65
      - 40.2 and 39.5
      - no retrain, no suspect beat
-     - not run
+     - pass: data mode at 139,449 and 139,407, SNR 41.17 and 41.05 dB, echo return loss enhancement 40.4 and 38.6 dB, 284 beats marked suspect at the slave, none wrong
    * - link_crossed_pam32 (loop5)
      - 142,623 and 142,581
      - 20,000
