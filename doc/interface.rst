@@ -400,7 +400,7 @@ Register list
    * - 0x12C
      - CFG_DFE_LEAK
      - RW
-     - equalizer leakage
+     - equalizer leakage and data-mode settling
    * - 0x130
      - CFG_DFE
      - RW
@@ -968,13 +968,23 @@ The configuration path names the field of ``cfg_t`` that the register drives.
    * - CFG_DFE_LEAK
      - 4:0
      - LEAK_SHIFT
-     - 0x10
+     - 0x12
      - leakage shift (``cfg.dfe.leak_shift``)
    * - CFG_DFE_LEAK
      - 15:8
      - LEAK_INTERVAL
      - 0x40
      - symbols between leakage steps, 0 off (``cfg.dfe.leak_interval``)
+   * - CFG_DFE_LEAK
+     - 18:16
+     - SETTLE_MAX
+     - 3
+     - shift added to the FBF gear 3 step in data mode at most, 0 off (``cfg.dfe.settle_max``)
+   * - CFG_DFE_LEAK
+     - 31:24
+     - SETTLE_TIME
+     - 0x10
+     - passes at the first settle shift, in 256s, doubling at each (``cfg.dfe.settle_time``)
    * - CFG_DFE
      - 15:0
      - G_INIT
@@ -1180,6 +1190,11 @@ The configuration path names the field of ``cfg_t`` that the register drives.
      - TRACK_MM_Z
      - 0
      - tracking stays on M&M on z instead of the equalizer detector (``cfg.seq.track_mm_z``)
+   * - CFG_SEQ
+     - 2:1
+     - MASTER_LOOP_GEAR
+     - 2
+     - gear of the master's receive-alone stage from which its timing loop runs, 1 at 2 MBd and below, 3 acts as 2 (``cfg.seq.master_loop_gear``)
    * - CFG_EC_STEP
      - 4:0
      - LEARN_SHIFT
@@ -1234,7 +1249,7 @@ The configuration path names the field of ``cfg_t`` that the register drives.
      - 15:0
      - VALUE
      - 0
-     - beta, Q2.14, reset of entries 0 to 15: 0x0B2D 0x0B2D 0x11E9 0x119E 0x0D11 0x0E11 0x0E11 0x0E11 0x0E11 0x0E11 0x0E11 0x0E11 0x0E11 0x0E11 0x0E11 0x0E11 (``cfg.ted.beta_table``)
+     - beta, Q2.14, reset of entries 0 to 15: 0x0DD6 0x0DD6 0x1270 0x11FF 0x0F70 0x1057 0x1057 0x1057 0x1057 0x1057 0x1057 0x1057 0x1057 0x1057 0x1057 0x1057 (``cfg.ted.beta_table``)
    * - SNAP
      - 31:0
      - WORD

@@ -51,7 +51,10 @@ LINK_ARGS_link_rate2_third_pam8 = $(LINK_COVER_ARGS) +timers=3 +rate=2 +beta=$(C
 # The harness headers sit beside its sources, the front end model in dv/tlm, and the register map
 # comes from the software header.
 LINK_INCLUDES = -I$(CURDIR)/dv/link -I$(CURDIR)/dv/tlm -I$(CURDIR)/sw
-LINK_FLAGS    = -CFLAGS "-std=c++17 -O2 $(LINK_INCLUDES)" --build-jobs $(LINK_BUILD_JOBS)
+# The model's start-up code is left at the compiler's default -O0, because at -O2 its largest file took 70
+# processor seconds of the build against 4 and it runs once.
+LINK_FLAGS    = -CFLAGS "-std=c++17 $(LINK_INCLUDES)" -MAKEFLAGS "OPT_FAST=-O2 OPT_GLOBAL=-O2"
+LINK_FLAGS   += --build-jobs $(LINK_BUILD_JOBS)
 
 # Every link test waits for this build, so make ci gives it as many compile jobs as it has slots. The
 # simulator leaves the job count to a calling make's job server and would then compile one file at a
@@ -107,7 +110,7 @@ endef
 # cold start of its own, which ends with the case.
 LINK_CONVERGED := link_reset_hard_master link_reset_hard_slave link_reset_soft_master link_reset_soft_slave
 LINK_CONVERGED += link_rx_backpressure link_rate_change link_impulse_burst link_pam4
-LINK_CONVERGED += link_agc_step_master link_agc_step_slave
+LINK_CONVERGED += link_agc_step_master link_agc_step_slave link_margin
 LINK_BRANCHES  ?=
 LINK_COMMA     := ,
 LINK_SPACE     := $(subst ,, )
@@ -214,6 +217,7 @@ LINK_LOOP_RATE_loop2 = 3
 LINK_LOOP_RATE_loop3 = 5
 LINK_LOOP_RATE_loop4 = 7
 LINK_LOOP_SYMBOLS  ?= 450000
+LINK_LOOP_MASTER_GEAR ?= 1
 LINK_CLOCKS         = 24 32 40 48 64 96 128 192
 link_beta           = $(if $(filter-out 0,$(1)),+beta=$(CURDIR)/sw/beta_table_rate$(1).txt)
 
@@ -225,6 +229,7 @@ link-$(1): link-fast-build link-model
 	  sh dv/common/run_test.sh link_$(1) $(TEST_BUILD)/link_$(1) $(LINK_TARGET_TIMEOUT) $(LINK_FAST_DIR)/obj/sim \
 	  +verilator+rand+reset+2 +verilator+seed+$(LINK_SEED) +max_cycles=$$$$(( $(LINK_LOOP_SYMBOLS) * clocks )) \
 	  +test=link_cold_start +loop=$(1) +rate=$(LINK_LOOP_RATE_$(1)) $(call link_beta,$(LINK_LOOP_RATE_$(1))) \
+	  $(if $(filter-out 0,$(LINK_LOOP_RATE_$(1))),+master_loop_gear=$(LINK_LOOP_MASTER_GEAR)) \
 	  +seed=$(LINK_SEED) +channel=$(LINK_MODEL) +model=$(LINK_MODEL) $(LINK_ARGS) || status=1; \
 	  grep '^result: ' $(TEST_BUILD)/link_$(1)/sim.log; exit $$$$status
 endef

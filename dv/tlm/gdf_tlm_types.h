@@ -19,6 +19,7 @@ constexpr int kEcResLatency = 33;
 constexpr int kFfeTaps = 24;
 constexpr int kFbfTaps = 96;
 constexpr int kDfeDecLatency = 21;
+constexpr int kDfeSettleUnit = 8;  // settle_time counts 2^8 passes
 constexpr int kSnapReadLatency = 3;
 constexpr int kBurstWindowMax = 64;  // BURST_WINDOW_MAX
 
@@ -74,6 +75,7 @@ struct CfgEc {
 struct CfgDfe {
   std::array<int, 4> ffe_mu_shift{}, fbf_mu_shift{}, g_mu_shift{};
   int leak_shift = 0, leak_interval = 0, g_init = 0, err_large = 0;
+  int settle_max = 0, settle_time = 0;
 };
 struct CfgTed {
   int mm_negate = 0, mm_shift = 0, eq_negate = 0, eq_shift = 0, beta_slew = 0;
@@ -88,6 +90,7 @@ struct CfgSeq {
   int agc_time = 0, gear_time_1 = 0, gear_time_2 = 0, gear_time_3 = 0, handover_time = 0;
   int ready_count = 0, margin_time = 0, track_mm_z = 0, settle_time = 0;
   int freq_window = 0, freq_band = 0, handover_limit = 0;
+  int master_loop_gear = 0;
 };
 struct CfgMon {
   int mse_shift = 0, margin_mse = 0, echo_ratio = 0, los_level = 0, los_time = 0;
