@@ -16,8 +16,8 @@ Failing checks
 * ``test-link_agc_step_master`` fails on the 3 dB drop of the far-end level. The monitor releases g from the burst freeze, and the master follows the 3 dB rise (PGA code 5 to 1, g 2.25 to 1.60 within about 1,500 symbols), but after the drop most PAM-4 decisions are wrong while the FBF still cancels the postcursors at the old scale, so the released g moves the wrong way and the master retrains with the burst cause (6) at about 179,000 symbols.
 * ``test-link_agc_step_slave`` fails in the same way at the slave.
 * ``test-ec_data_mode`` fails on all seven of its windows after a master step. With settling on, the canceller reaches 50.8 dB on the DFE error of loop 1 at the reference noise, but every master step restarts the settling, and the 4,096 symbols after each step at gear 3 give 41.2 to 43.3 dB.
-* ``test-link_rate2_third_pam8`` (``make link-extended``, outside CI) fails. With seed 1 on loop1 at rate step 2, PAM-8 and every activation timer at a third of its reset value, both ends reach phase 3B (the slave by symbol 43,600 and the master by 49,600, its margin flag up), but the slave's echo-converged flag stays low, so it never sends its ready pattern, and its phase 3B times out (cause 3) at about 57,600 symbols, followed by the master on loss of signal (cause 4). The model link at the same timers reached data mode at 50,104 and 50,061 symbols. The two runs write the configuration at different symbols (the front end took rate step 2 at symbol 7 on the RTL and 1 in the model link), so they are not the same run, and the case was not replayed against the model. The CI runs use half of the timers.
-* On loop5 the RTL link and the model link are not equal (seed 1, crystals +20 and -30 ppm, ``make test-link_pam16`` against ``make model-link MODEL_LINK_ARGS="+loop=loop5 +const=3 +traffic=50000"``). The RTL reaches data mode at 139,609 and 139,567 symbols, 15 symbols before the model link (139,624 and 139,582), and over the window the slave's SNR is 41.22 against 41.41 dB and the master's echo return loss enhancement 40.1 against 40.6 dB. The crossed pair on loop5 differs the same way (data mode 15 symbols earlier, slave SNR 41.05 against 41.65 dB). On loop1 the two give the same cycle count and figures. Status dumps every 1,000 symbols show the same PGA code, normalization and beta index at both ends through symbol 69,000 (crossed pair, ``LINK_ARGS=+trace=1000``), but the harness reads them over APB a few cycles apart from the model, so the first symbol that differs was not found, and no replay of one end on loop5 was run.
+* ``test-link_rate2_third_pam8`` (``make link-extended``, outside CI) failed on the design before the equalizer's rounding change and was not run on this one. With seed 1 on loop1 at rate step 2, PAM-8 and every activation timer at a third of its reset value, both ends reach phase 3B (the slave by symbol 43,600 and the master by 49,600, its margin flag up), but the slave's echo-converged flag stays low, so it never sends its ready pattern, and its phase 3B times out (cause 3) at about 57,600 symbols, followed by the master on loss of signal (cause 4). The model link at the same timers reached data mode at 50,104 and 50,061 symbols. The two runs write the configuration at different symbols (the front end took rate step 2 at symbol 7 on the RTL and 1 in the model link), so they are not the same run, and the case was not replayed against the model. The CI runs use half of the timers.
+* On loop5 the RTL link and the model link are not equal (design before the equalizer's rounding change, seed 1, crystals +20 and -30 ppm, ``make test-link_pam16`` against ``make model-link MODEL_LINK_ARGS="+loop=loop5 +const=3 +traffic=50000"``). The RTL reaches data mode at 139,609 and 139,567 symbols, 15 symbols before the model link (139,624 and 139,582), and over the window the slave's SNR is 41.22 against 41.41 dB and the master's echo return loss enhancement 40.1 against 40.6 dB. The crossed pair on loop5 differs the same way (data mode 15 symbols earlier, slave SNR 41.05 against 41.65 dB). On loop1 the two give the same cycle count and figures. Status dumps every 1,000 symbols show the same PGA code, normalization and beta index at both ends through symbol 69,000 (crossed pair, ``LINK_ARGS=+trace=1000``), but the harness reads them over APB a few cycles apart from the model, so the first symbol that differs was not found, and no replay of one end on loop5 was run.
 * ``coverage`` fails on the test plan's cover points alone. Every unit is at 93.8% or more of its lines and branches (99.4% and 99.1% in all over 57 passing tests), but 40 of 119 bins stayed unreached before the cover runs at rate steps 2 to 5 joined CI. Those runs pass on the RTL and enter data mode in PAM-8, PAM-16, PAM-4 and PAM-4 at rate steps 2 to 5, which leaves 30 bins unreached: 26 bins of constellation by rate (the 8 of PAM-32, which no run holds, the 6 of rate steps 6 and 7, which ``make link-extended`` reaches, and 12 more that need a cold start each), the rate bins 6 and 7, the PAM-32 bin and the realign bin ``down`` (``o_realign_dir`` low), which no passing test reaches. This count adds the bins that ``make coverage-report`` showed over the four cover runs alone to the 79 of the last CI run, and ``make ci`` was not run with them.
 
 Missed targets
@@ -79,7 +79,7 @@ Missed targets
 
   Before this change loop4 reached data mode at 147,761 symbols and the master retrained on its margin at 199,258, at 23.96 dB against the model's 28.89 dB and 15.15 steps early. Its loop started at gear 2 on an equalizer that had adapted for 12,000 symbols at an unlocked phase, and it ended its travel 15 steps from the optimum. From gear 1 it ended about 9 steps early and held data mode at seed 1, but the SNR of both ends stays 1.7 to 3 dB under the model on loops 2 and 4, and at seed 2 the slave's margin retrained the link soon after data mode.
 
-* Data constellations past PAM-4 (``make link-extended`` and the model link at the same settings, Link testbench, section Data constellations). Every constellation reaches data mode straight and crossed, but PAM-32 does not hold it on loop5 either way: straight, the slave retrains on its margin (cause 5) at 149,033 symbols, 6,800 symbols into data mode, and crossed, the master does so at 170,368 with 16,470 of 17,744 beats marked suspect. The block reaches about 41.2 dB on loop5 against the model's 44.65 dB and the PAM-32 threshold near 42 dB. PAM-16 on loop5 holds and its tests pass on the RTL, at 41.12 and 41.22 dB (crossed 41.17 and 41.05 dB) with echo return loss enhancement near 40 dB. ``test-link_pam8`` fails on the RTL (seed 1, loop1, data mode at 149,980 and 149,926 symbols): in the 10,000 symbols of data before its window only 1,219 beats from the slave arrive unmarked, because the master's margin flag falls at every dip after its own phase steps (its SNR is 1 to 3 dB above the PAM-8 threshold near 30 dB), and 10,676 beats are marked suspect in all. No beat is wrong, and the model link gives the same cycle count and figures.
+* Data constellations past PAM-4 (model link on this design at the settings of ``make link-extended``, Link testbench, section Data constellations). Every constellation reaches data mode straight and crossed, and PAM-8 on loop1 and PAM-16 on loop5 hold it with no suspect beat, but PAM-32 on loop5 does not: straight, the master retrains on its margin (cause 5) at 147,230 symbols, 4,100 symbols into data mode, and crossed it holds data mode with 6,827 and 5,985 of 20,000 beats marked suspect. The block reaches about 43 dB on loop5 against the model's 44.65 dB and the PAM-32 threshold near 42 dB. On the RTL before the equalizer's rounding change, ``test-link_pam8`` failed (seed 1, loop1, data mode at 149,980 and 149,926 symbols): in the 10,000 symbols of data before its window only 1,219 beats from the slave arrived unmarked, because the master's margin flag fell at every dip after its own phase steps, and 10,676 beats were marked suspect in all, none wrong. ``test-link_pam16`` and ``test-link_crossed_pam16`` passed there. The extended tests were not run on the RTL of this design.
 * The CI run took 1,975 and 2,006 s for ``make ci`` in two runs on this 8-core machine against the half hour it aims at, with other work on the machine (``.ci/run``). The longest chain is the link build followed by the cold start and the cases forked from it (Continuous integration notes).
 * Whole block synthesis (``make synth``): 188,182 cells, and the synthesis tool's layout estimate meets the 10.42 ns clock with only 0.04 ns to spare. By ideal clocks before repair the worst slack is -2.92 ns, on the first stage of the canceller's adder tree, followed by the front end near -2.28 ns.
 
@@ -118,4 +118,4 @@ Not built or not run
 
 * No layout of the whole block, no equivalence check of the whole block, no LVS and no full sign-off DRC (see the physical design notes). The monitor's layout was taken with one snapshot macro, and it now has two. The canceller and the equalizer were not laid out again after this round's changes.
 * The cover runs at rate steps 6 and 7 (``make link-extended``) were checked on the model link alone and not run on the RTL.
-* ``make link-targets`` and ``make link-loops`` were not run on the RTL of this design. Of ``make link-extended`` only ``link_pam8`` ran to its end on the RTL.
+* ``make link-targets`` and ``make link-loops`` were not run on the RTL of this design, and ``make link-extended`` only on the design before the equalizer's rounding change (``link_pam8``, ``link_pam16`` and ``link_crossed_pam16``).

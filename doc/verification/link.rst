@@ -317,9 +317,7 @@ Data constellations
 -------------------
 
 ``make link-extended`` runs each data constellation past PAM-4 from cold start, straight and on a crossed pair, and we ran the model link (Replay of one end against the model, section Model link) at the same settings for each: ``+const=N``, ``+loop=loop5`` for PAM-16 and PAM-32, ``+crossed=1`` for the crossed pair, and ``+traffic`` of the test's window.
-On loop 1 the RTL test and the model link gave the same link-up symbols, the same clock cycle count and every printed figure to its last digit.
-On loop 5 they differ: the RTL reaches data mode 15 symbols earlier at both ends, straight and crossed, and its figures differ by up to 0.6 dB of SNR and 0.9 dB of echo return loss enhancement (below).
-The table gives the model link's figures, and the RTL's where it ran.
+The table gives the model link on this design, with the equalizer's symmetric LMS rounding and FBF settling.
 The model link counts retrains and suspect beats over the window alone, and the test also over the 10,000 symbols of data before it.
 
 .. list-table::
@@ -331,53 +329,50 @@ The model link counts retrains and suspect beats over the window alone, and the 
      - slicer SNR, master and slave (dB)
      - echo return loss enhancement (dB)
      - model link
-     - RTL test
    * - link_pam8 (loop1)
-     - 149,980 and 149,926
+     - 143,642 and 143,588
      - 50,000
-     - 32.41 and 33.12 (model 33.93)
-     - 42.6 and 48.9
-     - no retrain, 2,000 beats marked suspect at the master in the window (17 margin dips at 30.25 and 30.5 dB)
-     - fails: 1,219 of 10,000 beats in order slave to master before the window, 10,676 marked suspect in all, none wrong
-   * - link_pam16 (loop5)
-     - 139,624 and 139,582
-     - 50,000
-     - 41.10 and 41.41 (model 44.65)
-     - 40.6 and 40.0
-     - no retrain, 155 beats marked suspect at the slave
-     - pass: data mode at 139,609 and 139,567, SNR 41.12 and 41.22 dB, echo return loss enhancement 40.1 and 39.8 dB, 94 beats marked suspect at the slave, none wrong
-   * - link_pam32 (loop5)
-     - 142,265 and 142,215
-     - 50,000
-     - not measured
-     - not measured
-     - the slave retrains on its margin (cause 5) at 149,033 and the master on loss of signal (cause 4) at 152,232, before the window
-     - not run
-   * - link_crossed_pam8 (loop1)
-     - 151,993 and 145,028
-     - 20,000
-     - 31.74 and 33.27
-     - 41.3 and 48.5
-     - no retrain, 623 beats marked suspect at the master (11 margin dips)
-     - not run
-   * - link_crossed_pam16 (loop5)
-     - 139,464 and 139,422
-     - 20,000
-     - 41.23 and 41.65
-     - 40.2 and 39.5
+     - 32.90 and 33.70 (model 33.93)
+     - 44.2 and 47.7
      - no retrain, no suspect beat
-     - pass: data mode at 139,449 and 139,407, SNR 41.17 and 41.05 dB, echo return loss enhancement 40.4 and 38.6 dB, 284 beats marked suspect at the slave, none wrong
-   * - link_crossed_pam32 (loop5)
-     - 142,623 and 142,581
+   * - link_pam16 (loop5)
+     - 139,623 and 139,581
+     - 50,000
+     - 42.97 and 43.09 (model 44.65)
+     - 40.7 and 40.5
+     - no retrain, no suspect beat
+   * - link_pam32 (loop5)
+     - 143,146 and 143,104
+     - 50,000
+     - not measured
+     - not measured
+     - the master retrains on its margin (cause 5) at 147,230 and the slave on loss of signal (cause 4) at 150,423, before the window
+   * - link_crossed_pam8 (loop1)
+     - 143,430 and 143,376
      - 20,000
-     - 41.19 and 40.64
-     - 40.6 and 40.2
-     - the master retrains on its margin (cause 5) at 170,368, and 16,470 and 19,161 beats are marked suspect
-     - not run
+     - 32.71 and 33.75
+     - 45.2 and 48.4
+     - no retrain, no suspect beat
+   * - link_crossed_pam16 (loop5)
+     - 139,618 and 139,576
+     - 20,000
+     - 43.02 and 42.80
+     - 39.5 and 40.3
+     - no retrain, no suspect beat
+   * - link_crossed_pam32 (loop5)
+     - 143,563 and 142,970
+     - 20,000
+     - 43.15 and 43.08
+     - 40.5 and 40.1
+     - no retrain, but 6,827 and 5,985 of the 20,000 beats marked suspect (57 and 65 margin dips)
 
 The margin flag's threshold lies near 24 dB for PAM-4 and 6 dB higher for each step of the constellation, so near 30, 36 and 42 dB for PAM-8, 16 and 32.
-On loop 1 the master's SNR is 1 to 3 dB above the PAM-8 threshold, so its flag falls at the dips that follow its own phase steps, and the first 10,000 symbols of data, where the canceller still settles, are mostly marked suspect.
-On loop 5 the block reaches about 41 dB against the model's 44.65 dB, so PAM-16 holds and PAM-32 does not. A block within 0.5 dB of the model would clear the PAM-32 threshold by about 2 dB.
+On loop 5 the block reaches about 43 dB against the model's 44.65 dB, so PAM-16 holds, and PAM-32 retrains straight and marks a third of its beats suspect crossed. A block within 0.5 dB of the model would clear the PAM-32 threshold by about 2 dB.
+
+The RTL tests ran on the design before the equalizer's rounding change.
+There ``link_pam8`` failed, because the master's margin flag fell at the dips after its own phase steps and only 1,219 of the first 10,000 beats from the slave arrived unmarked, while ``link_pam16`` and ``link_crossed_pam16`` passed (41.12 and 41.22 dB, 41.17 and 41.05 dB).
+On loop 1 the RTL and the model link of that design gave the same cycle count and every printed figure to its last digit.
+On loop 5 the RTL reached data mode 15 symbols before the model link at both ends, straight and crossed, and its figures differed by up to 0.6 dB of SNR and 0.9 dB of echo return loss enhancement (see the known issues).
 
 Running
 -------
