@@ -849,10 +849,10 @@ The reset values of the beta table come from the bit-exact model, because the bl
 * The bit-exact receive front end, AGC and equalizer run the slave's receive-alone stages at the reset configuration: 200 symbols of wait, ``agc_time`` of PGA acquisition, the latch, then stage ADAPT through the gear schedule, with ``atten_from_g`` from ``gear_time_2``.
 * c[-1] is averaged over 30,000 symbols that start 10,000 symbols after ``gear_time_3``. The index is the one the AGC gives at the end of that window.
 
-A cable is settled when its decisions over the window match the far-end symbols (best lag, not inverted) with an error rate of at most 1e-3, the mean c[-1] of the two halves of the window differ by at most 0.005, which is less than one phase step of the c[-1] slope, c[-1] lies within 0.05 of the model's at the tracking phase, and the SNR of the window is at most 3 dB below the model's bound.
+A cable is settled when its decisions over the window match the far-end symbols (best lag, not inverted) with an error rate of at most 1e-3, the mean c[-1] of the two halves of the window differ by at most 0.005, which is less than one phase step of the c[-1] slope, c[-1] lies within 0.05 of the model's at the tracking phase, and the SNR of the window is at most 5 dB below the model's bound.
 The last two rules reject an equalizer that ends on another solution of the sign-error LMS with error-free decisions.
 Such a cable reached 7 to 12 dB less SNR than the model at the same phase with c[-1] 0.08 to 0.14 short of the model's (0.4 mm 700 and 900 m, 0.5 mm 900 m), and in the mean of index 4 it moved the entry from 0.241 to 0.203, which put the tracking point of loop1 about 5 steps early.
-A settled cable falls 1 to 2 dB short of the model, which is the equalizer's own loss.
+A settled cable falls 1 to 3.4 dB short of the model, which is the equalizer's own loss, largest on the short cables at 2 MBd.
 A cable that does not settle at the fixed phase is run again from its M&M lock, and it steps to the tracking phase one step every 64 symbols from ``gear_time_2`` on, so that it arrives before gear 3.
 Its row gives the second run.
 

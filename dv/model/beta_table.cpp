@@ -33,7 +33,7 @@ constexpr int kCoefFrac = 14;
 constexpr double kDriftLimit = 0.005;    // c[-1] change between the window halves, under one phase step
 constexpr double kErrorRateLimit = 1e-3;
 constexpr double kModelDistance = 0.05;  // c[-1] further from the model's at the phase, about 7 steps on loop1
-constexpr double kSnrShortfallDb = 3.0;  // SNR further below the model's at the phase
+constexpr double kSnrShortfallDb = 5.0;  // SNR further below the model's at the phase
 constexpr int kWalkInterval = 64;        // symbols a phase step on the walk from the M&M lock
 
 struct Cable {
