@@ -244,7 +244,8 @@ Critical damping needs ki close to 2 kp - 2.
 Gear 0 holds the loop, because M&M on the decisions of an equalizer that has not opened the eye is biased, and at the gains of gear 1 the bias walks the phase through whole UIs.
 The sequencer's gear 1 starts after 4,000 symbols, by which a 100 ppm offset has moved the phase by 0.4 UI, within the pull-in range of gear 1.
 The tracking gear keeps the loop slower than the FFE's last gear, which the equalizer detector needs (c[-1] follows a phase change only at the FFE's step rate).
-For the master in full duplex we start with ``dead_band`` = 96 (1.5 steps), which covers the slave's one-step sawtooth, and ``min_step_interval`` = 32 (4,096 updates), which equals the default learning window of the step taps.
+For the master in full duplex we start with ``dead_band`` = 96 (1.5 steps), which covers the slave's one-step sawtooth, and ``min_step_interval`` = 128 (16,384 updates).
+The interval keeps master steps far enough apart that the step taps can learn each one alone, and it is longer than their default learning window.
 The master travels to its tracking point in phase 2, but it still enters data mode 3 to 4 steps early.
 At the end of phase 2 c[-1] lags the travel, so the detector shows about 1.7 steps of error where the phase is 5 steps early.
 In phase 3A the master's loop is off while the slave's integrator settles again at gear 3 and moves the slave's transmit phase about 2 steps later.
@@ -255,9 +256,10 @@ The detector's zero lies between two step values, and the proportional path inte
 The sequencer holds a master's integrator in every phase (``mode.tloop_int_freeze``), so the master's loop is proportional only.
 Its received signal has no frequency to follow, and an integrator would only learn the transient of M&M pull-in and the slave's flywheel error in phase 2 (15 to 17 ppm in link runs) and then unlearn it in full duplex by stepping.
 
-We kept ``dead_band`` and ``min_step_interval`` after the runs below.
+We chose ``dead_band`` and ``min_step_interval`` from the runs below.
 Each is a model link on loop1 with the crystals at +50 and -50 ppm and 500,000 symbols of data mode after 10,000 of settling.
-The first row is the reset configuration, and the others change one master field or both ends' gear 3 shifts, with every beta entry at the index 4 value (3,952).
+The first row is the reset configuration, and the second differs from it only in ``min_step_interval``.
+Each row below those changes one master field or both ends' gear 3 shifts of the second row, with every beta entry at the index 4 value (3,952).
 The phase figures are the master's, from the model's MMSE-optimal phase.
 
 .. list-table::
@@ -270,6 +272,12 @@ The phase figures are the master's, from the model's MMSE-optimal phase.
      - RMS jitter (1/128 UI)
      - master echo return loss enhancement (dB)
    * - reset values
+     - 4
+     - 6
+     - +0.34
+     - 0.89
+     - 48.5
+   * - ``min_step_interval`` = 32
      - 4
      - 6
      - +0.36
@@ -301,7 +309,8 @@ The phase figures are the master's, from the model's MMSE-optimal phase.
      - 42.9 over the first 50,000
 
 A wider dead band saves at most one step and leaves A longer away from the detector's zero, which costs more jitter than the steps are worth.
-A longer interval lets P run ahead of A, so A overshoots and the master steps back and forth.
+An interval of 32,640 updates lets P run ahead of A, so A overshoots and the master steps back and forth.
+At 16,384 updates the catch-up steps come exactly 16,384 symbols apart instead of 10,000 to 15,000, and the steps after it 46,000 and 67,000 symbols apart, at nearly the same jitter.
 A lower gear 3 gain leaves the master further from its tracking point at the end of phase 2.
 The steps that remain are the catch-up after phase 3A, so fewer master steps need the master aligned before data mode rather than a slower loop.
 
