@@ -20,7 +20,7 @@ The same block serves as master or slave, chosen by a register field.
 - Transmitter with a self-synchronizing scrambler and lock-up guard, Gray mapper, in-band patterns, 4x root raised cosine shaping and a 14-bit DAC word.
 - Receive front end with PGA gain undo, DC removal and a decimating matched filter at the selected sample phase, and an AGC with equalizer input normalization and a loop attenuation estimate from log2 of the equalizer gain and the held normalization shift.
 - 240-tap echo canceller: twelve lanes that update and sum every tap in 20 clocks, sign-data LMS with gears, leakage and an error clip, pairing by symbol index, a realign at UI wraps, and a step tap beside every coefficient that compensates each master phase step and learns in a window after it.
-- 24-tap FFE with the cursor fixed at 1.0 on its oldest tap, a scalar gain on two pipelined 16x16 multipliers, a 96-tap FBF in which the newest decision enters last, a slicer for every constellation and sign-error LMS with gears and leakage.
+- 24-tap FFE with the cursor fixed at 1.0 on its oldest tap, a scalar gain on two pipelined 16x16 multipliers, a 96-tap FBF in which the newest decision enters last, a slicer for every constellation and sign-error LMS with gears, symmetric rounding, leakage and a slower FBF step in data mode.
 - Mueller and Mueller and equalizer-based (c[-1] + beta) timing error detectors with a hitless handover in each end's receive-alone acquisition and a beta ramp, and a PI timing loop with an NCO of 32 fractional UI bits issuing 1/128 UI steps with one outstanding, a master dither for the step taps, and a master loop that runs proportional only.
 - Four-phase activation for both roles with in-band ready, echo-converged and switch patterns, timers, retrain from any state through a quiet state, and crossed-pair detection.
 - AXI4-Stream ports at one symbol's bits a beat, each direction opening on its own switch, with idle on underrun, overflow counting and suspect marks, APB4 registers with shadowed rate and constellation, a generated beta table, saturation counters and interrupts, and a coefficient snapshot of 600 words (every coefficient and step tap).
@@ -32,7 +32,7 @@ The specification is in `doc/spec/` (one section a unit, every word length, roun
 Both ends train from cold start to data mode over the loop model in about 144,000 symbols and hold it.
 In `make test-link_cold_start` the link stays in data mode for the whole 110,000-symbol window with no retrain, no wrong beat and no suspect beat at either port, and it holds data mode the same way with the crystals 100 ppm apart.
 Resets of either end, hard and soft, receive backpressure, an impulse burst, a margin retrain, a rate change, the crossed pair and PAM-4 traffic pass at the top level.
-The slicer SNR (about 0.9 dB short at both ends), the echo return loss enhancement at the master (44 dB against 50) and the phase target are still missed, a 3 dB drop of the far-end level retrains the link, and reference loops 2 and 3 at their own rates do not reach data mode.
+The slicer SNR (about 0.9 dB short at both ends), the echo return loss enhancement at the master (44 dB against 50) and the phase target are still missed, a 3 dB drop of the far-end level retrains the link, reference loops 2 and 4 at their own rates reach data mode in most model link runs but miss their SNR targets, and loop 3 reaches no data mode.
 These failures and every missed target are listed in `doc/known_issues.rst`, and the run prints them as known.
 
 ## Measured results
@@ -52,8 +52,8 @@ These failures and every missed target are listed in `doc/known_issues.rst`, and
 | Mueller and Mueller drift, same run with tracking on M&M (not gated) | | mean phase +29.2 and +27.9/128 UI, RMS jitter 1.11 and 6.19/128 UI | `make model-link MODEL_LINK_ARGS="... +cfg=CFG_SEQ.TRACK_MM_Z=1"` |
 | phase steps in data mode, 100,000 symbols | | master 6 net, slave -640 against -640 from the crystals | `make test-link_cold_start` |
 | RTL against the bit-exact model, one end against a model far end | symbol for symbol | see `doc/verification/replay.rst` | `make test-replay_slave test-replay_master` |
-| synthesized netlist against the bit-exact model, slave end | equal at every port | equal at every cycle from cold start through data mode (symbol 149,971) and 3,096 received beats, on the netlist before this round's changes to the canceller, equalizer, gain control and sequencer | `make gate-replay` |
-| whole block synthesis, slow corner | 96 MHz | 185,741 cells; the layout estimate meets the clock with 0.06 ns to spare now that the canceller lanes' product is split by a register (worst slack -2.55 ns by ideal clocks before repair, on the canceller's adder tree) | `make synth` |
+| synthesized netlist against the bit-exact model, slave end | equal at every port | equal at every cycle from cold start through data mode (symbol 142,979) and 3,065 received beats, 25,174,223 checks | `make gate-replay` |
+| whole block synthesis, slow corner | 96 MHz | 188,182 cells; the layout estimate meets the clock with 0.04 ns to spare (worst slack -2.92 ns by ideal clocks before repair, on the first stage of the canceller's adder tree) | `make synth` |
 | unit layouts, slow and fast corners | no negative slack, no DRC | every unit met before this round (see `doc/physical.rst`); the canceller and the equalizer were not laid out again | `make pnr UNIT=...` |
 | register file line and branch coverage, register tests alone | 90% | 100% of 241 lines and 53 branches | `make coverage-report` after the `regs_*` tests |
 | line and branch coverage, every unit, 57 passing tests | 90% | 93.8% or more a unit, 99.4% and 99.1% in all; 79 of 119 cover point bins | `make coverage-report` |
@@ -84,7 +84,7 @@ It runs lint, elaboration, every unit and link test, the formal proofs, the cove
 | `make synth`, `make synth-unit UNIT=gdf_ec` | synthesis at the slow corner |
 | `make beta-table` | the beta table's reset values from the bit-exact front end, AGC and equalizer over a cable sweep, outside CI (about 15 minutes), and with `BETA_RATE=N` the table that software writes at rate step N |
 | `make pnr UNIT=gdf_ec`, `make equiv UNIT=gdf_ec`, `make gate-reset` | layout of one unit, its equivalence proof, and the netlist leaving reset from unknown values |
-| `make gate-replay` | the netlist of `make synth` as one end against the model far end, into data mode (about 25 minutes on a loaded machine, outside `make ci`) |
+| `make gate-replay` | the netlist of `make synth` as one end against the model far end, into data mode (about 20 minutes on a loaded machine, outside `make ci`) |
 
 The whole block is past 40,000 cells, so layout runs unit by unit from the one configuration in `syn/config.mk` and the one constraint file `syn/gdf.sdc`.
 The tools behind each step, their versions and their commands are in `tools/README.rst`.
