@@ -24,7 +24,6 @@ Missed targets
 
 * Slicer SNR on reference loop 1 at 4 MBd: in the model link 33.00 dB at the master and 33.80 dB at the slave over 100,000 symbols of data, against the model's 33.93 dB within 0.5 dB (``make model-link``), and 33.47 and 33.69 dB over 500,000 symbols with the crystals 100 ppm apart (``make model-link MODEL_LINK_ARGS="+ppm_master=50 +ppm_slave=-50 +traffic=500000"``), which meet it. The master misses it over the first 100,000 symbols. With an ideal canceller the model link gives 33.20 and 33.72 dB, so the master loses about 0.2 dB to residual echo and 0.5 dB more than the slave around its own phase steps (RMS jitter 1.45/128 UI against the slave's 0.31). The equalizer alone is 0.28 dB below the model, nearly all of it from the sign-error steps of the FFE and g at gear 3 (``make dfe-channel``, Channel, noise and receiver models, section Equalizer against the model).
 * Echo return loss enhancement after activation: 44.2 dB at the master and 49.7 dB at the slave over 100,000 symbols (``make test-link_cold_start``), and 47.9 and 51.1 dB over 500,000 symbols as the canceller's data-mode settling proceeds (``make model-link``, same run as above). The master loses most at its own steps: a master step leaves about 38 dB, and the canceller settles again from gear 3 after each. Step-tap learning is off by reset, because the taps learned in the dither stage, now on the equalizer's error, still miss a step's real change (master 40.8 dB with learning against 43.9 dB without on the model link).
-* Mean sampling phase and jitter with all filters adapting and the crystals 100 ppm apart: -5.34/128 UI at the master and -4.91/128 UI at the slave from the model's MMSE-optimal phase over 500,000 symbols, against 2/128, with an RMS jitter of 1.26 (master, against 1/128) and 0.30/128 UI (``make model-link``, same run as above). The RTL run of ``make link-targets`` was not repeated on this design. The Mueller and Mueller drift of the same run with ``CFG_SEQ.TRACK_MM_Z`` (not gated) leaves the mean phase +29.2 and +27.9/128 UI from the optimum, with an RMS jitter of 1.11 and 6.19/128 UI.
 * Reference loops 2 to 4 at their own rates (model link, each rate's beta table and ``CFG_SEQ.MASTER_LOOP_GEAR`` at 1, 100,000 symbols of data): loops 2 and 4 now reach data mode in most first activations, but no loop meets its SNR target, and loop3 reaches no data mode. The rows give every run. Two runs at seed 1 differ only in the few cycles that the register write takes at the start, and they show how much the outcome on these loops depends on small differences. With the reset value 2 the first activation on loop2 timed out in phase 2 at seeds 1, 2 and 3, and loop4 at seed 2 reached data mode at 165,199 symbols. ``make link-loop3`` and ``link-loop4`` were not run on the RTL of this design.
 
   .. list-table::
@@ -117,4 +116,5 @@ Not built or not run
 
 * No layout of the whole block, no equivalence check of the whole block, no LVS and no full sign-off DRC (see the physical design notes). The monitor's layout was taken with one snapshot macro, and it now has two. The canceller and the equalizer were not laid out again after this round's changes.
 * The cover runs at rate steps 6 and 7 (``make link-extended``) were checked on the model link alone and not run on the RTL.
-* ``make link-targets`` and ``make link-loops`` were not run on the RTL of this design. Of ``make link-extended`` only ``link_pam8`` ran to its end on the RTL.
+* ``make link-loops`` was not run on the RTL of this design. Of ``make link-extended`` only ``link_pam8`` ran to its end on the RTL.
+* ``make link-targets`` was not run to its end on this design. The model link meets the phase targets with the regenerated beta table (master +0.36/128 UI with an RMS jitter of 0.85/128 UI, slave +0.53/128 UI with 0.30/128 UI, ``make model-link MODEL_LINK_ARGS="+ppm_master=50 +ppm_slave=-50 +traffic=500000"``), and the RTL run of ``link_track``, on the design before the equalizer's symmetric rounding and with the step interval at 4,096 updates, gave mean phases close to the model link's over the first two 50,000-symbol blocks of its window (master -1.48 and +0.31/128 UI, slave +0.32 and +0.52/128 UI, against -1.52 and +0.32, +0.38 and +0.53/128 UI in a model link with every beta entry at 3,955). The Mueller and Mueller drift of the same model link with ``CFG_SEQ.TRACK_MM_Z`` (not gated) leaves the mean phase +29.2 and +27.9/128 UI from the optimum, with an RMS jitter of 1.11 and 6.19/128 UI.
