@@ -25,7 +25,6 @@ Missed targets
 
 * Slicer SNR on reference loop 1 at 4 MBd: in the model link 33.00 dB at the master and 33.80 dB at the slave over 100,000 symbols of data, against the model's 33.93 dB within 0.5 dB (``make model-link``), and 33.47 and 33.69 dB over 500,000 symbols with the crystals 100 ppm apart (``make model-link MODEL_LINK_ARGS="+ppm_master=50 +ppm_slave=-50 +traffic=500000"``), which meet it. The master misses it over the first 100,000 symbols. With an ideal canceller the model link gives 33.20 and 33.72 dB, so the master loses about 0.2 dB to residual echo and 0.5 dB more than the slave around its own phase steps (RMS jitter 1.45/128 UI against the slave's 0.31). The equalizer alone is 0.28 dB below the model, nearly all of it from the sign-error steps of the FFE and g at gear 3 (``make dfe-channel``, Channel, noise and receiver models, section Equalizer against the model).
 * Echo return loss enhancement after activation: 44.2 dB at the master and 49.7 dB at the slave over 100,000 symbols (``make test-link_cold_start``), and 47.9 and 51.1 dB over 500,000 symbols as the canceller's data-mode settling proceeds (``make model-link``, same run as above). The master loses most at its own steps: a master step leaves about 38 dB, and the canceller settles again from gear 3 after each. Step-tap learning is off by reset, because the taps learned in the dither stage, now on the equalizer's error, still miss a step's real change (master 40.8 dB with learning against 43.9 dB without on the model link).
-* Mean sampling phase and jitter with all filters adapting and the crystals 100 ppm apart: -5.34/128 UI at the master and -4.91/128 UI at the slave from the model's MMSE-optimal phase over 500,000 symbols, against 2/128, with an RMS jitter of 1.26 (master, against 1/128) and 0.30/128 UI (``make model-link``, same run as above). The RTL run of ``make link-targets`` was not repeated on this design. The Mueller and Mueller drift of the same run with ``CFG_SEQ.TRACK_MM_Z`` (not gated) leaves the mean phase +29.2 and +27.9/128 UI from the optimum, with an RMS jitter of 1.11 and 6.19/128 UI.
 * Reference loops 2 to 4 at their own rates (model link, each rate's beta table and ``CFG_SEQ.MASTER_LOOP_GEAR`` at 1, 100,000 symbols of data): loops 2 and 4 now reach data mode in most first activations, but no loop meets its SNR target, and loop3 reaches no data mode. The rows give every run. Two runs at seed 1 differ only in the few cycles that the register write takes at the start, and they show how much the outcome on these loops depends on small differences. With the reset value 2 the first activation on loop2 timed out in phase 2 at seeds 1, 2 and 3, and loop4 at seed 2 reached data mode at 165,199 symbols. ``make link-loop3`` and ``link-loop4`` were not run on the RTL of this design.
 
   .. list-table::
@@ -90,7 +89,7 @@ Design weaknesses
 * The canceller carries no bits below the coefficient LSB that the product uses, so an error below 2^(mu - 1) line LSB moves no coefficient. At the settled shift 12 that is 2,048 line LSB, and on the long loops, where the DFE error lies about 60 dB below the echo, already gear 3 stops (R42).
 * Leakage rounded toward zero at shift 18 reaches only the largest taps and no step tap (R46).
 * The slave's flywheel in phase 2 runs on the frequency estimate held at the handover. The handover waits for the estimate to hold within 4 ppm over 2,048 symbols, which stops only an unfinished pull-in, and at gear 2 the M&M integrator wanders by about +-1.5 ppm, so the flywheel can drift up to 8 steps over a 41,000-symbol phase 2 (R23, R32). A lower-noise estimate is not built.
-* The master's loop is proportional only, so the slave's flywheel error leaves it offset by that error over its gain, 2 steps at 1.5 ppm against a dead band of 1.5 steps (R24). The slave's integrator runs again at gear 3 from 3A and takes about 50,000 symbols to settle, which moves both received phases by about one step early in data mode.
+* The master's loop is proportional only, so the slave's flywheel error leaves it offset by that error over its gain, 2 steps at 1.5 ppm against a dead band of 1.5 steps (R24). The slave's integrator runs again at gear 3 from 3A and takes about 50,000 symbols to settle, which moves the master's received phase about two steps later. The master's loop is off through 3A, and c[-1] still lags its phase 2 travel, so it enters data mode 3 to 4 steps early and steps later about 4 times in its first 80,000 symbols, which leaves about 3 dB less echo return loss enhancement in each 50,000 symbols with a step (model link). After that it steps about once in 100,000 symbols between the two step values either side of the detector's zero. A wider dead band, a longer step interval or a lower gear 3 gain does not cut these steps without missing the jitter target (Timing loop, section Starting values).
 * The master's equalizer and loop stay frozen through 3A while the slave pulls back its flywheel drift (R55), and a burst in a learning window of the dither stage passes clipped errors into the step taps (R56).
 * The gain release is decision-directed. A level drop that leaves most decisions wrong (3 dB in PAM-4 on loop 1) is not followed, a step of 0.4 to 1.5 dB raises no burst and so no release while the margin can stay low, and past PAM-4 the release is off, so a level step there retrains at the burst limit (R36 to R38). A decision-free estimate of the gain error is not built. A pure level step also moves the attenuation estimate with g, so the beta index can move although the optimal phase did not change (R40). The burst limit is now 4,000 decisions, so a real burst that does not end retrains later than before.
 * An AGC index move in tracking ramps beta with the slave's integrator running, which overshoots by about a quarter step (R27). A decision-error burst during a beta ramp lets the proportional path move the phase without feedback (R29).
@@ -119,4 +118,5 @@ Not built or not run
 * No layout of the whole block, no equivalence check of the whole block, no LVS and no full sign-off DRC (see the physical design notes). The monitor's layout was taken with one snapshot macro, and it now has two. The canceller and the equalizer were not laid out again after this round's changes.
 * The cover runs at rate steps 6 and 7 (``make link-extended``) were checked on the model link alone and not run on the RTL.
 * The netlist replay (``make gate-replay``) and the gate-level reset passed on the netlist of commit 6a31068, and were not run on the netlist with the equalizer's symmetric rounding, the master's loop gear and the slave's margin age rule.
-* ``make link-targets`` and ``make link-loops`` were not run on the RTL of this design, and ``make link-extended`` only on the design before the equalizer's rounding change (``link_pam8``, ``link_pam16`` and ``link_crossed_pam16``).
+* ``make link-loops`` was not run on the RTL of this design, and ``make link-extended`` only on the design before the equalizer's rounding change (``link_pam8``, ``link_pam16`` and ``link_crossed_pam16``).
+* ``make link-targets`` was not run to its end on this design. The model link meets the phase targets with the regenerated beta table (master +0.36/128 UI with an RMS jitter of 0.85/128 UI, slave +0.53/128 UI with 0.30/128 UI, ``make model-link MODEL_LINK_ARGS="+ppm_master=50 +ppm_slave=-50 +traffic=500000"``), and the RTL run of ``link_track``, on the design before the equalizer's symmetric rounding and with the step interval at 4,096 updates, gave mean phases close to the model link's over the first two 50,000-symbol blocks of its window (master -1.48 and +0.31/128 UI, slave +0.32 and +0.52/128 UI, against -1.52 and +0.32, +0.38 and +0.53/128 UI in a model link with every beta entry at 3,955). The Mueller and Mueller drift of the same model link with ``CFG_SEQ.TRACK_MM_Z`` (not gated) leaves the mean phase +29.2 and +27.9/128 UI from the optimum, with an RMS jitter of 1.11 and 6.19/128 UI.
