@@ -25,7 +25,7 @@ Missed targets
 * Slicer SNR on reference loop 1 at 4 MBd: 32.74 dB at the master and 33.07 dB at the slave over 100,000 symbols of data, against the model's 33.93 dB within 0.5 dB (``make test-link_cold_start``), and 32.95 and 33.03 dB over 500,000 symbols with the crystals 100 ppm apart (``make model-link MODEL_LINK_ARGS="+ppm_master=50 +ppm_slave=-50 +traffic=500000"``). With an ideal canceller the model link gives 33.02 and 33.12 dB, so the equalizer's own loss is about 0.9 dB: 0.24 dB from leakage and about 0.66 dB from sign-error adaptation (``make dfe-channel``, Channel, noise and receiver models, section Equalizer against the model). The rest at the master is residual echo.
 * Echo return loss enhancement after activation: 44.2 dB at the master and 49.7 dB at the slave over 100,000 symbols (``make test-link_cold_start``), and 47.9 and 51.1 dB over 500,000 symbols as the canceller's data-mode settling proceeds (``make model-link``, same run as above). The master loses most at its own steps: a master step leaves about 38 dB, and the canceller settles again from gear 3 after each. Step-tap learning is off by reset, because the taps learned in the dither stage, now on the equalizer's error, still miss a step's real change (master 40.8 dB with learning against 43.9 dB without on the model link).
 * Mean sampling phase and jitter with all filters adapting and the crystals 100 ppm apart: -5.34/128 UI at the master and -4.91/128 UI at the slave from the model's MMSE-optimal phase over 500,000 symbols, against 2/128, with an RMS jitter of 1.26 (master, against 1/128) and 0.30/128 UI (``make model-link``, same run as above). The RTL run of ``make link-targets`` was not repeated on this design. The Mueller and Mueller drift of the same run with ``CFG_SEQ.TRACK_MM_Z`` (not gated) leaves the mean phase +29.2 and +27.9/128 UI from the optimum, with an RMS jitter of 1.11 and 6.19/128 UI.
-* Reference loops 2 to 4 at their own rates (model link, each rate's beta table and ``CFG_SEQ.MASTER_LOOP_GEAR`` at 1, 100,000 symbols of data): loops 2 and 4 now reach data mode in most first activations, but no loop meets its SNR target, and loop3 reaches no data mode. The rows give every run. Two runs at seed 1 differ only in the few cycles that the register write takes at the start, and they show how much the outcome on these loops depends on small differences. With the reset value 2 the first activation on loop2 timed out in phase 2 at seeds 1, 2 and 3, and loop4 at seed 2 reached data mode at 165,199 symbols, after which the master retrained on its margin at 169,571 as before this change. ``make link-loop3`` and ``link-loop4`` were not run on the RTL of this design.
+* Reference loops 2 to 4 at their own rates (model link, each rate's beta table and ``CFG_SEQ.MASTER_LOOP_GEAR`` at 1, 100,000 symbols of data): loops 2 and 4 now reach data mode in most first activations, but no loop meets its SNR target, and loop3 reaches no data mode. The rows give every run. Two runs at seed 1 differ only in the few cycles that the register write takes at the start, and they show how much the outcome on these loops depends on small differences. With the reset value 2 the first activation on loop2 timed out in phase 2 at seeds 1, 2 and 3, and loop4 at seed 2 reached data mode at 165,199 symbols, after which the master retrained on its margin at 169,571 as before this change. The RTL run of ``make link-loop2``, which writes the gear as software would, reached data mode in its first activation at 173,892 (master) and 173,837 symbols (slave), and the master retrained on its margin (cause 5) about 4,500 symbols later, the slave following on loss of signal. ``make link-loop3`` and ``link-loop4`` were not run on the RTL of this design.
 
   .. list-table::
      :header-rows: 1
