@@ -201,7 +201,7 @@ A pass is one of three kinds.
      - effect
    * - clear
      - ``mode.phase`` is PHASE_QUIET, or no pairing exists and no transmit symbol has been written since reset
-     - every coefficient and step tap becomes 0, the pairing is dropped, the realign position goes to 0, both leak counters, the settle shift and its count to 0, a pending realign, every step not yet compensated and the learning window are dropped
+     - every coefficient and step tap becomes 0, the pairing is dropped, the realign position goes to 0, both leak counters, the settle shift and its count, the hold count and the learned flag to 0, a pending realign, every step not yet compensated and the learning window are dropped
    * - adapting
      - not clear, and ``ec_enable``, ``ec_adapt`` high, ``i_freeze`` and ``i_snap_hold`` low
      - update and leakage as below
@@ -349,13 +349,16 @@ A clipped error slows the first part of the acquisition, because the step no lon
 Settling.
 In full duplex the DFE error carries the far-end noise, and the updates leave an excess error of about 240 E[a^2] / E|a| 2^-(mu + 9) of the error power, which is -14.4 dB at mu = 8 for PAM-4.
 On reference loop 1 under the reference noise that error is about 29.5 dB below the echo, so mu = 8 stops near 43 dB of echo return loss enhancement, and 50 dB needs mu = 12.
-A pass is a settling pass when it is adapting, not boosted and not compensating, ``mode.phase`` is PHASE_4 (data mode), ``mode.ec_err_dfe`` is high and ``mode.ec_gear`` is 3.
+A pass is a settling pass when it is adapting, not boosted and not restarting (below), ``mode.phase`` is PHASE_4 (data mode), ``mode.ec_err_dfe`` is high and ``mode.ec_gear`` is 3.
 Phase 3B is left out because a master meets it with the canceller that phase 3A left on a residual full of the far-end signal, and a smaller step there delays the ready flags until the phase times out.
 It uses mu = ``cfg.ec.mu_shift_3`` + x, where x is the settle shift (reset and clear set x = 0 and its count to 0).
 While x is below ``cfg.ec.settle_max`` the pass then counts up by one, and when the count reaches T 2^x with T = 256 ``cfg.ec.settle_time``, x goes up by one and the count returns to 0.
 Each level therefore lasts twice as long as the one before, in step with the doubling time constant.
 Any other adapting pass that is not boosted sets x and its count to 0, so the shift starts again from gear 3 whenever the sequencer leaves data mode or the DFE error or lowers the gear.
-A compensating pass also sets them to 0, whatever its kind, so after every master step the canceller removes what the step taps missed at the gear 3 shift and then settles again.
+A compensating pass is restarting when no pass has learned since the last clear (the learned flag, below).
+It sets x and its count to 0, whatever its kind, so that the canceller follows an uncompensated step at the gear 3 shift.
+Once the step taps have learned, a compensating pass is a settling pass like any other and keeps x.
+Restarting at every step would cost more than the step itself, because the gradient noise of gear 3 alone leaves about 43 dB on loop 1, while step taps within 12 dB of a step's change leave about 52 dB.
 Other holding and boosted passes leave both unchanged.
 A shift of 32 or more is taken as 31, which makes no update.
 
@@ -406,13 +409,26 @@ It then adds M = n * floor((S[j] + 8) / 16) to every C[j], merged into its updat
 - Steps come at most one a receive symbol, so two steps can share one pass only when their acknowledges fall into one symbol gap. The clamp at 3 never acts in normal operation, and an assertion checks it.
 
 Learning.
-A compensating pass opens a learning window of W = ``cfg.ec.step_learn_window`` receive symbols with direction d = sign(n), starting with its own symbol.
+A compensating pass opens a learning window of W = ``cfg.ec.step_learn_window`` receive symbols with direction d = sign(n), starting with its own symbol, when the hold count (next paragraph) has reached EC_LEARN_HOLD = 16,384.
 Every receive symbol m inside the window is marked with d.
-A later compensation restarts the window with its own direction, and a clear pass closes it.
+A later compensation restarts the window with its own direction, or closes it when the hold count is short, and a clear pass closes it.
 W = 0 turns learning off.
 
+Hold count.
+The count starts at 0 on a clear pass and on every pass whose ``mode.ec_gear`` or ``mode.ec_err_dfe`` differs from that of the pass before, and otherwise counts adapting passes up to EC_LEARN_HOLD, where it stays.
+Reset sets it, and the gear and error source it compares with, to 0.
+The dither stage of phase 3A switches the canceller from its own residual, which still holds the far-end signal (about 9 dB of echo return loss enhancement at gear 2 on loop 1), to the DFE error at gear 3.
+A window opened during the convergence that follows takes in the coefficients' own movement, which is far larger than a step's change.
+On loop 1 the learned step taps then came to -23 to -29 dB of the echo response against a true change of -40 dB, worse than no step taps.
+EC_LEARN_HOLD is four time constants of gear 3 at mu = 8.
+
+Learned flag.
+The flag is set by every pass that learns and cleared by reset and by a clear pass.
+It tells the settling whether the step taps can carry a step.
+
 An adapting pass that makes an update with the error of symbol m learns when ``mode.ec_step_en`` is high in that pass and symbol m is marked.
-It adds Q = sgn(a) * d_m * q to every S[j], where sgn(a) is the regressor sign of the same coefficient's update and q is the update step scaled by v = ``cfg.ec.step_learn_shift``:
+It adds Q = sgn(a) * d_m * q to S[j] for the logical taps j below EC_LEARN_TAPS = 16, where sgn(a) is the regressor sign of the same coefficient's update and q is the update step scaled by v = ``cfg.ec.step_learn_shift``.
+The other step taps are left as they are:
 
 .. code-block:: text
 
@@ -426,7 +442,13 @@ Because the window marks symbols by their index, the learning follows the error 
 S converges on the true step change without bias.
 If S is off by e on a tap, each step leaves d e on that tap for the LMS to remove, and a fraction f of that is removed within the window.
 S then moves by f e 2^-v, so its error shrinks by a factor 1 - f 2^-v a step.
-Noise in the coefficients reaches S at 2^-v of its size, which is why v is kept above 0.
+Noise in the coefficients reaches S at 2^-v of its size.
+
+The noise, not the bias, sets how far S gets, because a step's change lies about 10 dB below the noise that the DFE error carries.
+The noise that S takes in grows with the number of taps that learn, which is why only the first 16 learn.
+A least squares fit of the loop model's echo at neighbouring phases gives the true change, and on loop 1 at 4 MBd the taps from 16 on hold 28 to 30 dB less of it than the whole, at every phase of the UI.
+Realigns move the step taps with the coefficients by up to 4 taps, and taps 3 to 11 carry most of the change, so the 16 learning taps still hold it after 4 realigns.
+On the canceller's testbench with the loop 1 echo, the far-end signal and the reference noise, four dither steps at v = 0 after the hold leave S within 12.9 dB of the true change with 16 learning taps, against 2.7 dB with all 240 (``ec_step_truth``).
 
 Leakage.
 S gets input only after master steps, and minutes can pass between them in data mode.
@@ -518,7 +540,7 @@ Reset
 -----
 
 The unit has one synchronous reset, the datapath reset of the block (hard or soft).
-Reset clears every coefficient and step tap, the history, the pairing, R, the pending realign, both leak counters, the settle shift and its count, the boost counter, every step not yet compensated, the learning window and its marks, the stored errors, the snapshot output and every output.
+Reset clears every coefficient and step tap, the history, the pairing, R, the pending realign, both leak counters, the settle shift and its count, the hold count with its gear and error source, the learned flag, the boost counter, every step not yet compensated, the learning window and its marks, the stored errors, the snapshot output and every output.
 While reset is asserted, ``i_rx_valid``, ``i_tx_valid``, ``i_dfe_err_valid``, ``i_realign``, ``i_step_done`` and ``i_snap_rd`` are ignored and a pass in flight is dropped without ``o_res_valid``.
 A receive symbol in the first cycle after reset starts a pass, a clear one if no transmit symbol has come yet.
 A transmit symbol in the first cycle after reset is written as t = 0.
@@ -537,6 +559,7 @@ Assertions
 - A DFE error arrives in time for its pass.
 - The net step count of a pass stays within -3 .. 3, and the count is constant over the update clocks of a pass.
 - A pass learns only when it makes an update, so the step taps pair errors and regressors as the coefficients do.
+- The hold count never exceeds EC_LEARN_HOLD.
 
 Configuration
 -------------
@@ -574,13 +597,12 @@ The reset values of the steps follow from the update's time constant, about 2^(m
 * ``mu_shift`` = 6, 7, 8, 8 converge the own-residual phases (master phase 1, slave phase 2) to the noise floor within the phase timers.
   In phase 3A the master's residual still holds the far-end signal, and gear 2 leaves the residual echo about 15 dB below it by the end of the phase.
   Gear 3 then converges on the DFE error within phase 3B.
-* ``settle_max`` = 4 and ``settle_time`` = 16 take gear 3 from mu = 8 to 12 in data mode, in levels of 4,096, 8,192, 16,384 and 32,768 passes, about one time constant of each shift. The canceller's own testbench reaches 50.8 dB on the DFE error of loop 1 at the reference noise (``ec_data_mode``), where gear 3 alone stops near 43 dB, and in the two-end model of loop 1 the slave reached 50.0 and 49.0 dB on seeds 1 and 3 against 44.0 and 44.3 dB without settling. With step tap learning on, settling made the master retrain on its margin on every seed tried, so the two go together.
+* ``settle_max`` = 4 and ``settle_time`` = 16 take gear 3 from mu = 8 to 12 in data mode, in levels of 4,096, 8,192, 16,384 and 32,768 passes, about one time constant of each shift. The canceller's own testbench reaches 50.8 dB on the DFE error of loop 1 at the reference noise (``ec_data_mode``), where gear 3 alone stops near 43 dB, and in the two-end model of loop 1 the slave reached 50.0 and 49.0 dB on seeds 1 and 3 against 44.0 and 44.3 dB without settling. With the step taps learning and the settling kept across learned steps, the master of the two-end model of loop 1 reaches 47.6 dB over its first 100,000 symbols of data mode and 50.2 to 51.7 dB once settled, with no retrain.
 * ``leak_shift`` = 18 and ``leak_interval`` = 255 leak only coefficients above 2^18 LSB (1,024 line LSB per level unit), which on loop 1 are the few largest taps, by about 2^-26 of their value a symbol. The LMS holds that at a bias of 2^(mu - 22) of the tap, about -60 dB at mu = 12, while the leak of 16 every 64 passes would bias every large tap by 2^(mu - 18), -36 dB at mu = 12.
-* ``step_boost_count`` = 255 at ``step_boost_gear`` = 1 lets the canceller follow what the step taps miss after each master step at mu = 7. Boosted passes neither advance nor restart the settling, and the compensating pass has already restarted it.
+* ``step_boost_count`` = 0 turns the boost off. Boosted passes at mu = 7 add gradient noise to the coefficients and, through the learning window, to the step taps, which the step taps no longer need once they carry the step.
 * ``err_clip`` = 32768 bounds impulse errors at half the line word. A clip near the slicer's half spacing would turn the update into a sign-sign update with a far smaller step while the DFE error is still large.
-* ``step_learn_window`` = 0 keeps learning off by reset, and with it the compensation, because the phase 3A dither learns on the master's own residual, which holds the far-end signal. The step taps it leaves hold about 18 dB more than a step's real change, and in the two-end model of loop 1 every master margin dip came with a master step. With learning off the master falls to about 39 dB of echo return loss enhancement at each step and recovers within about 4,000 symbols, and the model held data mode with no margin dip on seeds 1 and 3 (with settling, master 44.5 and 44.3 dB, slave 50.0 and 49.0 dB).
-* A window of 4096, for a dither that learns on the equalizer error, covers about one time constant of the update at gear 3 (2^(8 + 4) symbols), after the 255 boosted passes that follow each master step. One window then takes in most of what the coefficients still move after a compensation, and a longer one would only stretch the dither. S converges without bias for any window length, so the window sets the rate of learning, not its end point. ``cfg.tloop.dither_interval`` must be at least this window, so that every dither step's window closes before the next step.
-* ``step_learn_shift`` = 2 passes a quarter of each window's movement to S. The coefficient noise then reaches S at a quarter of its size, and eight dither steps still bring S close enough that a later step leaves the residual within 3 dB.
+* ``step_learn_window`` = 4096 turns learning on. The window covers about one time constant of gear 3 at mu = 8 (2^(8 + 4) symbols), so one window after an uncompensated step takes in most of the step. In data mode the settled shift moves the coefficients far less within a window, so there S learns slowly but with little noise. ``cfg.tloop.dither_interval`` must be at least this window, so that every dither step's window closes before the next step.
+* ``step_learn_shift`` = 0 passes each window's movement to S at full size. With 16 learning taps the noise that this lets in stays about 13 dB below a step's change after four windows, and a larger shift would need more master steps than the dither and the first minutes of data mode give.
 * ``step_leak_interval`` = 0 keeps S without leakage, and ``step_leak_shift`` = 16 is there for a loop that needs it.
 
 Mode fields read: ``phase`` (PHASE_QUIET clears, PHASE_4 settles), ``master`` (boost), ``ec_enable``, ``ec_adapt``, ``ec_err_dfe``, ``ec_gear``, ``ec_step_en`` and ``burst_arm``.

@@ -3,7 +3,7 @@
 # Every test runs the same binary, built once a build folder under a lock.
 
 EC_TESTS := ec_rates ec_spacing ec_converge ec_realign ec_error_source
-EC_TESTS += ec_impulse ec_controls ec_reset ec_random ec_bounds ec_step_taps ec_data_mode
+EC_TESTS += ec_impulse ec_controls ec_reset ec_random ec_bounds ec_step_taps ec_data_mode ec_step_truth
 
 EC_DIR      = $(TEST_BUILD)/ec
 EC_FILES   := dv/ec/ec_tb.cpp dv/tlm/gdf_tlm_ec.cpp dv/tlm/gdf_tlm_pkg.cpp dv/tlm/gdf_tlm_types.cpp
@@ -18,6 +18,8 @@ EC_PYTHON  ?= python3
 # The full-duplex test runs about 160,000 passes.
 EC_CYCLES_ec_data_mode  = 6000000
 EC_TIMEOUT_ec_data_mode = 1800
+EC_CYCLES_ec_step_truth  = 6000000
+EC_TIMEOUT_ec_step_truth = 1800
 
 .PHONY: ec-build ec-model
 
@@ -56,3 +58,4 @@ $(foreach test,$(EC_TESTS),$(eval $(call ec_test,$(test))))
 
 build-ec_step_taps: ec-model
 build-ec_data_mode: ec-model
+build-ec_step_truth: ec-model

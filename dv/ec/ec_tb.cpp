@@ -35,6 +35,9 @@ constexpr int kLineMax = (1 << 19) - 1;
 constexpr int kStepLearnWindow = 4096;
 constexpr int kStepLearnShift = 2;
 constexpr int kDitherSteps = 8;
+// A master step changes the loop 1 echo by about -40 dB, so step taps within 12 dB of the true
+// change leave about 52 dB after a compensated step.
+constexpr double kStepTapErrorDb = -12.0;
 // Loop 1 at 4 MBd under the reference noise, from the receiver model: far-end over echo power
 // at the matched filter, the cursor's share of the far-end energy and the slicer SNR bound
 constexpr double kFarOverEchoDb = 5.7;
@@ -45,6 +48,8 @@ constexpr std::array<int, 4> kMuShiftReset = {6, 7, 8, 8};
 constexpr int kSettleMax = 4;
 constexpr int kSettleTimeReset = 16;
 constexpr int kDitherStepsReset = 4;
+constexpr int kStepLearnShiftReset = 0;
+constexpr int kStepLearnWindowReset = 4096;
 // Clocks from receive symbol m + 23 to the DFE error of symbol m in the block
 constexpr int kDfeErrorArrival = 54;
 
@@ -253,6 +258,102 @@ class PhaseEcho {
   int undo_exp_ = 0;
   int phase_ = 0;
 };
+
+// TRUE STEP CHANGE
+// The echo response of PhaseEcho at a fixed phase in coefficient LSB by logical tap, fitted by
+// least squares over random 2-PAM symbols with the unit's pairing rule (tap 0 is the newest
+// symbol sent before the receive strobe). It does not use the design, so the difference of two
+// neighbouring phases is the change that a step tap must learn.
+std::vector<double> fit_response(const PhaseEcho& source, int phase, int64_t& offset) {
+  constexpr int kFitSymbols = 24000;
+  constexpr int kFitSkip = 2000;
+  PhaseEcho echo = source;
+  echo.start(5, 0.0);
+  for (int i = 0; i < std::abs(phase); ++i) echo.add_step(0, phase > 0 ? 1 : -1);
+
+  // Symbols and the newest one sent before each receive strobe
+  std::mt19937_64 rng(11);
+  std::bernoulli_distribution bit(0.5);
+  std::vector<int> levels;
+  std::vector<int64_t> newest;
+  std::vector<double> clean;
+  offset = 0;
+  bool paired = false;
+  for (int64_t cycle = 0, next_tx = 0; static_cast<int>(clean.size()) < kFitSymbols; ++cycle) {
+    int64_t k = static_cast<int64_t>(clean.size());
+    if (cycle == echo.rx_cycle(k)) {
+      double value = 0.0;
+      echo.receive(k, value);
+      clean.push_back(value);
+      newest.push_back(static_cast<int64_t>(levels.size()) - 1);
+      if (!paired && !levels.empty()) {
+        offset = newest.back() - k;
+        paired = true;
+      }
+    }
+    if (cycle == echo.tx_cycle(next_tx)) {
+      levels.push_back(bit(rng) ? 16 : -16);
+      echo.transmit(levels.back());
+      ++next_tx;
+    }
+  }
+
+  // Normal equations
+  std::vector<std::vector<double>> gram(kEcTaps, std::vector<double>(kEcTaps, 0.0));
+  std::vector<double> cross(kEcTaps, 0.0);
+  std::vector<double> row(kEcTaps);
+  for (int k = kFitSkip; k < kFitSymbols; ++k) {
+    for (int j = 0; j < kEcTaps; ++j) {
+      int64_t t = k + offset - j;
+      row[j] = t >= 0 && t <= newest[k] ? levels[t] : 0.0;
+    }
+    for (int i = 0; i < kEcTaps; ++i) {
+      if (row[i] == 0.0) continue;
+      cross[i] += row[i] * clean[k];
+      for (int j = 0; j < kEcTaps; ++j) gram[i][j] += row[i] * row[j];
+    }
+  }
+
+  // Gaussian elimination; the matrix is close to diagonal, so no pivoting is needed
+  for (int i = 0; i < kEcTaps; ++i) {
+    for (int r = i + 1; r < kEcTaps; ++r) {
+      double factor = gram[r][i] / gram[i][i];
+      if (factor == 0.0) continue;
+      for (int c = i; c < kEcTaps; ++c) gram[r][c] -= factor * gram[i][c];
+      cross[r] -= factor * cross[i];
+    }
+  }
+  std::vector<double> response(kEcTaps);
+  for (int i = kEcTaps - 1; i >= 0; --i) {
+    double value = cross[i];
+    for (int c = i + 1; c < kEcTaps; ++c) value -= gram[i][c] * response[c];
+    response[i] = value / gram[i][i] * 256.0;
+  }
+  return response;
+}
+
+struct StepTapFit {
+  double truth_db = 0.0;       // true change over the response, dB
+  double projection = 0.0;     // learned step taps projected on the true change
+  double error_db = 0.0;       // learned less true change over the true change, dB
+};
+
+StepTapFit compare_step_taps(const EcModel& model, const std::vector<double>& response,
+                             const std::vector<double>& change) {
+  double response_energy = 0.0, change_energy = 0.0, error_energy = 0.0, inner = 0.0;
+  for (int j = 0; j < kEcTaps; ++j) {
+    double learned = model.step_tap(j) / static_cast<double>(1 << kEcStepFrac);
+    response_energy += response[j] * response[j];
+    change_energy += change[j] * change[j];
+    error_energy += (learned - change[j]) * (learned - change[j]);
+    inner += learned * change[j];
+  }
+  StepTapFit fit;
+  fit.truth_db = 10.0 * std::log10(change_energy / response_energy);
+  fit.projection = inner / change_energy;
+  fit.error_db = 10.0 * std::log10(std::max(error_energy, 1e-12) / change_energy);
+  return fit;
+}
 
 // TESTBENCH
 class EcBench {
@@ -1365,8 +1466,27 @@ void ec_step_taps(EcBench& bench) {
   bench.snap_hold = false;
 }
 
-// Full duplex on the loop model's echo with settling on, the weaker leak it needs, the boost off
-// and step tap learning on, other settings at their register reset values. The canceller converges
+// Register reset values of the canceller, a DFE error scale of 2^-4 and phase 1.
+void full_duplex_settings(EcBench& bench) {
+  bench.cfg.ec.mu_shift = kMuShiftReset;
+  bench.cfg.ec.leak_shift = 18;
+  bench.cfg.ec.leak_interval = 255;
+  bench.cfg.ec.err_clip = 32768;
+  bench.cfg.ec.step_boost_count = 0;
+  bench.cfg.ec.step_boost_gear = 1;
+  bench.cfg.ec.step_learn_window = kStepLearnWindowReset;
+  bench.cfg.ec.step_learn_shift = kStepLearnShiftReset;
+  bench.cfg.ec.step_leak_shift = 16;
+  bench.cfg.ec.step_leak_interval = 0;
+  bench.cfg.ec.settle_max = kSettleMax;
+  bench.cfg.ec.settle_time = kSettleTimeReset;
+  bench.g_exp = 12;
+  bench.norm_shift = 4;
+  bench.large_bound = 32767;
+  bench.mode.phase = kPhase1;
+}
+
+// Full duplex on the loop model's echo at the register reset values. The canceller converges
 // on its own residual and learns its step taps by the master's dither, then the far-end signal
 // and the reference noise of loop 1 join the receive samples and the DFE error takes over:
 // settling, single steps, steps with a realign and a step after a long step-free spell. The
@@ -1380,23 +1500,8 @@ void ec_data_mode(EcBench& bench) {
     bench.checks.expect(false, "loop model echo pulse: " + (error.empty() ? "no +channel folder" : error));
     return;
   }
-  const int window = kStepLearnWindow;
-  bench.cfg.ec.mu_shift = kMuShiftReset;
-  bench.cfg.ec.leak_shift = 18;
-  bench.cfg.ec.leak_interval = 255;
-  bench.cfg.ec.err_clip = 32768;
-  bench.cfg.ec.step_boost_count = 0;
-  bench.cfg.ec.step_boost_gear = 1;
-  bench.cfg.ec.step_learn_window = window;
-  bench.cfg.ec.step_learn_shift = kStepLearnShift;
-  bench.cfg.ec.step_leak_shift = 16;
-  bench.cfg.ec.step_leak_interval = 0;
-  bench.cfg.ec.settle_max = kSettleMax;
-  bench.cfg.ec.settle_time = kSettleTimeReset;
-  bench.g_exp = 12;
-  bench.norm_shift = 4;
-  bench.large_bound = 32767;
-  bench.mode.phase = kPhase1;
+  const int window = kStepLearnWindowReset;
+  full_duplex_settings(bench);
 
   // Own residual alone, gears at the sequencer's default times
   PhaseRun run(bench, echo);
@@ -1469,6 +1574,98 @@ void ec_data_mode(EcBench& bench) {
   measure("step after 20,000 step-free symbols", at);
   bench.checks.expect(bench.compensations() > 0, "compensating passes seen");
   bench.checks.expect(bench.learned_passes() > 0, "learning passes seen");
+  for (const auto& target : targets) bench.checks.expect(target.second, target.first);
+}
+
+// Step taps against the true change of the echo per master step, which a least squares fit of
+// the loop model's echo at two neighbouring phases gives. The canceller converges on its own
+// residual and then meets the dither stage as the sequencer runs it: the far end joins on the
+// own residual at gear 2, and the dither starts together with the switch to the DFE error. A
+// second run lets the canceller converge on the DFE error for the learning hold first. Each learned
+// set must lie within kStepTapErrorDb of the true change, which is what 50 dB after a compensated
+// step needs.
+void ec_step_truth(EcBench& bench) {
+  PhaseEcho echo;
+  std::string error;
+  if (bench.options().channel.empty() ||
+      !echo.load(bench.options().channel + "/loop1_rate0_echo.f64", error)) {
+    bench.checks.expect(false, "loop model echo pulse: " + (error.empty() ? "no +channel folder" : error));
+    return;
+  }
+  int64_t offset = 0, offset_next = 0;
+  std::vector<double> response = fit_response(echo, 0, offset);
+  std::vector<double> next = fit_response(echo, 1, offset_next);
+  bench.checks.equal(offset_next, offset, "pairing offset of the fits at both phases");
+
+  const int dither_interval = 4160;
+  std::vector<std::pair<std::string, bool>> targets;
+  for (int converged_first = 0; converged_first < 2; ++converged_first) {
+    full_duplex_settings(bench);
+    bench.mode.ec_step_en = 0;
+    bench.mode.ec_err_dfe = 0;
+    bench.dfe_errors = false;
+
+    // Own residual alone
+    PhaseRun run(bench, echo);
+    run.start();
+    auto gear_at = [](int symbols) { return symbols < 4000 ? 0 : symbols < 12000 ? 1 : symbols < 32000 ? 2 : 3; };
+    run.run(40000, [&](int i) { bench.mode.ec_gear = gear_at(i); });
+    size_t now = bench.pass_count();
+
+    // The fit counts transmit symbols from its own start, so its taps are moved onto the unit's
+    // pairing.
+    int64_t shift = offset - bench.model().pairing_offset();
+    std::vector<double> aligned(kEcTaps, 0.0), change(kEcTaps, 0.0);
+    for (int j = 0; j < kEcTaps; ++j) {
+      int64_t from = j + shift;
+      if (from < 0 || from >= kEcTaps) continue;
+      aligned[j] = response[from];
+      change[j] = next[from] - response[from];
+    }
+    double echo_rms = std::sqrt(run.echo_power(now - 4000, now));
+
+    // Phase 3A: the far end joins on the own residual at gear 2
+    run.far_rms = echo_rms * std::pow(10.0, kFarOverEchoDb / 20.0);
+    run.noise_rms = std::sqrt(kCursorShare) * run.far_rms * std::pow(10.0, -kReferenceSnrDb / 20.0);
+    bench.mode.phase = kPhase3a;
+    bench.mode.ec_gear = 2;
+    run.run(20000);
+    now = bench.pass_count();
+    bench.checks.note("own residual with the far end at gear 2: ERLE " + fixed(run.erle(now - 4000, now)) + " dB");
+
+    // Dither stage on the DFE error at gear 3
+    bench.mode.ec_err_dfe = 1;
+    bench.mode.ec_gear = 3;
+    bench.dfe_errors = true;
+    std::string order = converged_first ? "after the hold on the DFE error" : "as the sequencer runs it";
+    if (converged_first) {
+      run.run(kEcLearnHold);
+      now = bench.pass_count();
+      bench.checks.note("DFE error at gear 3 before the dither: ERLE " + fixed(run.erle(now - 4000, now)) + " dB");
+    }
+    bench.mode.ec_step_en = 1;
+    uint64_t learned = bench.learned_passes();
+    StepTapFit fit;
+    for (int i = 0; i < kDitherStepsReset; ++i) {
+      run.step(i % 2 == 0);
+      run.run(dither_interval);
+      fit = compare_step_taps(bench.model(), aligned, change);
+      char projection[32];
+      std::snprintf(projection, sizeof(projection), "%.2f", fit.projection);
+      bench.checks.note("dither " + order + ", step " + std::to_string(i + 1) + ": projection on the true change " +
+                        projection + ", error " + fixed(fit.error_db) + " dB of the true change (" +
+                        fixed(fit.truth_db) + " dB of the echo response)");
+    }
+    targets.push_back({"step taps of the dither " + order + " within " + fixed(kStepTapErrorDb) +
+                           " dB of the true change",
+                       fit.error_db <= kStepTapErrorDb});
+    targets.push_back({"learning passes seen in the dither " + order, bench.learned_passes() > learned});
+    bench.mode.ec_step_en = 0;
+    bench.mode.ec_err_dfe = 0;
+    bench.dfe_errors = false;
+    run.far_rms = 0.0;
+    run.noise_rms = 0.0;
+  }
   for (const auto& target : targets) bench.checks.expect(target.second, target.first);
 }
 
@@ -1572,7 +1769,7 @@ int main(int argc, char** argv) {
       {"ec_realign", ec_realign},   {"ec_error_source", ec_error_source},
       {"ec_impulse", ec_impulse},   {"ec_controls", ec_controls}, {"ec_reset", ec_reset},
       {"ec_random", ec_random},     {"ec_bounds", ec_bounds},   {"ec_step_taps", ec_step_taps},
-      {"ec_data_mode", ec_data_mode},
+      {"ec_data_mode", ec_data_mode}, {"ec_step_truth", ec_step_truth},
   };
   auto found = tests.find(options.test);
   if (found == tests.end()) {

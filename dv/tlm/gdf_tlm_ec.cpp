@@ -42,6 +42,10 @@ void EcModel::reset() {
   held_steps_ = 0;
   window_ = 0;
   window_dir_ = 0;
+  hold_ = 0;
+  hold_gear_ = 0;
+  hold_dfe_ = false;
+  learned_ = false;
   read_ahead_ = false;
 }
 
@@ -145,6 +149,8 @@ EcPass EcModel::receive(int64_t cycle, int64_t sample, const Mode& mode, const C
     steps = 0;
     held_steps_ = 0;
     window_ = 0;
+    hold_ = 0;
+    learned_ = false;
     pending_ = false;
   } else if (!paired_) {
     offset_ = newest - kEcPairMargin - static_cast<int64_t>(k);
@@ -185,22 +191,33 @@ EcPass EcModel::receive(int64_t cycle, int64_t sample, const Mode& mode, const C
   if (!out.clear && mode.ec_step_en && snap_hold) {
     held_steps_ = steps;
   } else if (!out.clear && mode.ec_step_en && steps != 0) {
+    // A window opens only once the canceller has settled at its gear and error source, so that
+    // it does not learn the canceller's own convergence.
     out.compensation = steps;
-    window_ = cfg.step_learn_window;
+    window_ = hold_ >= kEcLearnHold ? cfg.step_learn_window : 0;
     window_dir_ = steps > 0 ? 1 : -1;
   }
   record.learn = window_ != 0;
   record.learn_dir = window_dir_;
   if (window_ != 0) --window_;
 
-  // A master step starts the settling again, so the canceller follows what the step taps miss.
-  if (out.compensation != 0) {
+  // Until the step taps have learned, a step restarts the settling, because the canceller must
+  // follow it alone.
+  const bool restart = out.compensation != 0 && !learned_;
+  if (restart) {
     settle_ = 0;
     settle_count_ = 0;
   }
 
   // UPDATE
   out.adapting = !out.clear && mode.ec_enable && mode.ec_adapt && !freeze && !snap_hold;
+  if (out.clear || mode.ec_gear != hold_gear_ || (mode.ec_err_dfe != 0) != hold_dfe_) {
+    hold_ = 0;
+  } else if (out.adapting && hold_ < kEcLearnHold) {
+    ++hold_;
+  }
+  hold_gear_ = mode.ec_gear;
+  hold_dfe_ = mode.ec_err_dfe != 0;
   bool step_leak = false;
   if (out.adapting) {
     // A zero interval holds each leak counter where it is.
@@ -249,7 +266,7 @@ EcPass EcModel::receive(int64_t cycle, int64_t sample, const Mode& mode, const C
     if (out.boosted) gear = std::min(gear, cfg.step_boost_gear);
     int mu = cfg.mu_shift[gear];
     out.settle = 0;
-    if (!out.boosted && out.compensation == 0) {
+    if (!out.boosted && !restart) {
       if (mode.ec_err_dfe && mode.ec_gear == 3 && mode.phase == kPhase4) {
         out.settle = settle_;
         mu += settle_;
@@ -297,7 +314,7 @@ EcPass EcModel::receive(int64_t cycle, int64_t sample, const Mode& mode, const C
         int64_t t = static_cast<int64_t>(m) + past.offset - shifted;
         int a = sign(level(t, past.newest));
         update = a * step;
-        learn = a * learn_dir * learn_step;
+        learn = j < kEcLearnTaps ? a * learn_dir * learn_step : 0;
       }
       int64_t moved = out.compensation * asr(s + (int64_t{1} << (kEcStepFrac - 1)), kEcStepFrac);
       bool hit = false;
@@ -328,6 +345,7 @@ EcPass EcModel::receive(int64_t cycle, int64_t sample, const Mode& mode, const C
     out.residual = sample;
   }
   out.realign_count = realign_;
+  if (out.learned) learned_ = true;
 
   record.paired = paired_;
   record.pairing = pairing_;

@@ -35,6 +35,8 @@ constexpr int kEcStepFrac = 4;      // EC_STEP_FRAC
 constexpr int kEcStepRxDelay = 13;  // EC_STEP_RX_DELAY
 constexpr int kEcStepPassDelay = 2;  // EC_STEP_PASS_DELAY
 constexpr int kEcHeldSteps = 3;      // net steps one compensation carries
+constexpr int kEcLearnTaps = 16;     // EC_LEARN_TAPS, logical taps whose step taps learn
+constexpr int kEcLearnHold = 16384;  // EC_LEARN_HOLD, passes at one gear before a window opens
 
 // Calls come in cycle order, and within one cycle in the order
 // step_done, realign, dfe_error, residual_out, receive, transmit, which is
@@ -125,6 +127,10 @@ class EcModel {
   int held_steps_ = 0;
   int window_ = 0;
   int window_dir_ = 0;
+  int hold_ = 0;          // adapting passes at the same gear and error source, saturating
+  int hold_gear_ = 0;     // gear and error source of the previous pass
+  bool hold_dfe_ = false;
+  bool learned_ = false;  // a pass has learned since the last clear
   bool read_ahead_ = false;
 };
 

@@ -72,6 +72,7 @@ module gdf_ec
   localparam int SETTLE_W = EC_SETTLE_W;
   localparam int SETTLE_TIME_LSB = EC_SETTLE_UNIT;
   localparam int SETTLE_COUNT_W = 8 + EC_SETTLE_UNIT + (1 << EC_SETTLE_W) - 1;
+  localparam int LEARN_HOLD_W = $clog2(EC_LEARN_HOLD + 1);
 
   typedef logic signed [3:0] pos_t;
   typedef logic signed [EC_STEPS_W-1:0] steps_t;
@@ -92,6 +93,10 @@ module gdf_ec
   logic   [               7:0] step_leak_count_r;
   logic   [      SETTLE_W-1:0] settle_r;
   logic   [SETTLE_COUNT_W-1:0] settle_count_r;
+  logic   [  LEARN_HOLD_W-1:0] hold_r;
+  logic   [        GEAR_W-1:0] hold_gear_r;
+  logic                        hold_dfe_r;
+  logic                        learned_r;
   pos_t                        record_r          [RECORDS];
   logic                        record_en_r       [RECORDS];  // the pass subtracted its estimate
   logic                        record_ahead_r    [RECORDS];  // tap 0 of the pass was not sent yet
@@ -119,6 +124,8 @@ module gdf_ec
   logic   [       SHIFT_W-1:0] mu_gear;
   logic   [         SHIFT_W:0] mu_sum;
   logic   [       SHIFT_W-1:0] mu_shift;
+  logic                        comp_restart;
+  logic                        learn_ok;
   logic                        settle_pass;
   logic                        settle_restart;
   logic                        settle_counting;
@@ -191,9 +198,13 @@ module gdf_ec
     // adaptation, settling and leakage
     adapt = !pass_clear && i_mode.ec_enable && i_mode.ec_adapt && !i_freeze && !i_snap_hold;
 
-    settle_pass = adapt && !boosted && comp == '0 && i_mode.ec_err_dfe &&
+    // Until the step taps have learned, a master step restarts the settling, because the
+    // canceller has to follow the step alone.
+    comp_restart = comp != '0 && !learned_r;
+    learn_ok = hold_r == LEARN_HOLD_W'(EC_LEARN_HOLD);
+    settle_pass = adapt && !boosted && !comp_restart && i_mode.ec_err_dfe &&
         i_mode.ec_gear == GEAR_W'(3) && i_mode.phase == PHASE_4;
-    settle_restart = comp != '0 || (adapt && !boosted && !settle_pass);
+    settle_restart = comp_restart || (adapt && !boosted && !settle_pass);
     settle_count = settle_count_r + 1'b1;
     settle_limit = SETTLE_COUNT_W'(i_cfg.ec.settle_time) << (SETTLE_TIME_LSB + 32'(settle_r));
     settle_counting = settle_pass && settle_r < i_cfg.ec.settle_max;
@@ -225,8 +236,13 @@ module gdf_ec
       step_leak_count_r <= '0;
       settle_r          <= '0;
       settle_count_r    <= '0;
+      hold_r            <= '0;
+      hold_gear_r       <= '0;
+      hold_dfe_r        <= 1'b0;
     end else if (i_rx_valid) begin
-      pend_r  <= 1'b0;
+      hold_gear_r <= i_mode.ec_gear;
+      hold_dfe_r <= i_mode.ec_err_dfe;
+      pend_r <= 1'b0;
       boost_r <= boosted ? boost_eff - 8'd1 : boost_eff;
       if (pass_clear) begin
         paired_r          <= 1'b0;
@@ -236,6 +252,7 @@ module gdf_ec
         step_leak_count_r <= '0;
         settle_r          <= '0;
         settle_count_r    <= '0;
+        hold_r            <= '0;
       end else begin
         paired_r      <= 1'b1;
         pair_addr_r   <= addr_new;
@@ -257,6 +274,11 @@ module gdf_ec
         end else if (settle_up) begin
           settle_r <= settle_r + 1'b1;
         end
+        if (i_mode.ec_gear != hold_gear_r || i_mode.ec_err_dfe != hold_dfe_r) begin
+          hold_r <= '0;
+        end else if (adapt && !learn_ok) begin
+          hold_r <= hold_r + 1'b1;
+        end
       end
     end else begin
       if (i_realign) begin
@@ -272,6 +294,7 @@ module gdf_ec
   // MASTER STEPS
   logic err_learn;
   logic err_up;
+  logic pass_learns;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -296,6 +319,16 @@ module gdf_ec
   end
 
   assign o_realign_count = realign_pos_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      learned_r <= 1'b0;
+    end else if (i_rx_valid && pass_clear) begin
+      learned_r <= 1'b0;
+    end else if (pass_learns) begin
+      learned_r <= 1'b1;
+    end
+  end
 
   // STAGE 1: ERROR AND RECORD LOOKUP
   typedef struct packed {
@@ -337,6 +370,7 @@ module gdf_ec
       .i_clear       (pass_clear),
       .i_step_en     (i_mode.ec_step_en),
       .i_snap_hold   (i_snap_hold),
+      .i_learn_ok    (learn_ok),
       .i_window      (i_cfg.ec.step_learn_window),
       .o_comp        (comp),
       .i_lookup_slot (s1_r.err_idx[REC_W-1:0]),
@@ -458,6 +492,7 @@ module gdf_ec
 
   always_comb begin
     upd_en = s2_r.base.adapt && err_present && s2_r.base.count_ok && s2_r.err_pass_en;
+    pass_learns = s2_r.base.valid && upd_en && s2_r.base.step_en && s2_r.err_learn;
 
     // round half up, exact for a shift of zero
     if (s2_r.base.mu_shift == '0) begin
@@ -560,7 +595,7 @@ module gdf_ec
         s3_r.err_idx         <= s2_r.base.err_idx;
         s3_r.err_found_idx   <= err_found_idx;
         s3_r.comp            <= s2_r.base.comp;
-        s3_r.learn_en        <= upd_en && s2_r.base.step_en && s2_r.err_learn;
+        s3_r.learn_en        <= pass_learns;
         s3_r.step_leak       <= s2_r.base.step_leak;
         s3_r.step_leak_shift <= s2_r.base.step_leak_shift;
       end
@@ -756,6 +791,34 @@ module gdf_ec
     end
   end
 
+  // LEARNING REGION
+  // Only the first EC_LEARN_TAPS logical taps learn, which hold nearly all of a step's change.
+  // Logical tap j of physical tap p is (p + R) mod 240. The flag is registered from the read
+  // stage, where the pass context is already in place.
+  logic signed [TAP_W+1:0] learn_tap_calc[LANES];
+  logic                    learn_tap_r   [LANES];
+
+  always_comb begin
+    for (int l = 0; l < LANES; l++) begin
+      learn_tap_calc[l] = (TAP_W + 2)'(rd_slot_r) * (TAP_W + 2)'(LANES) + (TAP_W + 2)'(l) +
+          (TAP_W + 2)'(ctx_r.pos);
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      for (int l = 0; l < LANES; l++) begin
+        learn_tap_r[l] <= 1'b0;
+      end
+    end else begin
+      for (int l = 0; l < LANES; l++) begin
+        learn_tap_r[l] <= (learn_tap_calc[l] >= 0 &&
+            learn_tap_calc[l] < (TAP_W + 2)'(EC_LEARN_TAPS)) ||
+            learn_tap_calc[l] >= (TAP_W + 2)'(TAPS);
+      end
+    end
+  end
+
   // LANES
   logic signed [   PROD_W-1:0] product        [LANES];
   logic                        lane_sat       [LANES];
@@ -812,7 +875,7 @@ module gdf_ec
         .i_leak_shift(ctx_r.leak_shift),
         .i_filt_level(filt_in[l]),
         .i_comp(ctx_r.comp),
-        .i_learn_en(ctx_r.learn_en),
+        .i_learn_en(ctx_r.learn_en && learn_tap_r[l]),
         .i_learn_step(learn_step_r),
         .i_learn_up(learn_up_r),
         .i_step_leak_en(ctx_r.step_leak),
@@ -1033,6 +1096,8 @@ module gdf_ec
   a_snap_latency :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
                    snap_a_valid_r |-> snap_a_slot_r < SLOT_W'(SLOTS));
+  a_hold_in_range :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) hold_r <= LEARN_HOLD_W'(EC_LEARN_HOLD));
 `endif
 
 endmodule

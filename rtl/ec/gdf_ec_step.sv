@@ -17,6 +17,7 @@ module gdf_ec_step
     input  logic                              i_clear,
     input  logic                              i_step_en,
     input  logic                              i_snap_hold,
+    input  logic                              i_learn_ok,
     input  logic        [       WINDOW_W-1:0] i_window,
     output logic signed [     EC_STEPS_W-1:0] o_comp,
 
@@ -86,7 +87,7 @@ module gdf_ec_step
     if (i_clear) begin
       window_new = '0;
     end else if (comp_go) begin
-      window_new = i_window;
+      window_new = i_learn_ok ? i_window : '0;
       window_up_new = !steps[EC_STEPS_W-1];
     end
     learn_symbol = window_new != '0;

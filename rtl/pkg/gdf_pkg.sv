@@ -112,6 +112,8 @@ package gdf_pkg;
   localparam int EC_STEPS_W = 3;  // net master steps of one compensation, -3 to 3
   localparam int EC_SETTLE_W = 3;  // shift that data-mode settling adds at most
   localparam int EC_SETTLE_UNIT = 8;  // settle_time counts 2^8 passes
+  localparam int EC_LEARN_TAPS = 16;  // logical taps whose step taps learn
+  localparam int EC_LEARN_HOLD = 16384;  // passes on the DFE error before a window may open
 
   // Snapshot word order: EC taps, FFE precursor taps c[-23]..c[-1], FBF taps b[1]..b[96], g,
   // EC step taps.
