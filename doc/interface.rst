@@ -883,7 +883,7 @@ The configuration path names the field of ``cfg_t`` that the register drives.
    * - CFG_EC_LEAK
      - 23:16
      - BOOST_COUNT
-     - 0xFF
+     - 0
      - symbols at the boost gear after a master phase step (``cfg.ec.step_boost_count``)
    * - CFG_EC_LEAK
      - 25:24
@@ -1183,7 +1183,7 @@ The configuration path names the field of ``cfg_t`` that the register drives.
    * - CFG_EC_STEP
      - 4:0
      - LEARN_SHIFT
-     - 2
+     - 0
      - coefficient increments reach the step taps this far down (``cfg.ec.step_learn_shift``)
    * - CFG_EC_STEP
      - 12:8
@@ -1198,7 +1198,7 @@ The configuration path names the field of ``cfg_t`` that the register drives.
    * - CFG_EC_STEP_WINDOW
      - 15:0
      - VALUE
-     - 0
+     - 0x1000
      - receive symbols after a master step in which the step taps learn, 0 off (``cfg.ec.step_learn_window``)
    * - CFG_DITHER
      - 7:0

@@ -219,7 +219,7 @@ REGS = [
     Reg("CFG_EC_LEAK", 0x118, "RW", "echo canceller leakage and step boost", [
         f("LEAK_SHIFT", 0, 5, 18, "leakage shift", "ec.leak_shift"),
         f("LEAK_INTERVAL", 8, 8, 255, "symbols between leakage steps, 0 off", "ec.leak_interval"),
-        f("BOOST_COUNT", 16, 8, 255, "symbols at the boost gear after a master phase step", "ec.step_boost_count"),
+        f("BOOST_COUNT", 16, 8, 0, "symbols at the boost gear after a master phase step", "ec.step_boost_count"),
         f("BOOST_GEAR", 24, 2, 1, "boost gear", "ec.step_boost_gear"),
     ]),
     Reg("CFG_EC_CLIP", 0x11C, "RW", "echo canceller error clip and data-mode settling", [
@@ -294,12 +294,12 @@ REGS = [
         f("TRACK_MM_Z", 0, 1, 0, "tracking stays on M&M on z instead of the equalizer detector", "seq.track_mm_z"),
     ]),
     Reg("CFG_EC_STEP", 0x18C, "RW", "echo canceller step taps", [
-        f("LEARN_SHIFT", 0, 5, 2, "coefficient increments reach the step taps this far down", "ec.step_learn_shift"),
+        f("LEARN_SHIFT", 0, 5, 0, "coefficient increments reach the step taps this far down", "ec.step_learn_shift"),
         f("LEAK_SHIFT", 8, 5, 16, "step-tap leakage shift", "ec.step_leak_shift"),
         f("LEAK_INTERVAL", 16, 8, 0, "symbols between step-tap leakage steps, 0 off", "ec.step_leak_interval"),
     ]),
     Reg("CFG_EC_STEP_WINDOW", 0x190, "RW", "step-tap learning window", [
-        f("VALUE", 0, 16, 0, "receive symbols after a master step in which the step taps learn, 0 off",
+        f("VALUE", 0, 16, 4096, "receive symbols after a master step in which the step taps learn, 0 off",
           "ec.step_learn_window"),
     ]),
     Reg("CFG_DITHER", 0x194, "RW", "master phase dither at the end of phase 3a", [

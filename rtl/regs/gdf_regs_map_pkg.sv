@@ -272,7 +272,7 @@ package gdf_regs_map_pkg;
   localparam int CFG_EC_LEAK_LEAK_INTERVAL_RESET = 'hFF;
   localparam int CFG_EC_LEAK_BOOST_COUNT_LSB = 16;
   localparam int CFG_EC_LEAK_BOOST_COUNT_W = 8;
-  localparam int CFG_EC_LEAK_BOOST_COUNT_RESET = 'hFF;
+  localparam int CFG_EC_LEAK_BOOST_COUNT_RESET = 'h0;
   localparam int CFG_EC_LEAK_BOOST_GEAR_LSB = 24;
   localparam int CFG_EC_LEAK_BOOST_GEAR_W = 2;
   localparam int CFG_EC_LEAK_BOOST_GEAR_RESET = 'h1;
@@ -568,7 +568,7 @@ package gdf_regs_map_pkg;
   localparam int CFG_EC_STEP_WORD = 35;
   localparam int CFG_EC_STEP_LEARN_SHIFT_LSB = 0;
   localparam int CFG_EC_STEP_LEARN_SHIFT_W = 5;
-  localparam int CFG_EC_STEP_LEARN_SHIFT_RESET = 'h2;
+  localparam int CFG_EC_STEP_LEARN_SHIFT_RESET = 'h0;
   localparam int CFG_EC_STEP_LEAK_SHIFT_LSB = 8;
   localparam int CFG_EC_STEP_LEAK_SHIFT_W = 5;
   localparam int CFG_EC_STEP_LEAK_SHIFT_RESET = 'h10;
@@ -581,7 +581,7 @@ package gdf_regs_map_pkg;
   localparam int CFG_EC_STEP_WINDOW_WORD = 36;
   localparam int CFG_EC_STEP_WINDOW_VALUE_LSB = 0;
   localparam int CFG_EC_STEP_WINDOW_VALUE_W = 16;
-  localparam int CFG_EC_STEP_WINDOW_VALUE_RESET = 'h0;
+  localparam int CFG_EC_STEP_WINDOW_VALUE_RESET = 'h1000;
 
   // CFG_DITHER
   localparam int CFG_DITHER_ADDR = 'h194;
@@ -771,7 +771,7 @@ package gdf_regs_map_pkg;
       32'hFF020400,
       32'h00020800,
       32'h08080706,
-      32'h01FFFF12,
+      32'h0100FF12,
       32'h10048000,
       32'h06020101,
       32'h0A060504,
@@ -800,8 +800,8 @@ package gdf_regs_map_pkg;
       32'h03E80400,
       32'h00000FA0,
       32'h00000000,
-      32'h00001002,
-      32'h00000000,
+      32'h00001000,
+      32'h00001000,
       32'h10400004,
       32'h00002EE0,
       32'h00000000,
