@@ -1195,6 +1195,11 @@ The configuration path names the field of ``cfg_t`` that the register drives.
      - LEAK_INTERVAL
      - 0
      - symbols between step-tap leakage steps, 0 off (``cfg.ec.step_leak_interval``)
+   * - CFG_EC_STEP
+     - 31:24
+     - HOLD
+     - 0x40
+     - passes at one gear and error source before a learning window opens, in 256s (``cfg.ec.step_learn_hold``)
    * - CFG_EC_STEP_WINDOW
      - 15:0
      - VALUE

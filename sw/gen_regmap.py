@@ -297,6 +297,8 @@ REGS = [
         f("LEARN_SHIFT", 0, 5, 0, "coefficient increments reach the step taps this far down", "ec.step_learn_shift"),
         f("LEAK_SHIFT", 8, 5, 16, "step-tap leakage shift", "ec.step_leak_shift"),
         f("LEAK_INTERVAL", 16, 8, 0, "symbols between step-tap leakage steps, 0 off", "ec.step_leak_interval"),
+        f("HOLD", 24, 8, 64, "passes at one gear and error source before a learning window opens, in 256s",
+          "ec.step_learn_hold"),
     ]),
     Reg("CFG_EC_STEP_WINDOW", 0x190, "RW", "step-tap learning window", [
         f("VALUE", 0, 16, 4096, "receive symbols after a master step in which the step taps learn, 0 off",

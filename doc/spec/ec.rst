@@ -409,18 +409,17 @@ It then adds M = n * floor((S[j] + 8) / 16) to every C[j], merged into its updat
 - Steps come at most one a receive symbol, so two steps can share one pass only when their acknowledges fall into one symbol gap. The clamp at 3 never acts in normal operation, and an assertion checks it.
 
 Learning.
-A compensating pass opens a learning window of W = ``cfg.ec.step_learn_window`` receive symbols with direction d = sign(n), starting with its own symbol, when the hold count (next paragraph) has reached EC_LEARN_HOLD = 16,384.
+A compensating pass opens a learning window of W = ``cfg.ec.step_learn_window`` receive symbols with direction d = sign(n), starting with its own symbol, when the hold count (next paragraph) has reached 256 ``cfg.ec.step_learn_hold``.
 Every receive symbol m inside the window is marked with d.
 A later compensation restarts the window with its own direction, or closes it when the hold count is short, and a clear pass closes it.
 W = 0 turns learning off.
 
 Hold count.
-The count starts at 0 on a clear pass and on every pass whose ``mode.ec_gear`` or ``mode.ec_err_dfe`` differs from that of the pass before, and otherwise counts adapting passes up to EC_LEARN_HOLD, where it stays.
+The count starts at 0 on a clear pass and on every pass whose ``mode.ec_gear`` or ``mode.ec_err_dfe`` differs from that of the pass before, and otherwise counts adapting passes up to 65,535, where it stays.
 Reset sets it, and the gear and error source it compares with, to 0.
 The dither stage of phase 3A switches the canceller from its own residual, which still holds the far-end signal (about 9 dB of echo return loss enhancement at gear 2 on loop 1), to the DFE error at gear 3.
 A window opened during the convergence that follows takes in the coefficients' own movement, which is far larger than a step's change.
 On loop 1 the learned step taps then came to -23 to -29 dB of the echo response against a true change of -40 dB, worse than no step taps.
-EC_LEARN_HOLD is four time constants of gear 3 at mu = 8.
 
 Learned flag.
 The flag is set by every pass that learns and cleared by reset and by a clear pass.
@@ -559,7 +558,6 @@ Assertions
 - A DFE error arrives in time for its pass.
 - The net step count of a pass stays within -3 .. 3, and the count is constant over the update clocks of a pass.
 - A pass learns only when it makes an update, so the step taps pair errors and regressors as the coefficients do.
-- The hold count never exceeds EC_LEARN_HOLD.
 
 Configuration
 -------------
@@ -585,6 +583,8 @@ Configuration
      - receive symbols of a learning window, 0 turns learning off
    * - ``cfg.ec.step_learn_shift``
      - learning shift v, 0 to 31
+   * - ``cfg.ec.step_learn_hold``
+     - passes at one gear and error source before a learning window may open, in units of 256, 0 turns the hold off
    * - ``cfg.ec.step_leak_shift``, ``step_leak_interval``
      - step tap leakage, interval 0 turns it off
    * - ``cfg.ec.settle_max``
@@ -602,6 +602,7 @@ The reset values of the steps follow from the update's time constant, about 2^(m
 * ``step_boost_count`` = 0 turns the boost off. Boosted passes at mu = 7 add gradient noise to the coefficients and, through the learning window, to the step taps, which the step taps no longer need once they carry the step.
 * ``err_clip`` = 32768 bounds impulse errors at half the line word. A clip near the slicer's half spacing would turn the update into a sign-sign update with a far smaller step while the DFE error is still large.
 * ``step_learn_window`` = 4096 turns learning on. The window covers about one time constant of gear 3 at mu = 8 (2^(8 + 4) symbols), so one window after an uncompensated step takes in most of the step. In data mode the settled shift moves the coefficients far less within a window, so there S learns slowly but with little noise. ``cfg.tloop.dither_interval`` must be at least this window, so that every dither step's window closes before the next step.
+* ``step_learn_hold`` = 64 waits 16,384 passes, four time constants of gear 3 at mu = 8, so that the convergence after the switch to the DFE error has died down to the level of the gradient noise before a window opens.
 * ``step_learn_shift`` = 0 passes each window's movement to S at full size. With 16 learning taps the noise that this lets in stays about 13 dB below a step's change after four windows, and a larger shift would need more master steps than the dither and the first minutes of data mode give.
 * ``step_leak_interval`` = 0 keeps S without leakage, and ``step_leak_shift`` = 16 is there for a loop that needs it.
 

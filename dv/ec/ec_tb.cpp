@@ -50,6 +50,7 @@ constexpr int kSettleTimeReset = 16;
 constexpr int kDitherStepsReset = 4;
 constexpr int kStepLearnShiftReset = 0;
 constexpr int kStepLearnWindowReset = 4096;
+constexpr int kStepLearnHoldReset = 64;
 // Clocks from receive symbol m + 23 to the DFE error of symbol m in the block
 constexpr int kDfeErrorArrival = 54;
 
@@ -1476,6 +1477,7 @@ void full_duplex_settings(EcBench& bench) {
   bench.cfg.ec.step_boost_gear = 1;
   bench.cfg.ec.step_learn_window = kStepLearnWindowReset;
   bench.cfg.ec.step_learn_shift = kStepLearnShiftReset;
+  bench.cfg.ec.step_learn_hold = kStepLearnHoldReset;
   bench.cfg.ec.step_leak_shift = 16;
   bench.cfg.ec.step_leak_interval = 0;
   bench.cfg.ec.settle_max = kSettleMax;
@@ -1639,7 +1641,7 @@ void ec_step_truth(EcBench& bench) {
     bench.dfe_errors = true;
     std::string order = converged_first ? "after the hold on the DFE error" : "as the sequencer runs it";
     if (converged_first) {
-      run.run(kEcLearnHold);
+      run.run(bench.cfg.ec.step_learn_hold << kEcLearnHoldUnit);
       now = bench.pass_count();
       bench.checks.note("DFE error at gear 3 before the dither: ERLE " + fixed(run.erle(now - 4000, now)) + " dB");
     }
@@ -1694,6 +1696,7 @@ void ec_random(EcBench& bench) {
     bench.cfg.ec.step_boost_gear = std::uniform_int_distribution<int>(0, 3)(rng);
     bench.mode.ec_step_en = pick(rng) < 60;
     bench.cfg.ec.step_learn_window = pick(rng) < 10 ? 0 : std::uniform_int_distribution<int>(1, 400)(rng);
+    bench.cfg.ec.step_learn_hold = pick(rng) < 70 ? 0 : std::uniform_int_distribution<int>(1, 2)(rng);
     bench.cfg.ec.step_learn_shift =
         pick(rng) < 80 ? std::uniform_int_distribution<int>(0, 8)(rng) : std::uniform_int_distribution<int>(9, 31)(rng);
     bench.cfg.ec.step_leak_interval = pick(rng) < 30 ? std::uniform_int_distribution<int>(1, 40)(rng) : 0;

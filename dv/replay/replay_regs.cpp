@@ -124,6 +124,7 @@ void RegShadow::decode() {
   c.ec.step_boost_count = FIELD(CFG_EC_LEAK, BOOST_COUNT);
   c.ec.step_boost_gear = FIELD(CFG_EC_LEAK, BOOST_GEAR);
   c.ec.step_learn_shift = FIELD(CFG_EC_STEP, LEARN_SHIFT);
+  c.ec.step_learn_hold = FIELD(CFG_EC_STEP, HOLD);
   c.ec.step_leak_shift = FIELD(CFG_EC_STEP, LEAK_SHIFT);
   c.ec.step_leak_interval = FIELD(CFG_EC_STEP, LEAK_INTERVAL);
   c.ec.step_learn_window = FIELD(CFG_EC_STEP_WINDOW, VALUE);

@@ -194,7 +194,7 @@ EcPass EcModel::receive(int64_t cycle, int64_t sample, const Mode& mode, const C
     // A window opens only once the canceller has settled at its gear and error source, so that
     // it does not learn the canceller's own convergence.
     out.compensation = steps;
-    window_ = hold_ >= kEcLearnHold ? cfg.step_learn_window : 0;
+    window_ = hold_ >= (cfg.step_learn_hold << kEcLearnHoldUnit) ? cfg.step_learn_window : 0;
     window_dir_ = steps > 0 ? 1 : -1;
   }
   record.learn = window_ != 0;
@@ -213,7 +213,7 @@ EcPass EcModel::receive(int64_t cycle, int64_t sample, const Mode& mode, const C
   out.adapting = !out.clear && mode.ec_enable && mode.ec_adapt && !freeze && !snap_hold;
   if (out.clear || mode.ec_gear != hold_gear_ || (mode.ec_err_dfe != 0) != hold_dfe_) {
     hold_ = 0;
-  } else if (out.adapting && hold_ < kEcLearnHold) {
+  } else if (out.adapting && hold_ < kEcHoldMax) {
     ++hold_;
   }
   hold_gear_ = mode.ec_gear;

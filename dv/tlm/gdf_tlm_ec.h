@@ -36,7 +36,8 @@ constexpr int kEcStepRxDelay = 13;  // EC_STEP_RX_DELAY
 constexpr int kEcStepPassDelay = 2;  // EC_STEP_PASS_DELAY
 constexpr int kEcHeldSteps = 3;      // net steps one compensation carries
 constexpr int kEcLearnTaps = 16;     // EC_LEARN_TAPS, logical taps whose step taps learn
-constexpr int kEcLearnHold = 16384;  // EC_LEARN_HOLD, passes at one gear before a window opens
+constexpr int kEcLearnHoldUnit = 8;  // EC_LEARN_HOLD_UNIT, step_learn_hold counts 2^8 passes
+constexpr int kEcHoldMax = 65535;    // the hold count saturates here
 
 // Calls come in cycle order, and within one cycle in the order
 // step_done, realign, dfe_error, residual_out, receive, transmit, which is

@@ -45,6 +45,7 @@ Bits pack(const Package& package, const Cfg& cfg) {
   field("ec.step_boost_gear", cfg.ec.step_boost_gear);
   field("ec.step_learn_window", cfg.ec.step_learn_window);
   field("ec.step_learn_shift", cfg.ec.step_learn_shift);
+  field("ec.step_learn_hold", cfg.ec.step_learn_hold);
   field("ec.step_leak_shift", cfg.ec.step_leak_shift);
   field("ec.step_leak_interval", cfg.ec.step_leak_interval);
   field("ec.settle_max", cfg.ec.settle_max);
@@ -181,6 +182,7 @@ Cfg unpack_cfg(const Package& package, const Bits& bits) {
   cfg.ec.step_boost_gear = get("ec.step_boost_gear");
   cfg.ec.step_learn_window = get("ec.step_learn_window");
   cfg.ec.step_learn_shift = get("ec.step_learn_shift");
+  cfg.ec.step_learn_hold = get("ec.step_learn_hold");
   cfg.ec.step_leak_shift = get("ec.step_leak_shift");
   cfg.ec.step_leak_interval = get("ec.step_leak_interval");
   cfg.ec.settle_max = get("ec.settle_max");

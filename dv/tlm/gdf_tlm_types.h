@@ -69,6 +69,7 @@ struct CfgEc {
   std::array<int, 4> mu_shift{};
   int leak_shift = 0, leak_interval = 0, err_clip = 0, step_boost_count = 0, step_boost_gear = 0;
   int step_learn_window = 0, step_learn_shift = 0, step_leak_shift = 0, step_leak_interval = 0;
+  int step_learn_hold = 0;
   int settle_max = 0, settle_time = 0;
 };
 struct CfgDfe {

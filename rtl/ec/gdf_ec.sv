@@ -72,7 +72,7 @@ module gdf_ec
   localparam int SETTLE_W = EC_SETTLE_W;
   localparam int SETTLE_TIME_LSB = EC_SETTLE_UNIT;
   localparam int SETTLE_COUNT_W = 8 + EC_SETTLE_UNIT + (1 << EC_SETTLE_W) - 1;
-  localparam int LEARN_HOLD_W = $clog2(EC_LEARN_HOLD + 1);
+  localparam int LEARN_HOLD_W = 8 + EC_LEARN_HOLD_UNIT;
 
   typedef logic signed [3:0] pos_t;
   typedef logic signed [EC_STEPS_W-1:0] steps_t;
@@ -201,7 +201,7 @@ module gdf_ec
     // Until the step taps have learned, a master step restarts the settling, because the
     // canceller has to follow the step alone.
     comp_restart = comp != '0 && !learned_r;
-    learn_ok = hold_r == LEARN_HOLD_W'(EC_LEARN_HOLD);
+    learn_ok = hold_r >= {i_cfg.ec.step_learn_hold, EC_LEARN_HOLD_UNIT'(0)};
     settle_pass = adapt && !boosted && !comp_restart && i_mode.ec_err_dfe &&
         i_mode.ec_gear == GEAR_W'(3) && i_mode.phase == PHASE_4;
     settle_restart = comp_restart || (adapt && !boosted && !settle_pass);
@@ -276,7 +276,7 @@ module gdf_ec
         end
         if (i_mode.ec_gear != hold_gear_r || i_mode.ec_err_dfe != hold_dfe_r) begin
           hold_r <= '0;
-        end else if (adapt && !learn_ok) begin
+        end else if (adapt && hold_r != '1) begin
           hold_r <= hold_r + 1'b1;
         end
       end
@@ -1096,8 +1096,6 @@ module gdf_ec
   a_snap_latency :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
                    snap_a_valid_r |-> snap_a_slot_r < SLOT_W'(SLOTS));
-  a_hold_in_range :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) hold_r <= LEARN_HOLD_W'(EC_LEARN_HOLD));
 `endif
 
 endmodule

@@ -113,7 +113,7 @@ package gdf_pkg;
   localparam int EC_SETTLE_W = 3;  // shift that data-mode settling adds at most
   localparam int EC_SETTLE_UNIT = 8;  // settle_time counts 2^8 passes
   localparam int EC_LEARN_TAPS = 16;  // logical taps whose step taps learn
-  localparam int EC_LEARN_HOLD = 16384;  // passes on the DFE error before a window may open
+  localparam int EC_LEARN_HOLD_UNIT = 8;  // step_learn_hold counts 2^8 passes
 
   // Snapshot word order: EC taps, FFE precursor taps c[-23]..c[-1], FBF taps b[1]..b[96], g,
   // EC step taps.
@@ -302,6 +302,7 @@ package gdf_pkg;
     logic [GEAR_W-1:0]  step_boost_gear;
     logic [15:0]        step_learn_window;   // receive symbols after a master step in which the step taps learn
     logic [SHIFT_W-1:0] step_learn_shift;    // coefficient increments reach the step taps this far down
+    logic [7:0]         step_learn_hold;     // passes at one gear and error source before learning, 256 each
     logic [SHIFT_W-1:0] step_leak_shift;
     logic [7:0]         step_leak_interval;  // step-tap leakage, 0 turns it off
     logic [EC_SETTLE_W-1:0] settle_max;      // data-mode settling, 0 turns it off

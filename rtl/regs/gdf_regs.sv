@@ -411,6 +411,7 @@ module gdf_regs
     o_cfg.ec.settle_max            = cfg_word_r[CFG_EC_CLIP_WORD][CFG_EC_CLIP_SETTLE_MAX_LSB+:CFG_EC_CLIP_SETTLE_MAX_W];
     o_cfg.ec.settle_time           = cfg_word_r[CFG_EC_CLIP_WORD][CFG_EC_CLIP_SETTLE_TIME_LSB+:CFG_EC_CLIP_SETTLE_TIME_W];
     o_cfg.ec.step_learn_shift = cfg_word_r[CFG_EC_STEP_WORD][CFG_EC_STEP_LEARN_SHIFT_LSB+:CFG_EC_STEP_LEARN_SHIFT_W];
+    o_cfg.ec.step_learn_hold = cfg_word_r[CFG_EC_STEP_WORD][CFG_EC_STEP_HOLD_LSB+:CFG_EC_STEP_HOLD_W];
     o_cfg.ec.step_leak_shift = cfg_word_r[CFG_EC_STEP_WORD][CFG_EC_STEP_LEAK_SHIFT_LSB+:CFG_EC_STEP_LEAK_SHIFT_W];
     o_cfg.ec.step_leak_interval = cfg_word_r[CFG_EC_STEP_WORD][CFG_EC_STEP_LEAK_INTERVAL_LSB+:CFG_EC_STEP_LEAK_INTERVAL_W];
     o_cfg.ec.step_learn_window = cfg_word_r[CFG_EC_STEP_WINDOW_WORD][CFG_EC_STEP_WINDOW_VALUE_LSB+:CFG_EC_STEP_WINDOW_VALUE_W];

@@ -575,6 +575,9 @@ package gdf_regs_map_pkg;
   localparam int CFG_EC_STEP_LEAK_INTERVAL_LSB = 16;
   localparam int CFG_EC_STEP_LEAK_INTERVAL_W = 8;
   localparam int CFG_EC_STEP_LEAK_INTERVAL_RESET = 'h0;
+  localparam int CFG_EC_STEP_HOLD_LSB = 24;
+  localparam int CFG_EC_STEP_HOLD_W = 8;
+  localparam int CFG_EC_STEP_HOLD_RESET = 'h40;
 
   // CFG_EC_STEP_WINDOW
   localparam int CFG_EC_STEP_WINDOW_ADDR = 'h190;
@@ -669,7 +672,7 @@ package gdf_regs_map_pkg;
       32'hFFFFFFFF,
       32'h000FFFFF,
       32'h00000001,
-      32'h00FF1F1F,
+      32'hFFFF1F1F,
       32'h0000FFFF,
       32'hFFFF00FF,
       32'h000FFFFF,
@@ -800,7 +803,7 @@ package gdf_regs_map_pkg;
       32'h03E80400,
       32'h00000FA0,
       32'h00000000,
-      32'h00001000,
+      32'h40001000,
       32'h00001000,
       32'h10400004,
       32'h00002EE0,
