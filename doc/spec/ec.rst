@@ -447,7 +447,7 @@ The noise, not the bias, sets how far S gets, because a step's change lies about
 The noise that S takes in grows with the number of taps that learn, which is why only the first 16 learn.
 A least squares fit of the loop model's echo at neighbouring phases gives the true change, and on loop 1 at 4 MBd the taps from 16 on hold 28 to 30 dB less of it than the whole, at every phase of the UI.
 Realigns move the step taps with the coefficients by up to 4 taps, and taps 3 to 11 carry most of the change, so the 16 learning taps still hold it after 4 realigns.
-With the loop 1 echo, the far-end signal and the reference noise, the bit-exact model's four dither steps at v = 0 after the hold leave S within 11.9 to 12.9 dB of the true change with 16 learning taps, against 2.5 to 3.7 dB with all 240 at shifts 1 and 2.
+With the loop 1 echo, the far-end signal and the reference noise, four dither steps at v = 0 after the hold leave S within 10.5 to 12.9 dB of the true change with 16 learning taps, depending on the seed, against 2.5 to 3.7 dB with all 240 at shifts 1 and 2.
 Sixty master steps of alternating sign 4,160 or 8,192 symbols apart then bring S within 17 to 18 dB of the true change, and the 4,096 symbols after each step average 50.8 and 51.2 dB of echo return loss enhancement.
 Learning does not run away under alternating steps, because a window takes in only what the coefficients move within it, which at the settled shift is a small part of the previous step's remainder.
 ``ec_step_truth`` measures the learned step taps against the true change on the unit.

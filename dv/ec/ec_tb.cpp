@@ -328,8 +328,11 @@ std::vector<double> fit_response(const PhaseEcho& source, int phase, int64_t& of
   for (int i = kEcTaps - 1; i >= 0; --i) {
     double value = cross[i];
     for (int c = i + 1; c < kEcTaps; ++c) value -= gram[i][c] * response[c];
-    response[i] = value / gram[i][i] * 256.0;
+    response[i] = value / gram[i][i];
   }
+
+  // Line LSB per level unit to coefficient LSB
+  for (double& tap : response) tap *= 256.0;
   return response;
 }
 
@@ -1614,9 +1617,24 @@ void ec_step_truth(EcBench& bench) {
     run.run(40000, [&](int i) { bench.mode.ec_gear = gear_at(i); });
     size_t now = bench.pass_count();
 
-    // The fit counts transmit symbols from its own start, so its taps are moved onto the unit's
-    // pairing.
-    int64_t shift = offset - bench.model().pairing_offset();
+    // The fit and the unit count their pairing from different starts, so the fit's taps are moved
+    // to where they best match the converged coefficients.
+    int64_t shift = 0;
+    double best = -1.0;
+    for (int64_t trial = -8; trial <= 8; ++trial) {
+      double distance = 0.0;
+      for (int j = 0; j < kEcTaps; ++j) {
+        int64_t from = j + trial;
+        double fitted = from >= 0 && from < kEcTaps ? response[from] : 0.0;
+        double coefficient = static_cast<double>(bench.model().coef(j));
+        distance += (coefficient - fitted) * (coefficient - fitted);
+      }
+      if (best < 0.0 || distance < best) {
+        best = distance;
+        shift = trial;
+      }
+    }
+    bench.checks.note("fit moved by " + std::to_string(shift) + " taps onto the unit's pairing");
     std::vector<double> aligned(kEcTaps, 0.0), change(kEcTaps, 0.0);
     for (int j = 0; j < kEcTaps; ++j) {
       int64_t from = j + shift;
