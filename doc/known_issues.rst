@@ -23,7 +23,7 @@ Failing checks
 Missed targets
 --------------
 
-* Slicer SNR on reference loop 1 at 4 MBd: 33.01 dB at the master and 33.09 dB at the slave over 100,000 symbols of data, against the model's 33.93 dB within 0.5 dB (``make test-link_cold_start``), and 33.00 and 33.06 dB over 500,000 symbols with the crystals 100 ppm apart (``make model-link MODEL_LINK_ARGS="+ppm_master=50 +ppm_slave=-50 +traffic=500000"``). With an ideal canceller the model link gives 33.02 and 33.12 dB, so the equalizer's own loss is about 0.9 dB: 0.24 dB from leakage and about 0.66 dB from sign-error adaptation (``make dfe-channel``, Channel, noise and receiver models, section Equalizer against the model). The rest at the master is residual echo.
+* Slicer SNR on reference loop 1 at 4 MBd: 33.01 dB at the master and 33.09 dB at the slave over 100,000 symbols of data, against the model's 33.93 dB within 0.5 dB (``make test-link_cold_start``), and 33.00 and 33.06 dB over 500,000 symbols with the crystals 100 ppm apart (``make model-link MODEL_LINK_ARGS="+ppm_master=50 +ppm_slave=-50 +traffic=500000"``). With an ideal canceller the model link gives 33.02 and 33.12 dB, so the equalizer's own loss is about 0.9 dB: 0.24 dB from leakage and about 0.66 dB from sign-error adaptation (``make dfe-channel``, Channel, noise and receiver models, section Equalizer against the model). The master now comes within 0.01 dB of the ideal canceller's figure, so residual echo no longer costs it SNR on loop 1.
 * Echo return loss enhancement after activation: 47.6 dB at the master and 50.1 dB at the slave over 100,000 symbols on the model link of loop 1 (``make model-link``, against 43.9 and 50.2 dB before the step taps learned by reset, and 47.8 and 49.8 dB in ``make test-link_cold_start``), and 49.3 and 51.1 dB over 500,000 symbols with the crystals 100 ppm apart (against 47.9 and 51.1 dB). The master's figure rises from 42.4 dB in the first 10,000 symbols of data mode to 50.2 to 51.7 dB after 50,000, for two reasons. The settling takes gear 3 from shift 8 to 12 over the first 61,000 symbols of data mode, and the dither stage learns nothing at the reset settings (its four steps fall inside the canceller's learning hold), so the master's first step in data mode goes uncompensated, and the step taps then converge over its next few steps (what the coefficients still move after a step falls from -44 to -54 dB of their energy over four steps).
 * Mean sampling phase and jitter with all filters adapting and the crystals 100 ppm apart: -5.34/128 UI at the master and -4.91/128 UI at the slave from the model's MMSE-optimal phase over 500,000 symbols, against 2/128, with an RMS jitter of 1.26 (master, against 1/128) and 0.30/128 UI (``make model-link``, same run as above). The RTL run of ``make link-targets`` was not repeated on this design. The Mueller and Mueller drift of the same run with ``CFG_SEQ.TRACK_MM_Z`` (not gated) leaves the mean phase +29.2 and +27.9/128 UI from the optimum, with an RMS jitter of 1.11 and 6.19/128 UI.
 * Reference loops 2 to 4 at their own rates (model link, each rate's beta table, 450,000 symbols): the slave now leaves the quiet state on every loop, but only loop4 reaches data mode, and no loop meets its targets. The RTL run of ``make link-loop2`` ends the same way (no data mode within 300,000 symbols), and ``make link-loop3`` and ``link-loop4`` were not run on the RTL of this design.
