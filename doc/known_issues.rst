@@ -52,7 +52,7 @@ Missed targets
        - 41.4 and 52.3 dB
        - -15.15 and -9.07/128 UI, RMS jitter 0.37 and 0.33/128 UI
 
-* Data constellations past PAM-4 (model link on this design, ``+const=N``). PAM-8 on loop 1 holds data mode over 100,000 symbols with no retrain, but the master's margin flag falls 17 times and 2,000 beats arrive marked suspect. PAM-16 on loop5 holds data mode at 41.23 and 41.52 dB against the model's 44.65 dB, with echo return loss enhancement 40.9 and 40.2 dB and 155 suspect beats at the slave. PAM-32 on loop5 reaches data mode at 142,266 symbols and the slave retrains on its margin at 149,033. The RTL tests of ``make link-extended`` were not run on this design.
+* Data constellations past PAM-4 (model link on this design, ``+const=N``). PAM-8 on loop 1 holds data mode over 100,000 symbols with no retrain, but the master's margin flag falls 17 times and 2,000 beats arrive marked suspect. PAM-16 on loop5 holds data mode at 41.22 and 41.52 dB against the model's 44.65 dB, with echo return loss enhancement 40.8 and 40.2 dB, 158 suspect beats and 3 margin dips at the master and 155 suspect beats at the slave. PAM-32 on loop5 reaches data mode at 143,266 symbols and the master retrains on its margin (cause 5) at 164,389. The RTL tests of ``make link-extended`` were not run on this design.
 * The CI run took 1,975 and 2,006 s for ``make ci`` in two runs on this 8-core machine against the half hour it aims at, with other work on the machine (``.ci/run``). The longest chain is the link build followed by the cold start and the cases forked from it (Continuous integration notes).
 * Whole block synthesis (``make synth``): 185,741 cells, and the synthesis tool's layout estimate meets the 10.42 ns clock with only 0.06 ns to spare. By ideal clocks before repair the worst slack is -2.55 ns, on the first stage of the canceller's adder tree, followed by the equalizer's feedback filter and the front end near -2.27 ns.
 
