@@ -233,9 +233,11 @@ REGS = [
         shifts4("MU_SHIFT", "dfe.fbf_mu_shift", [4, 5, 6, 10], "step shift")),
     Reg("CFG_G_MU", 0x128, "RW", "gain step shifts",
         shifts4("MU_SHIFT", "dfe.g_mu_shift", [4, 5, 6, 10], "step shift")),
-    Reg("CFG_DFE_LEAK", 0x12C, "RW", "equalizer leakage", [
-        f("LEAK_SHIFT", 0, 5, 16, "leakage shift", "dfe.leak_shift"),
+    Reg("CFG_DFE_LEAK", 0x12C, "RW", "equalizer leakage and data-mode settling", [
+        f("LEAK_SHIFT", 0, 5, 18, "leakage shift", "dfe.leak_shift"),
         f("LEAK_INTERVAL", 8, 8, 64, "symbols between leakage steps, 0 off", "dfe.leak_interval"),
+        f("SETTLE_MAX", 16, 3, 3, "shift added to the FBF gear 3 step in data mode at most, 0 off", "dfe.settle_max"),
+        f("SETTLE_TIME", 24, 8, 16, "passes at the first settle shift, in 256s, doubling at each", "dfe.settle_time"),
     ]),
     Reg("CFG_DFE", 0x130, "RW", "equalizer gain and large-error threshold", [
         f("G_INIT", 0, 16, 0x2000, "initial g, unsigned Q4.12", "dfe.g_init"),
@@ -292,6 +294,8 @@ REGS = [
     timer("CFG_BURST_LIMIT", 0x184, "mon.burst_limit", 4000, "decisions of one burst that make the sequencer retrain"),
     Reg("CFG_SEQ", 0x188, "RW", "sequencer options", [
         f("TRACK_MM_Z", 0, 1, 0, "tracking stays on M&M on z instead of the equalizer detector", "seq.track_mm_z"),
+        f("MASTER_LOOP_GEAR", 1, 2, 2, "gear of the master's receive-alone stage from which its timing loop runs, 1 at 2 MBd and below, 3 acts as 2",
+          "seq.master_loop_gear"),
     ]),
     Reg("CFG_EC_STEP", 0x18C, "RW", "echo canceller step taps", [
         f("LEARN_SHIFT", 0, 5, 0, "coefficient increments reach the step taps this far down", "ec.step_learn_shift"),

@@ -159,7 +159,7 @@ A change of role in the quiet state returns the receive-alone stages to WAIT.
      - slave
      - silence
      - receive-alone stages
-     - stage ADAPT, settled, margin seen in this ADAPT stage, and ``i_los`` high: phase 2.
+     - stage ADAPT, settled, margin counted in this ADAPT stage, and ``i_los`` high: phase 2.
        Timeout at c >= ``p1_limit``
    * - 2
      - master
@@ -199,14 +199,32 @@ A change of role in the quiet state returns the receive-alone stages to WAIT.
      - full duplex
      - retrain only
 
-A master holds its timing loop in phase 2 until gear 2 of its ADAPT stage and through phase 3A.
-Mueller and Mueller on the decisions of an equalizer that has not converged, or that the residual echo of phase 3A corrupts, is biased toward later sampling, and a running loop then walks the phase through whole UIs until the realign range retrains.
+A master holds its timing loop in phase 2 until gear ``master_loop_gear`` of its ADAPT stage, and through phase 3A.
 A master can wait, because the slave transmits on the clock it recovered and leaves the master no frequency to follow.
+Mueller and Mueller on the decisions of an equalizer that the residual echo of phase 3A corrupts is biased toward later sampling, and a running loop there walks the phase through whole UIs until the realign range retrains.
+
+In phase 2 the wait must stay short.
+The equalizer adapts at whatever receive phase the round trip left, and on reference loop 2 at 2 MBd that phase can be one where gears 0 and 1 do not open the 2-PAM eye.
+A loop that starts only at gear 2 then pulls on wrong decisions, the travel runs on an equalizer at about 11 dB, and phase 2 ends below the margin and times out.
+From gear 1 the master pulls its phase while the equalizer opens the eye, as a slave does from the start of its stage, so software writes 1 at 2 MBd and below.
+At the reset values gear 0 has no loop gain, so 0 and 1 behave alike.
+A value of 0 starts the loop with the stage, and 3 acts as 2, because a loop that waited for gear 3 would start after the handover.
+The reset value stays 2, because on reference loop 1 at 4 MBd the earlier start cost the master 0.2 to 0.3 dB of slicer SNR and about 1 dB of echo return loss enhancement in model link runs at two seeds.
 
 "Margin seen" means ``i_margin_ok`` was high at a tick after the one that entered the ADAPT stage.
-It is cleared when the stage leaves ADAPT.
-A slave that loses the master (``i_los`` high) in ADAPT before it has seen margin goes back to WAIT.
+From the tick after the first such tick a margin age counts the ticks in ADAPT (saturating at 2^16 - 1).
+The margin counts at a tick when it has been seen and the age, as the previous tick left it, is at least ``cfg.mon.los_time``.
+Both are cleared when the stage leaves ADAPT.
+A slave that loses the master (``i_los`` high) in ADAPT before its margin counts goes back to WAIT.
 A master in phase 2 that loses the slave in any stage also goes back to WAIT.
+
+The age closes a gap between the master going silent and the slave's loss of signal.
+On the silent line the slave's equalizer still adapts, and the margin flag can rise before loss of signal does.
+What raises it there has not been traced.
+Loss of signal rises ``los_time`` residual updates after the residual power has fallen below its level, so a flag that first rose after that fall has not aged enough at that tick, and the slave stays in phase 1 until ``p1_limit`` retrains it.
+Only a flag that rises within the residual power's averaging time after the master goes silent, before the average has fallen, can still count, and an impulse that restarts the loss-of-signal count widens that window by its distance from the fall.
+A flag that first rose at least about ``los_time`` symbols before the master went silent counts as before.
+A real margin first reached within the master's last ``los_time`` symbols is refused, and the slave then times out in phase 1.
 
 The master's 3A has two stages.
 For ``p3a_time`` + 1 symbols its canceller re-converges on its own residual at the receive phase it reached in phase 2.
@@ -259,7 +277,7 @@ The mode vector
      - ``TED_EQ`` in stage ADAPT after the handover, in slave phase 2 and in phases 3A, 3B and 4, ``TED_MM_X`` elsewhere.
        With ``cfg.seq.track_mm_z`` set, ``TED_MM_Z`` replaces ``TED_EQ`` (M&M-only drift runs)
    * - ``tloop_enable``
-     - stage ADAPT (for a master from ``tloop_gear`` 2 on), slave phase 2, slave phase 3A, phases 3B and 4
+     - stage ADAPT (for a master from ``tloop_gear`` >= ``master_loop_gear`` on), slave phase 2, slave phase 3A, phases 3B and 4
    * - ``tloop_flywheel``
      - slave phase 2
    * - ``tloop_int_freeze``
@@ -441,6 +459,9 @@ The defaults below are the reset values of the registers.
    * - ``handover_limit``
      - 22,000
      - latest handover, 2,000 symbols after ``handover_time``
+   * - ``master_loop_gear``
+     - 2
+     - gear of the master's receive-alone stage from which its timing loop runs, 1 at 2 MBd and below
 
 Cold-start budget
 ~~~~~~~~~~~~~~~~~

@@ -126,7 +126,7 @@ The window is the test's data traffic after 10,000 symbols of data mode, and an 
      - symbols from the end of reset to the first rise of ``o_link_up`` at that end
      - at most 300,000 symbols
    * - slicer SNR
-     - mean of the ``MSE.SNR`` readings, one every 1,000 symbols of the window, against ``snr_dB`` of the receiver model for the same loop and noise
+     - mean of the ``MSE.SNR`` readings, one every 1,000 symbols of the window, against ``feasible_snr_dB`` of the receiver model for the same loop, rate and noise, its SNR at the MMSE-optimal phase
      - within 0.5 dB of the model
    * - echo return loss enhancement
      - echo power at the canceller input over the power of the echo left after the canceller's estimate
@@ -147,9 +147,10 @@ The echo part is rounded to an ADC word on its own, so the echo left also holds 
 The sampling phase comes from the harness's own strobe instants.
 The receiver model gives its optimum as t_s, the instant of the newest matched filter sample after the start of the DAC hold of the symbol's tap h[0], which the far transmitter sends on its DAC strobes of phase 0 counted from its datapath reset.
 For every receive sample the harness takes the instant of the selected ADC strobe (the one at which the front end model gives an output) minus the analog start of the far end's last phase-0 strobe, in the far end's UI.
-Its fraction of a UI, minus the fraction of the model's optimum (``opt_frac_steps``), is the phase error, wrapped to half a UI either side.
+Its fraction of a UI, minus the fraction of the model's MMSE-optimal phase (``feasible_frac_steps``), is the phase error, wrapped to half a UI either side.
 Whole UIs are left out, because they only say which symbol the equalizer takes as its cursor.
-The model gives the SNR and the optimum of each loop at that loop's own rate alone, so a run at any other rate (the rate change test) prints neither.
+The model gives the SNR and the optimum of each loop at that loop's own rate alone, so a run at any other rate (the rate change test and the cover runs) prints neither.
+Where the model's tracking optimum, the MMSE minimum downhill from the M&M lock, is not its MMSE-optimal phase (loops 2 to 4 under NEXT), the run prints its distance and SNR beside the figures, and neither is gated.
 
 The Mueller and Mueller drift is the phase figure of a run with ``CFG_SEQ.TRACK_MM_Z`` set (``+mm_z=1``), which keeps tracking on M&M on z.
 It is printed beside the targets, with the change of the mean phase from the first to the last tenth of the window, and it is not gated.
@@ -202,6 +203,8 @@ Every test starts with an ID read whose access phase falls in the first cycle af
      - in data mode the slave's ``CFG_MON1.MARGIN_MSE`` is set to half its slicer MSE, so its margin flag drops, the slave leaves data mode no earlier than ``CFG_MARGIN_TIME`` symbols later with ``STATUS.CAUSE`` 5 (margin) and ``IRQ_STATUS.RETRAIN`` set, the threshold is restored, the master leaves data mode, and both return to data mode within 300,000 symbols with data passing in a second session
    * - link_ppm_plus, link_ppm_minus
      - as link_cold_start with the crystals at +50 and -50 ppm, and the other way round
+   * - link_rate2_pam8, link_rate3_pam16, link_rate4_pam4, link_rate5_pam4, link_rate6_pam8, link_rate7_pam16, link_rate2_third_pam8
+     - a cold start on loop 1 at that rate step and in that constellation, both ends in data mode within 300,000 symbols, and after 2,000 symbols of data, 4,000 symbols each way in order with no retrain and one session. The runs at rate steps 2 to 5 and 7 use the test timers at half (``+timers=2``), and rate step 6 the reset timers. ``link_rate2_third_pam8`` is the rate step 2 run on a third of the timers (``+timers=3``). Rate steps 3, 5 and 7 write their generated beta tables, and the others the reset table. The figures are printed and not gated
 
 Target runs
 -----------
@@ -222,15 +225,16 @@ One run takes about 30 million cycles of both ends, which took 8 minutes on the 
 Reference loops at their own rates
 ----------------------------------
 
-``make link-loops`` runs the cold start test on loops 2 to 4, each at the rate step that the loop model gives it, on the fast harness and outside CI.
-``make link-loop2``, ``link-loop3`` and ``link-loop4`` run one loop.
-Each run is gated as ``link_cold_start``: data mode within 300,000 symbols, and over 100,000 symbols of data the slicer SNR within 0.5 dB of the receiver model's figure for that loop and rate and the echo return loss enhancement at least 50 dB at both ends.
-The sampling phase and jitter are printed against the model's optimum for the loop, with the crystals at +20 and -30 ppm, and they are not gated there.
+``make link-loops`` runs the cold start test on the four reference loops, each at the rate step that the loop model gives it, on the fast harness and outside CI.
+``make link-loop1`` to ``link-loop4`` run one loop, and loop 1 repeats ``link_cold_start`` on the fast harness so that one target gives all four.
+Each run is gated as ``link_cold_start``: data mode within 300,000 symbols, and over 100,000 symbols of data the slicer SNR within 0.5 dB of the receiver model's figure at its MMSE-optimal phase for that loop and rate and the echo return loss enhancement at least 50 dB at both ends.
+The sampling phase and jitter are printed against the model's MMSE-optimal phase for the loop, with the crystals at +20 and -30 ppm, and they are not gated there.
 
 A run at a loop's own rate starts as software would start a link at that rate:
 
 1. After reset and the ID read, each end gets its role, the data constellation and the rate step in ``CFG_COMMON``, which go to the shadow.
-2. All 16 ``CFG_BETA`` entries are written from ``sw/beta_table_rateN.txt`` and read back, because the reset values are measured at 4 MBd.
+2. All 16 ``CFG_BETA`` entries are written from ``sw/beta_table_rateN.txt`` and read back, because the reset values are measured at 4 MBd. Loop 1 keeps the reset values.
+   At 2 MBd and below ``CFG_SEQ.MASTER_LOOP_GEAR`` is written with ``LINK_LOOP_MASTER_GEAR`` (1 by default), as software sets it at those rates.
 3. ``CTRL.APPLY`` copies the shadow to the active set, and the block starts again from the quiet state.
 4. The front end model follows ``o_afe_rate`` once the block is silent, and loads the responses and noise filters of that rate.
 
@@ -245,6 +249,9 @@ A symbol at 0.5 MBd takes eight times the clocks of one at 4 MBd.
    * - target
      - loop, rate
      - run time on the loaded machine
+   * - ``make link-loop1``
+     - 0.5 mm, 750 m, 4 MBd (24 clocks a symbol)
+     - not timed, 12.6 million cycles of both ends as ``link_cold_start``
    * - ``make link-loop2``
      - 0.4 mm, 1,500 m, 2 MBd (48 clocks a symbol)
      - 9 minutes (540 s at 53,000 cycles a second)
@@ -306,10 +313,75 @@ The echo return loss enhancement was not measured there, because the harness mea
 The echo on loop4 is 12.4 dB above the far-end signal (receiver results of the channel document), so the master's 28 dB of enhancement at 4 MBd would alone hold its SNR near 16 dB, and the full-duplex SNR on the long loops rests on the canceller.
 In the second activation the slave's frequency estimate runs to its limit, as on loop3, and the run ends at 300,000 symbols without data mode.
 
+Data constellations
+-------------------
+
+``make link-extended`` runs each data constellation past PAM-4 from cold start, straight and on a crossed pair, and we ran the model link (Replay of one end against the model, section Model link) at the same settings for each: ``+const=N``, ``+loop=loop5`` for PAM-16 and PAM-32, ``+crossed=1`` for the crossed pair, and ``+traffic`` of the test's window.
+Where both ran, the RTL test and the model link gave the same link-up symbols, the same clock cycle count and every printed figure to its last digit, so the model link's figures stand for the RTL below.
+The model link counts retrains and suspect beats over the window alone, and the test also over the 10,000 symbols of data before it.
+
+.. list-table::
+   :header-rows: 1
+
+   * - test
+     - data mode, master and slave (symbols)
+     - window
+     - slicer SNR, master and slave (dB)
+     - echo return loss enhancement (dB)
+     - model link
+     - RTL test
+   * - link_pam8 (loop1)
+     - 149,980 and 149,926
+     - 50,000
+     - 32.41 and 33.12 (model 33.93)
+     - 42.6 and 48.9
+     - no retrain, 2,000 beats marked suspect at the master in the window (17 margin dips at 30.25 and 30.5 dB)
+     - fails: 1,219 of 10,000 beats in order slave to master before the window, 10,676 marked suspect in all, none wrong
+   * - link_pam16 (loop5)
+     - 139,624 and 139,582
+     - 50,000
+     - 41.10 and 41.41 (model 44.65)
+     - 40.6 and 40.0
+     - no retrain, 155 beats marked suspect at the slave
+     - not run
+   * - link_pam32 (loop5)
+     - 142,265 and 142,215
+     - 50,000
+     - not measured
+     - not measured
+     - the slave retrains on its margin (cause 5) at 149,033 and the master on loss of signal (cause 4) at 152,232, before the window
+     - not run
+   * - link_crossed_pam8 (loop1)
+     - 151,993 and 145,028
+     - 20,000
+     - 31.74 and 33.27
+     - 41.3 and 48.5
+     - no retrain, 623 beats marked suspect at the master (11 margin dips)
+     - not run
+   * - link_crossed_pam16 (loop5)
+     - 139,464 and 139,422
+     - 20,000
+     - 41.23 and 41.65
+     - 40.2 and 39.5
+     - no retrain, no suspect beat
+     - not run
+   * - link_crossed_pam32 (loop5)
+     - 142,623 and 142,581
+     - 20,000
+     - 41.19 and 40.64
+     - 40.6 and 40.2
+     - the master retrains on its margin (cause 5) at 170,368, and 16,470 and 19,161 beats are marked suspect
+     - not run
+
+The margin flag's threshold lies near 24 dB for PAM-4 and 6 dB higher for each step of the constellation, so near 30, 36 and 42 dB for PAM-8, 16 and 32.
+On loop 1 the master's SNR is 1 to 3 dB above the PAM-8 threshold, so its flag falls at the dips that follow its own phase steps, and the first 10,000 symbols of data, where the canceller still settles, are mostly marked suspect.
+On loop 5 the block reaches about 41 dB against the model's 44.65 dB, so PAM-16 holds and PAM-32 does not. A block within 0.5 dB of the model would clear the PAM-32 threshold by about 2 dB.
+
 Running
 -------
 
-``make test-link_cold_start`` builds the harness and the model files under ``build/test/link`` and runs one test, and ``make test`` runs every link test but the PAM-8, PAM-16 and PAM-32 tests, straight and crossed, which ``make link-extended`` runs outside CI because each is a cold start of its own.
+``make test-link_cold_start`` builds the harness and the model files under ``build/test/link`` and runs one test, and ``make test`` runs every link test but the PAM-8, PAM-16 and PAM-32 tests, straight and crossed, and the cover runs at rate steps 6 and 7 and on a third of the timers, which ``make link-extended`` runs outside CI because each is a long cold start of its own.
+The loop model files cover every rate step, which the cover runs need, and take about 40 processor seconds more than the two rate steps they held before.
 Ten of the tests start from the state in which both ends first reach data mode from cold start, which the run of ``link_cold_start`` hands to each of them by forking a process at that cycle (see the CI notes).
 A test of those ten run alone forks from a cold start of its own.
 ``SIM`` picks the simulator as for every test (see ``tools/``).
@@ -333,6 +405,8 @@ The binary takes these plusargs besides the simulator's own.
      - beta table to write before the start, in the generator's format. A run at a rate other than 4 MBd fails without one
    * - ``+los_level=N``
      - ``CFG_LOS.LEVEL`` at both ends before the start, for diagnosis
+   * - ``+timers=N``
+     - test timers: every activation timer, the gear schedule, the handover times, the settling time, the dither interval and the frequency window written as their reset values over N before the start, so the specification's rules between them still hold
    * - ``+seed=N``
      - seed of every random source
    * - ``+ppm_master=X``, ``+ppm_slave=X``
@@ -341,6 +415,8 @@ The binary takes these plusargs besides the simulator's own.
      - background noise off, impulse bursts on
    * - ``+mm_z=1``
      - set ``CFG_SEQ.TRACK_MM_Z`` at both ends, so tracking stays on M&M on z
+   * - ``+master_loop_gear=N``
+     - write ``CFG_SEQ.MASTER_LOOP_GEAR`` at both ends before the start and read it back
    * - ``+budget=N``, ``+traffic=N``
      - symbols allowed to reach data mode, symbols of data after it
    * - ``+max_cycles=N``

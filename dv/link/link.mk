@@ -10,6 +10,8 @@ LINK_TESTS += link_rate_change link_crossed_pair link_impulse_burst link_ppm_plu
 LINK_TESTS += link_crossed_pam8 link_crossed_pam16 link_crossed_pam32
 LINK_TESTS += link_pam4 link_pam8 link_pam16 link_pam32 link_agc_step_master link_agc_step_slave
 LINK_TESTS += link_margin
+LINK_TESTS += link_rate2_pam8 link_rate3_pam16 link_rate4_pam4 link_rate5_pam4 link_rate6_pam8 link_rate7_pam16
+LINK_TESTS += link_rate2_third_pam8
 
 LINK_DIR      = $(TEST_BUILD)/link
 LINK_MODEL    = $(LINK_DIR)/model
@@ -29,10 +31,30 @@ LINK_ARGS_link_crossed_pam16 = +loop=$(LINK_SHORT_LOOP)
 LINK_ARGS_link_pam32         = +loop=$(LINK_SHORT_LOOP)
 LINK_ARGS_link_crossed_pam32 = +loop=$(LINK_SHORT_LOOP)
 
+# COVER RUNS AT THE OTHER RATES
+# One cold start at each rate step from 2 to 7 on loop 1, each in one data constellation, so that every
+# rate step and the data constellations that hold data enter data mode at the top level. CI runs rate
+# steps 2 to 5 on the activation timers at half, and make link-extended the two slowest. At rate step 6
+# the master does not open its eye within a shortened phase 2, so it keeps the reset timers. A third
+# of the timers timed out the slave's phase 3B at rate step 2 on the RTL, which link_rate2_third_pam8
+# keeps outside CI. Rate steps 3, 5 and 7 write their generated beta tables, and the others the reset
+# table. The figures are printed and not gated.
+LINK_COVER_ARGS = +loop=loop1 +traffic=4000
+LINK_ARGS_link_rate2_pam8  = $(LINK_COVER_ARGS) +timers=2 +rate=2 +beta=$(CURDIR)/sw/beta_table.txt
+LINK_ARGS_link_rate3_pam16 = $(LINK_COVER_ARGS) +timers=2 +rate=3 +beta=$(CURDIR)/sw/beta_table_rate3.txt
+LINK_ARGS_link_rate4_pam4  = $(LINK_COVER_ARGS) +timers=2 +rate=4 +beta=$(CURDIR)/sw/beta_table.txt
+LINK_ARGS_link_rate5_pam4  = $(LINK_COVER_ARGS) +timers=2 +rate=5 +beta=$(CURDIR)/sw/beta_table_rate5.txt
+LINK_ARGS_link_rate6_pam8  = $(LINK_COVER_ARGS) +rate=6 +beta=$(CURDIR)/sw/beta_table.txt +max_cycles=26000000
+LINK_ARGS_link_rate7_pam16 = $(LINK_COVER_ARGS) +timers=2 +rate=7 +beta=$(CURDIR)/sw/beta_table_rate7.txt
+LINK_ARGS_link_rate2_third_pam8 = $(LINK_COVER_ARGS) +timers=3 +rate=2 +beta=$(CURDIR)/sw/beta_table.txt
+
 # The harness headers sit beside its sources, the front end model in dv/tlm, and the register map
 # comes from the software header.
 LINK_INCLUDES = -I$(CURDIR)/dv/link -I$(CURDIR)/dv/tlm -I$(CURDIR)/sw
-LINK_FLAGS    = -CFLAGS "-std=c++17 -O2 $(LINK_INCLUDES)" --build-jobs $(LINK_BUILD_JOBS)
+# The model's start-up code is left at the compiler's default -O0, because at -O2 its largest file took 70
+# processor seconds of the build against 4 and it runs once.
+LINK_FLAGS    = -CFLAGS "-std=c++17 $(LINK_INCLUDES)" -MAKEFLAGS "OPT_FAST=-O2 OPT_GLOBAL=-O2"
+LINK_FLAGS   += --build-jobs $(LINK_BUILD_JOBS)
 
 # Every link test waits for this build, so make ci gives it as many compile jobs as it has slots. The
 # simulator leaves the job count to a calling make's job server and would then compile one file at a
@@ -56,15 +78,16 @@ link-build:
 	  MAKEFLAGS= sh dv/common/timed.sh $(abspath $(CHECKS))/build-link.time $(SIM_HARNESS_BUILD_$(SIM))' || { \
 	  echo "link harness: build failed, see $(LINK_DIR)/build.log"; tail -n 20 $(LINK_DIR)/build.log; exit 1; }
 
-# Loop, noise and receiver models, rate steps 0 and 1 (4 and 3 MBd)
+# Loop, noise and receiver models at every rate step, which the cover runs need. The marker names
+# the rate steps, so that a folder made for fewer is made again.
 link-model:
 	@mkdir -p $(LINK_MODEL)
 	@flock $(LINK_DIR)/model.lock sh -c '\
-	  test -f $(LINK_MODEL)/complete || { \
-	  $(LINK_PYTHON) dv/model/channel.py --out $(LINK_MODEL) --rates 0,1 && \
+	  test -f $(LINK_MODEL)/complete-rates-0-7 || { \
+	  $(LINK_PYTHON) dv/model/channel.py --out $(LINK_MODEL) --rates 0-7 && \
 	  $(LINK_PYTHON) dv/model/noise.py --out $(LINK_MODEL) && \
 	  $(LINK_PYTHON) dv/model/receiver.py --out $(LINK_MODEL) --skip-beta && \
-	  touch $(LINK_MODEL)/complete; }' > $(LINK_DIR)/model.log 2>&1 || { \
+	  touch $(LINK_MODEL)/complete-rates-0-7; }' > $(LINK_DIR)/model.log 2>&1 || { \
 	  echo "link harness: loop model failed, see $(LINK_DIR)/model.log"; tail -n 20 $(LINK_DIR)/model.log; exit 1; }
 
 LINK_RUN = $(LINK_DIR)/obj/sim +verilator+rand+reset+2 +verilator+seed+$(LINK_SEED) +max_cycles=$(LINK_CYCLES) \
@@ -87,7 +110,7 @@ endef
 # cold start of its own, which ends with the case.
 LINK_CONVERGED := link_reset_hard_master link_reset_hard_slave link_reset_soft_master link_reset_soft_slave
 LINK_CONVERGED += link_rx_backpressure link_rate_change link_impulse_burst link_pam4
-LINK_CONVERGED += link_agc_step_master link_agc_step_slave
+LINK_CONVERGED += link_agc_step_master link_agc_step_slave link_margin
 LINK_BRANCHES  ?=
 LINK_COMMA     := ,
 LINK_SPACE     := $(subst ,, )
@@ -184,15 +207,19 @@ link-targets: link-fast-build link-model
 	done; exit $$status
 
 # REFERENCE LOOPS AT THEIR OWN RATES
-# Outside CI, on the fast harness: the cold start test on loops 2 to 4, each at the rate step the
-# loop model gives it, with the beta table generated for that rate written before the start.
-# The watchdog allows the cold start budget, the settling and the window at that rate.
-LINK_LOOPS          := loop2 loop3 loop4
+# Outside CI, on the fast harness: the cold start test on the four reference loops, each at the rate
+# step the loop model gives it, with the beta table generated for that rate written before the start.
+# Loop 1 runs at 4 MBd on the reset table. The watchdog allows the cold start budget, the settling
+# and the window at that rate.
+LINK_LOOPS          := loop1 loop2 loop3 loop4
+LINK_LOOP_RATE_loop1 = 0
 LINK_LOOP_RATE_loop2 = 3
 LINK_LOOP_RATE_loop3 = 5
 LINK_LOOP_RATE_loop4 = 7
 LINK_LOOP_SYMBOLS  ?= 450000
+LINK_LOOP_MASTER_GEAR ?= 1
 LINK_CLOCKS         = 24 32 40 48 64 96 128 192
+link_beta           = $(if $(filter-out 0,$(1)),+beta=$(CURDIR)/sw/beta_table_rate$(1).txt)
 
 define link_loop
 .PHONY: link-$(1)
@@ -201,7 +228,8 @@ link-$(1): link-fast-build link-model
 	@status=0; clocks=$$$$(echo $(LINK_CLOCKS) | cut -d' ' -f$$$$(( $(LINK_LOOP_RATE_$(1)) + 1 ))); \
 	  sh dv/common/run_test.sh link_$(1) $(TEST_BUILD)/link_$(1) $(LINK_TARGET_TIMEOUT) $(LINK_FAST_DIR)/obj/sim \
 	  +verilator+rand+reset+2 +verilator+seed+$(LINK_SEED) +max_cycles=$$$$(( $(LINK_LOOP_SYMBOLS) * clocks )) \
-	  +test=link_cold_start +loop=$(1) +rate=$(LINK_LOOP_RATE_$(1)) +beta=$(CURDIR)/sw/beta_table_rate$(LINK_LOOP_RATE_$(1)).txt \
+	  +test=link_cold_start +loop=$(1) +rate=$(LINK_LOOP_RATE_$(1)) $(call link_beta,$(LINK_LOOP_RATE_$(1))) \
+	  $(if $(filter-out 0,$(LINK_LOOP_RATE_$(1))),+master_loop_gear=$(LINK_LOOP_MASTER_GEAR)) \
 	  +seed=$(LINK_SEED) +channel=$(LINK_MODEL) +model=$(LINK_MODEL) $(LINK_ARGS) || status=1; \
 	  grep '^result: ' $(TEST_BUILD)/link_$(1)/sim.log; exit $$$$status
 endef
@@ -216,8 +244,10 @@ link-loops:
 
 # EXTENDED LINK TESTS
 # Outside CI, because each is a cold start of its own: every data constellation, straight and
-# on a crossed pair.
+# on a crossed pair, the cover runs at rate steps 6 and 7, each of which simulates more cycles than
+# the longest chain of CI, and the rate step 2 run on a third of the timers.
 LINK_EXTENDED := link_pam8 link_pam16 link_pam32 link_crossed_pam8 link_crossed_pam16 link_crossed_pam32
+LINK_EXTENDED += link_rate6_pam8 link_rate7_pam16 link_rate2_third_pam8
 
 .PHONY: link-extended
 link-extended:

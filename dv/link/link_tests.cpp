@@ -37,6 +37,7 @@ constexpr uint64_t kTrackSymbols = 500000;       // requirement: window of the p
 constexpr uint64_t kPollSymbols = 1000;
 constexpr uint64_t kStallSymbols = 1000;  // no receive beat in data mode for this long fails
 constexpr uint64_t kSettleSymbols = 10000;  // data mode before the steady-state measurements
+constexpr uint64_t kCoverSettleSymbols = 2000;  // data mode before the window of a cover run
 
 // OPTIONS
 struct Options {
@@ -47,6 +48,7 @@ struct Options {
   int rate = -1;           // rate step of the run, the loop's own in the receiver model unless given
   std::string beta_file;  // beta table written at the start, as generated for the run's rate
   int64_t los_level = -1;  // CFG_LOS.LEVEL at both ends for diagnosis, the reset value if negative
+  uint32_t timer_divisor = 1;  // test timers: activation timers at their reset values over this
   uint64_t seed = 1;
   double ppm_master = 20.0;
   double ppm_slave = -30.0;
@@ -58,6 +60,7 @@ struct Options {
   bool impulse = false;
   uint64_t max_cycles = 0;
   bool mm_z = false;               // tracking on M&M on z (cfg.seq.track_mm_z)
+  int master_loop_gear = -1;       // CFG_SEQ.MASTER_LOOP_GEAR at both ends, the reset value if negative
   uint64_t trace_symbols = 0;     // status dump period, 0 for none
   uint64_t snapshot_symbols = 0;  // coefficient snapshot of both ends at this symbol, 0 for none
   std::vector<std::string> branches;  // cases forked from the cold start at data mode
@@ -83,6 +86,7 @@ Options parse(int argc, char** argv) {
     if (plusarg(argv[i], "rate", value)) options.rate = std::stoi(value);
     if (plusarg(argv[i], "beta", value)) options.beta_file = value;
     if (plusarg(argv[i], "los_level", value)) options.los_level = std::stoll(value, nullptr, 0);
+    if (plusarg(argv[i], "timers", value)) options.timer_divisor = static_cast<uint32_t>(std::stoul(value));
     if (plusarg(argv[i], "seed", value)) options.seed = std::stoull(value);
     if (plusarg(argv[i], "ppm_master", value)) {
       options.ppm_master = std::stod(value);
@@ -101,6 +105,7 @@ Options parse(int argc, char** argv) {
     if (plusarg(argv[i], "impulse", value)) options.impulse = value != "0";
     if (plusarg(argv[i], "max_cycles", value)) options.max_cycles = std::stoull(value);
     if (plusarg(argv[i], "mm_z", value)) options.mm_z = value != "0";
+    if (plusarg(argv[i], "master_loop_gear", value)) options.master_loop_gear = std::stoi(value);
     if (plusarg(argv[i], "trace", value)) options.trace_symbols = std::stoull(value);
     if (plusarg(argv[i], "snapshot", value)) options.snapshot_symbols = std::stoull(value);
     if (plusarg(argv[i], "branches", value)) {
@@ -348,6 +353,7 @@ class LinkTest {
     uint32_t back = bench.read(index, regs::kMaster.addr);
     checks.expect(back == word, name(index) + ": CFG_COMMON reads back 0x" + hex(back));
     write_beta_table(index);
+    if (options.timer_divisor > 1) write_test_timers(index);
     if (options.los_level >= 0) {
       uint32_t los = bench.read(index, GDF_CFG_LOS_OFFSET) & ~GDF_CFG_LOS_LEVEL_MASK;
       bench.write(index, GDF_CFG_LOS_OFFSET, los | (static_cast<uint32_t>(options.los_level) & GDF_CFG_LOS_LEVEL_MASK));
@@ -357,6 +363,50 @@ class LinkTest {
       bench.write(index, regs::kCtrlAddr, regs::kApply);
     if (options.mm_z)
       bench.write(index, GDF_CFG_SEQ_OFFSET, bench.read(index, GDF_CFG_SEQ_OFFSET) | GDF_CFG_SEQ_TRACK_MM_Z_MASK);
+    if (options.master_loop_gear >= 0) {
+      uint32_t seq = bench.read(index, GDF_CFG_SEQ_OFFSET) & ~GDF_CFG_SEQ_MASTER_LOOP_GEAR_MASK;
+      seq |= (static_cast<uint32_t>(options.master_loop_gear) << GDF_CFG_SEQ_MASTER_LOOP_GEAR_SHIFT) &
+             GDF_CFG_SEQ_MASTER_LOOP_GEAR_MASK;
+      bench.write(index, GDF_CFG_SEQ_OFFSET, seq);
+      checks.expect(bench.read(index, GDF_CFG_SEQ_OFFSET) == seq, name(index) + ": CFG_SEQ reads back");
+    }
+  }
+
+  // Every activation timer and the gear schedule are divided by the same number, so that their
+  // order and the spec's fitting rules still hold. The quiet time stays above the far end's
+  // loss-of-signal time of 1,000 symbols for divisors up to 4.
+  void write_test_timers(int index) {
+    const uint32_t divisor = options.timer_divisor;
+    const std::pair<uint32_t, uint32_t> timers[] = {
+        {GDF_CFG_QUIET_TIME_OFFSET, GDF_CFG_QUIET_TIME_RESET},
+        {GDF_CFG_P1_TIME_OFFSET, GDF_CFG_P1_TIME_RESET},
+        {GDF_CFG_P1_LIMIT_OFFSET, GDF_CFG_P1_LIMIT_RESET},
+        {GDF_CFG_P2_LIMIT_OFFSET, GDF_CFG_P2_LIMIT_RESET},
+        {GDF_CFG_P3A_TIME_OFFSET, GDF_CFG_P3A_TIME_RESET},
+        {GDF_CFG_P3B_LIMIT_OFFSET, GDF_CFG_P3B_LIMIT_RESET},
+        {GDF_CFG_AGC_TIME_OFFSET, GDF_CFG_AGC_TIME_RESET},
+        {GDF_CFG_GEAR_TIME1_OFFSET, GDF_CFG_GEAR_TIME1_RESET},
+        {GDF_CFG_GEAR_TIME2_OFFSET, GDF_CFG_GEAR_TIME2_RESET},
+        {GDF_CFG_GEAR_TIME3_OFFSET, GDF_CFG_GEAR_TIME3_RESET},
+        {GDF_CFG_HANDOVER_TIME_OFFSET, GDF_CFG_HANDOVER_TIME_RESET},
+        {GDF_CFG_HANDOVER_LIMIT_OFFSET, GDF_CFG_HANDOVER_LIMIT_RESET},
+        {GDF_CFG_SETTLE_TIME_OFFSET, GDF_CFG_SETTLE_TIME_RESET},
+    };
+    bool same = true;
+    for (const auto& timer : timers) {
+      bench.write(index, timer.first, timer.second / divisor);
+      same = same && bench.read(index, timer.first) == timer.second / divisor;
+    }
+    const regs::Field interval{GDF_CFG_DITHER_OFFSET, GDF_CFG_DITHER_INTERVAL_SHIFT, GDF_CFG_DITHER_INTERVAL_MASK};
+    const regs::Field window{GDF_CFG_FREQ_HOLD_OFFSET, GDF_CFG_FREQ_HOLD_WINDOW_SHIFT, GDF_CFG_FREQ_HOLD_WINDOW_MASK};
+    for (const regs::Field& field : {interval, window}) {
+      uint32_t word = bench.read(index, field.addr);
+      word = field.put(word, field.get(word) / divisor);
+      bench.write(index, field.addr, word);
+      same = same && bench.read(index, field.addr) == word;
+    }
+    checks.expect(same, name(index) + ": activation timers divided by " + std::to_string(divisor) +
+                            " written and read back");
   }
 
   // The beta table generated for the run's rate, written and read back entry by entry. The reset
@@ -485,7 +535,7 @@ class LinkTest {
   // fails the test; the phase figures are gated by the tracking run alone.
   void report(bool gate) {
     reported = true;
-    double model = model_value("snr_dB");
+    double model = model_value("feasible_snr_dB");
     report_model_optimum();
     for (int i = 0; i < 2; ++i) {
       const End& end = *bench.ends[i];
@@ -501,8 +551,8 @@ class LinkTest {
       std::printf("result: %s echo return loss enhancement %.1f dB over %llu symbols, requirement at least %.0f dB\n",
                   name(i).c_str(), m.erle_db(), static_cast<unsigned long long>(symbols), kErleDb);
       if (m.phase_samples > 0)
-        std::printf("result: %s sampling phase %+.2f/128 UI from the model's optimum, RMS jitter %.2f/128 UI over %llu "
-                    "symbols, requirement within %.0f/128 and at most %.0f/128 over 500,000 symbols\n",
+        std::printf("result: %s sampling phase %+.2f/128 UI from the model's MMSE-optimal phase, RMS jitter %.2f/128 UI "
+                    "over %llu symbols, requirement within %.0f/128 and at most %.0f/128 over 500,000 symbols\n",
                     name(i).c_str(), m.phase_mean(), m.phase_rms_jitter(),
                     static_cast<unsigned long long>(m.phase_samples), kPhaseMeanSteps, kPhaseJitterSteps);
       else
@@ -526,17 +576,17 @@ class LinkTest {
     }
   }
 
-  // The block tracks the model's tracking optimum, the MMSE minimum downhill from the M&M lock, and
-  // is gated on its SNR. Where the MMSE-optimal phase of the whole sweep lies elsewhere, it is printed.
+  // The targets refer to the model's MMSE-optimal phase, the least MMSE over the whole sweep. Where the
+  // model's tracking optimum, downhill from the M&M lock, lies elsewhere, it is printed beside it.
   void report_model_optimum() const {
-    if (model_value("snr_dB") <= 0.0) return;
+    if (model_value("feasible_snr_dB") <= 0.0) return;
     double tracking = model_signed("opt_phase");
     double best = model_signed("feasible_phase");
     if (std::isnan(tracking) || std::isnan(best) || tracking == best) return;
-    std::printf("result: model's MMSE-optimal phase %+.0f/128 UI from its tracking optimum, slicer SNR %.2f dB there "
+    std::printf("result: model's tracking optimum %+.0f/128 UI from its MMSE-optimal phase, slicer SNR %.2f dB there "
                 "against %.2f dB, fraction of a UI %.2f/128 against %.2f/128 (printed, not gated)\n",
-                best - tracking, model_value("feasible_snr_dB"), model_value("snr_dB"),
-                model_value("feasible_frac_steps"), model_value("opt_frac_steps"));
+                tracking - best, model_value("snr_dB"), model_value("feasible_snr_dB"), model_value("opt_frac_steps"),
+                model_value("feasible_frac_steps"));
   }
 
   // A column of the receiver model's row for this loop, rate and noise, or -1 if there is none.
@@ -795,8 +845,8 @@ bool link_rate_change(LinkTest& test) {
 }
 
 // Data in the test's constellation for the given number of symbols each way, with no retrain.
-bool data_window(LinkTest& test, uint64_t symbols) {
-  if (!test.traffic(kSettleSymbols)) return false;
+bool data_window(LinkTest& test, uint64_t symbols, uint64_t settle = kSettleSymbols) {
+  if (!test.traffic(settle)) return false;
   test.start_measure();
   if (!test.traffic(symbols)) return false;
   test.stop_measure();
@@ -809,6 +859,13 @@ bool data_window(LinkTest& test, uint64_t symbols) {
 }
 
 bool link_constellation(LinkTest& test) { return test.bring_up() && data_window(test, 50000); }
+
+// Cold start at one rate step and data constellation of the cover plan, then a short window of data.
+// The rate comes from +rate and must not be the 4 MBd default.
+bool link_rate_cover(LinkTest& test) {
+  test.checks.expect(test.rate != 0, "cover run at rate step " + std::to_string(test.rate) + ", not 4 MBd");
+  return test.bring_up() && data_window(test, test.options.traffic_symbols, kCoverSettleSymbols);
+}
 
 // Both ends see the far signal negated, which they must find before data mode.
 bool link_crossed_pair(LinkTest& test) {
@@ -993,7 +1050,7 @@ bool link_track(LinkTest& test) {
     if (test.options.mm_z) continue;
     test.checks.expect(std::fabs(m.phase_mean()) <= kPhaseMeanSteps,
                        test.name(i) + ": mean sampling phase " + fixed(m.phase_mean(), 2) +
-                           "/128 UI within 2/128 UI of the model's optimum");
+                           "/128 UI within 2/128 UI of the model's MMSE-optimal phase");
     test.checks.expect(m.phase_rms_jitter() <= kPhaseJitterSteps,
                        test.name(i) + ": RMS jitter " + fixed(m.phase_rms_jitter(), 2) + "/128 UI, at most 1/128 UI");
   }
@@ -1063,7 +1120,7 @@ int finish(LinkTest& test, std::chrono::steady_clock::time_point start, const st
 const char* const kConvergedCases[] = {
     "link_reset_hard_master", "link_reset_hard_slave", "link_reset_soft_master", "link_reset_soft_slave",
     "link_rx_backpressure",   "link_rate_change",      "link_impulse_burst",     "link_pam4",
-    "link_agc_step_master",   "link_agc_step_slave",
+    "link_agc_step_master",   "link_agc_step_slave",    "link_margin",
 };
 
 struct Branch {
@@ -1212,6 +1269,13 @@ int main(int argc, char** argv) {
       {"link_agc_step_master", link_agc_step_master},
       {"link_agc_step_slave", link_agc_step_slave},
       {"link_margin", link_margin},
+      {"link_rate2_pam8", link_rate_cover},
+      {"link_rate2_third_pam8", link_rate_cover},
+      {"link_rate3_pam16", link_rate_cover},
+      {"link_rate4_pam4", link_rate_cover},
+      {"link_rate5_pam4", link_rate_cover},
+      {"link_rate6_pam8", link_rate_cover},
+      {"link_rate7_pam16", link_rate_cover},
       {"link_track", link_track},
       {"link_track_mm", link_track},
       {"link_speed", link_speed},
@@ -1241,7 +1305,7 @@ int main(int argc, char** argv) {
     std::printf("FAIL: beta table %s unreadable or incomplete\n", options.beta_file.c_str());
     return 2;
   }
-  double optimum = test.model_value("opt_frac_steps");
+  double optimum = test.model_value("feasible_frac_steps");
   if (optimum >= 0.0) test.bench.optimum_fraction = optimum / kStepsPerUi;
   std::printf("test %s, %s at rate step %d (%d clocks a symbol), seed %llu, crystals %+.1f and %+.1f ppm, noise %s, "
               "data constellation code %u%s\n",

@@ -343,10 +343,16 @@ package gdf_regs_map_pkg;
   localparam int CFG_DFE_LEAK_WORD = 11;
   localparam int CFG_DFE_LEAK_LEAK_SHIFT_LSB = 0;
   localparam int CFG_DFE_LEAK_LEAK_SHIFT_W = 5;
-  localparam int CFG_DFE_LEAK_LEAK_SHIFT_RESET = 'h10;
+  localparam int CFG_DFE_LEAK_LEAK_SHIFT_RESET = 'h12;
   localparam int CFG_DFE_LEAK_LEAK_INTERVAL_LSB = 8;
   localparam int CFG_DFE_LEAK_LEAK_INTERVAL_W = 8;
   localparam int CFG_DFE_LEAK_LEAK_INTERVAL_RESET = 'h40;
+  localparam int CFG_DFE_LEAK_SETTLE_MAX_LSB = 16;
+  localparam int CFG_DFE_LEAK_SETTLE_MAX_W = 3;
+  localparam int CFG_DFE_LEAK_SETTLE_MAX_RESET = 'h3;
+  localparam int CFG_DFE_LEAK_SETTLE_TIME_LSB = 24;
+  localparam int CFG_DFE_LEAK_SETTLE_TIME_W = 8;
+  localparam int CFG_DFE_LEAK_SETTLE_TIME_RESET = 'h10;
 
   // CFG_DFE
   localparam int CFG_DFE_ADDR = 'h130;
@@ -562,6 +568,9 @@ package gdf_regs_map_pkg;
   localparam int CFG_SEQ_TRACK_MM_Z_LSB = 0;
   localparam int CFG_SEQ_TRACK_MM_Z_W = 1;
   localparam int CFG_SEQ_TRACK_MM_Z_RESET = 'h0;
+  localparam int CFG_SEQ_MASTER_LOOP_GEAR_LSB = 1;
+  localparam int CFG_SEQ_MASTER_LOOP_GEAR_W = 2;
+  localparam int CFG_SEQ_MASTER_LOOP_GEAR_RESET = 'h2;
 
   // CFG_EC_STEP
   localparam int CFG_EC_STEP_ADDR = 'h18C;
@@ -648,7 +657,7 @@ package gdf_regs_map_pkg;
       32'h1F1F1F1F,
       32'h1F1F1F1F,
       32'h1F1F1F1F,
-      32'h0000FF1F,
+      32'hFF07FF1F,
       32'hFFFFFFFF,
       32'h00FFF1F1,
       32'h1F1F1F1F,
@@ -671,7 +680,7 @@ package gdf_regs_map_pkg;
       32'hFFFFFFFF,
       32'hFFFFFFFF,
       32'h000FFFFF,
-      32'h00000001,
+      32'h00000007,
       32'hFFFF1F1F,
       32'h0000FFFF,
       32'hFFFF00FF,
@@ -779,7 +788,7 @@ package gdf_regs_map_pkg;
       32'h06020101,
       32'h0A060504,
       32'h0A060504,
-      32'h00004010,
+      32'h10034012,
       32'h10002000,
       32'h00013051,
       32'h0906041F,
@@ -802,7 +811,7 @@ package gdf_regs_map_pkg;
       32'h00420514,
       32'h03E80400,
       32'h00000FA0,
-      32'h00000000,
+      32'h00000004,
       32'h40001000,
       32'h00001000,
       32'h10400004,
@@ -832,22 +841,22 @@ package gdf_regs_map_pkg;
       32'h00000000,
       32'h00000000,
       32'h00000000,
-      32'h00000B2D,
-      32'h00000B2D,
-      32'h000011E9,
-      32'h0000119E,
-      32'h00000D11,
-      32'h00000E11,
-      32'h00000E11,
-      32'h00000E11,
-      32'h00000E11,
-      32'h00000E11,
-      32'h00000E11,
-      32'h00000E11,
-      32'h00000E11,
-      32'h00000E11,
-      32'h00000E11,
-      32'h00000E11,
+      32'h00000DD6,
+      32'h00000DD6,
+      32'h00001270,
+      32'h000011FF,
+      32'h00000F70,
+      32'h00001057,
+      32'h00001057,
+      32'h00001057,
+      32'h00001057,
+      32'h00001057,
+      32'h00001057,
+      32'h00001057,
+      32'h00001057,
+      32'h00001057,
+      32'h00001057,
+      32'h00001057,
       32'h00000000,
       32'h00000000,
       32'h00000000,
