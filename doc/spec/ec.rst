@@ -606,7 +606,7 @@ The reset values of the steps follow from the update's time constant, about 2^(m
 * ``err_clip`` = 32768 bounds impulse errors at half the line word. A clip near the slicer's half spacing would turn the update into a sign-sign update with a far smaller step while the DFE error is still large.
 * ``step_learn_window`` = 4096 turns learning on. The window covers about one time constant of gear 3 at mu = 8 (2^(8 + 4) symbols), so one window after an uncompensated step takes in most of the step. In data mode the settled shift moves the coefficients far less within a window, so there S learns slowly but with little noise. ``cfg.tloop.dither_interval`` must be at least this window, so that every dither step's window closes before the next step.
 * ``step_learn_hold`` = 64 waits 16,384 passes, four time constants of gear 3 at mu = 8, so that the convergence after the switch to the DFE error has died down to the level of the gradient noise before a window opens.
-* ``step_learn_shift`` = 0 passes each window's movement to S at full size. With 16 learning taps the noise that this lets in stays about 13 dB below a step's change after four windows, and a larger shift would need more master steps than the dither and the first minutes of data mode give.
+* ``step_learn_shift`` = 0 passes each window's movement to S at full size. With 16 learning taps the noise that this lets in stays 10 to 13 dB below a step's change after four windows, and a larger shift would need more master steps than the dither and the first minutes of data mode give.
 * ``step_leak_interval`` = 0 keeps S without leakage, and ``step_leak_shift`` = 16 is there for a loop that needs it.
 
 Mode fields read: ``phase`` (PHASE_QUIET clears, PHASE_4 settles), ``master`` (boost), ``ec_enable``, ``ec_adapt``, ``ec_err_dfe``, ``ec_gear``, ``ec_step_en`` and ``burst_arm``.
