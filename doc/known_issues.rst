@@ -10,7 +10,7 @@ The model link (``make model-link``) runs the bit-exact models of both ends in t
 Failing checks
 --------------
 
-* ``test-link_cold_start`` fails on its targets alone. Both ends reach data mode at 144,041 (master) and 143,987 (slave) symbols and hold it for the whole window with no retrain, no wrong beat and no suspect beat (110,017 and 109,938 beats in order), but over 100,000 symbols the slicer SNR is 32.74 dB at the master and 33.07 dB at the slave against the model's 33.93 dB within 0.5 dB, and the echo return loss enhancement is 44.2 dB at the master and 49.7 dB at the slave against 50 dB.
+* ``test-link_cold_start`` fails on its targets alone. Both ends reach data mode at 143,950 (master) and 143,896 (slave) symbols and hold it for the whole window with no retrain, no wrong beat and no suspect beat (110,017 and 109,938 beats in order). Over 100,000 symbols the slicer SNR is 33.77 dB at the slave, within 0.5 dB of the model's 33.93 dB, but 32.89 dB at the master, and the echo return loss enhancement is 44.7 dB at the master and 49.8 dB at the slave against 50 dB (``make test-link_cold_start`` on the equalizer's rounded steps and FBF settling, not yet in ``.ci/run``).
 * ``test-link_ppm_plus`` fails on its targets alone. With the crystals at +50 and -50 ppm both ends reach data mode at about 144,100 symbols and hold it with no retrain and no suspect beat, at a slicer SNR of 32.74 and 33.08 dB and an echo return loss enhancement of 44.1 and 50.2 dB.
 * ``test-link_ppm_minus`` fails on its targets alone in the same way (data mode at about 144,250 symbols, 32.50 and 33.17 dB, 43.0 and 50.0 dB).
 * ``test-link_agc_step_master`` fails on the 3 dB drop of the far-end level. The monitor releases g from the burst freeze, and the master follows the 3 dB rise (PGA code 5 to 1, g 2.25 to 1.60 within about 1,500 symbols), but after the drop most PAM-4 decisions are wrong while the FBF still cancels the postcursors at the old scale, so the released g moves the wrong way and the master retrains with the burst cause (6) at about 179,000 symbols.
@@ -22,9 +22,9 @@ Failing checks
 Missed targets
 --------------
 
-* Slicer SNR on reference loop 1 at 4 MBd: in the model link 33.00 dB at the master and 33.80 dB at the slave over 100,000 symbols of data, against the model's 33.93 dB within 0.5 dB (``make model-link``), and 33.47 and 33.69 dB over 500,000 symbols with the crystals 100 ppm apart (``make model-link MODEL_LINK_ARGS="+ppm_master=50 +ppm_slave=-50 +traffic=500000"``), which meet it. The master misses it over the first 100,000 symbols. With an ideal canceller the model link gives 33.20 and 33.72 dB, so the master loses about 0.2 dB to residual echo and 0.5 dB more than the slave around its own phase steps (RMS jitter 1.45/128 UI against the slave's 0.31). The equalizer alone is 0.28 dB below the model, nearly all of it from the sign-error steps of the FFE and g at gear 3 (``make dfe-channel``, Channel, noise and receiver models, section Equalizer against the model).
+* Slicer SNR on reference loop 1 at 4 MBd: 32.89 dB at the master and 33.77 dB at the slave over 100,000 symbols of data, against the model's 33.93 dB within 0.5 dB (``make test-link_cold_start``; the model link gives 33.00 and 33.80 dB), and 33.47 and 33.69 dB over 500,000 symbols with the crystals 100 ppm apart (``make model-link MODEL_LINK_ARGS="+ppm_master=50 +ppm_slave=-50 +traffic=500000"``), which meet it. The master misses it over the first 100,000 symbols. With an ideal canceller the model link gives 33.20 and 33.72 dB, so the master loses about 0.2 dB to residual echo and 0.5 dB more than the slave around its own phase steps (RMS jitter 1.45/128 UI against the slave's 0.31). The equalizer alone is 0.28 dB below the model, nearly all of it from the sign-error steps of the FFE and g at gear 3 (``make dfe-channel``, Channel, noise and receiver models, section Equalizer against the model).
 * Echo return loss enhancement after activation: 44.2 dB at the master and 49.7 dB at the slave over 100,000 symbols (``make test-link_cold_start``), and 47.9 and 51.1 dB over 500,000 symbols as the canceller's data-mode settling proceeds (``make model-link``, same run as above). The master loses most at its own steps: a master step leaves about 38 dB, and the canceller settles again from gear 3 after each. Step-tap learning is off by reset, because the taps learned in the dither stage, now on the equalizer's error, still miss a step's real change (master 40.8 dB with learning against 43.9 dB without on the model link).
-* Mean sampling phase and jitter with all filters adapting and the crystals 100 ppm apart: -5.34/128 UI at the master and -4.91/128 UI at the slave from the model's MMSE-optimal phase over 500,000 symbols, against 2/128, with an RMS jitter of 1.26 (master, against 1/128) and 0.30/128 UI (``make model-link``, same run as above). The RTL run of ``make link-targets`` was not repeated on this design. The Mueller and Mueller drift of the same run with ``CFG_SEQ.TRACK_MM_Z`` (not gated) leaves the mean phase +29.2 and +27.9/128 UI from the optimum, with an RMS jitter of 1.11 and 6.19/128 UI.
+* Mean sampling phase and jitter with all filters adapting and the crystals 100 ppm apart: -5.88/128 UI at the master and -5.38/128 UI at the slave from the model's MMSE-optimal phase over 500,000 symbols, against 2/128, with an RMS jitter of 1.27 (master, against 1/128) and 0.31/128 UI (``make model-link``, same run as above). The equalizer's rounded steps and leakage moved its settled c[-1] at the tracking phase by about -41 Q2.14 LSB on loop 1 (``make dfe-channel``), and the beta table was not generated again for it. The RTL run of ``make link-targets`` was not repeated on this design. The Mueller and Mueller drift of the same run with ``CFG_SEQ.TRACK_MM_Z`` (not gated) leaves the mean phase +29.2 and +27.9/128 UI from the optimum, with an RMS jitter of 1.11 and 6.19/128 UI.
 * Reference loops 2 to 4 at their own rates (model link, each rate's beta table, 450,000 symbols): the slave now leaves the quiet state on every loop, but only loop4 reaches data mode, and no loop meets its targets. The RTL run of ``make link-loop2`` ends the same way (no data mode within 300,000 symbols), and ``make link-loop3`` and ``link-loop4`` were not run on the RTL of this design.
 
   .. list-table::
@@ -51,7 +51,7 @@ Missed targets
        - 41.4 and 52.3 dB
        - -15.15 and -9.07/128 UI, RMS jitter 0.37 and 0.33/128 UI
 
-* Data constellations past PAM-4 (model link on this design, ``+const=N``). PAM-8 on loop 1 holds data mode over 100,000 symbols with no retrain, but the master's margin flag falls 17 times and 2,000 beats arrive marked suspect. PAM-16 on loop5 holds data mode at 41.23 and 41.52 dB against the model's 44.65 dB, with echo return loss enhancement 40.9 and 40.2 dB and 155 suspect beats at the slave. PAM-32 on loop5 reaches data mode at 142,266 symbols and the slave retrains on its margin at 149,033. The RTL tests of ``make link-extended`` were not run on this design.
+* Data constellations past PAM-4 (model link, ``+const=N`` with the constellation code N, 2 for PAM-8, 3 for PAM-16 and 4 for PAM-32). PAM-16 on loop5 holds data mode with no suspect beat and no margin dip at 43.09 and 42.95 dB against the model's 44.65 dB, with echo return loss enhancement 40.7 and 40.8 dB. With the ideal canceller it gives 43.49 and 43.20 dB, so about 1.3 dB of the gap is the equalizer's own and 0.3 dB the canceller's. PAM-32 on loop5 holds data mode with no retrain at 43.31 and 43.29 dB, but that is within 1 dB of the PAM-32 margin threshold (42.4 dB), so the margin flag falls 259 and 239 times and a quarter of the beats arrive marked suspect. PAM-8 on loop 1 retrains on the master's margin 4,013 symbols after data mode at seed 1 and holds at seed 3 with 146 margin dips at the master (31.93 and 33.85 dB). In both the master enters PAM-8 at 27 to 29 dB, below the PAM-8 threshold of 30.2 dB, while its canceller is still settling, and the same run with settling off or leakage shift 16 retrains in the same way. The RTL tests of ``make link-extended`` were not run on this design.
 * The CI run took 1,975 and 2,006 s for ``make ci`` in two runs on this 8-core machine against the half hour it aims at, with other work on the machine (``.ci/run``). The longest chain is the link build followed by the cold start and the cases forked from it (Continuous integration notes).
 * Whole block synthesis (``make synth``): 185,741 cells, and the synthesis tool's layout estimate meets the 10.42 ns clock with only 0.06 ns to spare. By ideal clocks before repair the worst slack is -2.55 ns, on the first stage of the canceller's adder tree, followed by the equalizer's feedback filter and the front end near -2.27 ns.
 

@@ -205,7 +205,7 @@ The slicer moves to the data constellation the way the sequencer moves it: the p
    * - ``dfe_channels``
      - three random channels with precursor and postcursor ISI and a random gain, each trained and switched to another constellation, coefficients read between passes
    * - ``dfe_controls``
-     - freeze, hold, large-error gating with an impulse with and without ``burst_arm``, each adapt bit and gear, leakage at four settings, the clear to ``g_init`` in the quiet phase, and saturation of x, u, z, the FFE coefficients and g
+     - freeze, hold, large-error gating with an impulse with and without ``burst_arm``, each adapt bit and gear, leakage at four settings, the settle shift through its levels, a freeze, a lower gear and phase 3B, the clear to ``g_init`` in the quiet phase, and saturation of x, u, z, the FFE coefficients and g
    * - ``dfe_norm``
      - every normalization shift from 0 to 15 on a trained equalizer
    * - ``dfe_spacing``
@@ -215,7 +215,7 @@ The slicer moves to the data constellation the way the sequencer moves it: the p
    * - ``dfe_reset``
      - reset at clocks 1 to 21 of a pass with a residual in the first cycle after it
    * - ``dfe_random``
-     - 40 blocks of random spacing, phase, gear, adapt bits, data constellation code (including the unused codes), large-error bound, leakage, g_init, shift, freeze, hold, impulses, switch pulses at random indices and resets
+     - 40 blocks of random spacing, phase, gear, adapt bits, data constellation code (including the unused codes), large-error bound, leakage, settling, g_init, shift, freeze, hold, impulses, switch pulses at random indices and resets
 
 Model checks of the other units
 -------------------------------
