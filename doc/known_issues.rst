@@ -51,7 +51,7 @@ Missed targets
        - 41.4 and 52.3 dB
        - -15.15 and -9.07/128 UI, RMS jitter 0.37 and 0.33/128 UI
 
-* Data constellations past PAM-4 (model link, ``+const=N`` with the constellation code N, 2 for PAM-8, 3 for PAM-16 and 4 for PAM-32). PAM-16 on loop5 holds data mode with no suspect beat and no margin dip at 43.09 and 42.95 dB against the model's 44.65 dB, with echo return loss enhancement 40.7 and 40.8 dB. With the ideal canceller it gives 43.49 and 43.20 dB, so about 1.3 dB of the gap is the equalizer's own and 0.3 dB the canceller's. PAM-32 on loop5 holds data mode with no retrain at 43.31 and 43.29 dB, but that is within 1 dB of the PAM-32 margin threshold (42.4 dB), so the margin flag falls 259 and 239 times and a quarter of the beats arrive marked suspect. PAM-8 on loop 1 retrains on the master's margin 4,013 symbols after data mode at seed 1 and holds at seed 3 with 146 margin dips at the master (31.93 and 33.85 dB). In both the master enters PAM-8 at 27 to 29 dB, below the PAM-8 threshold of 30.2 dB, while its canceller is still settling, and the same run with settling off or leakage shift 16 retrains in the same way. The RTL tests of ``make link-extended`` were not run on this design.
+* Data constellations past PAM-4 (model link, ``+const=N`` with the constellation code N, 2 for PAM-8, 3 for PAM-16 and 4 for PAM-32). PAM-16 on loop5 holds data mode with no suspect beat and no margin dip at 43.09 and 42.95 dB against the model's 44.65 dB, with echo return loss enhancement 40.7 and 40.8 dB. With the ideal canceller it gives 43.49 and 43.20 dB, so about 1.3 dB of the gap is the equalizer's own and 0.3 dB the canceller's. In the ideal-canceller run neither more FBF settling (up to 5, 43.38 and 43.25 dB) nor a slower g at gear 3 (shift 11, 43.25 and 43.29 dB) gains anything, and a settled FFE gained up to 0.35 dB in an earlier trial but disturbs the master's loop (Channel, noise and receiver models, section Equalizer against the model). PAM-32 on loop5 holds data mode with no retrain at 43.31 and 43.29 dB, but that is within 1 dB of the PAM-32 margin threshold (42.4 dB), so the margin flag falls 259 and 239 times and a quarter of the beats arrive marked suspect. PAM-8 on loop 1 retrains on the master's margin 4,013 symbols after data mode at seed 1 and holds at seed 3 with 146 margin dips at the master (31.93 and 33.85 dB). In both the master enters PAM-8 at 27 to 29 dB, below the PAM-8 threshold of 30.2 dB, while its canceller is still settling, and the same run with settling off or leakage shift 16 retrains in the same way. The RTL tests of ``make link-extended`` were not run on this design.
 * The CI run took 1,975 and 2,006 s for ``make ci`` in two runs on this 8-core machine against the half hour it aims at, with other work on the machine (``.ci/run``). The longest chain is the link build followed by the cold start and the cases forked from it (Continuous integration notes).
 * Whole block synthesis (``make synth``): 185,741 cells, and the synthesis tool's layout estimate meets the 10.42 ns clock with only 0.06 ns to spare. By ideal clocks before repair the worst slack is -2.55 ns, on the first stage of the canceller's adder tree, followed by the equalizer's feedback filter and the front end near -2.27 ns.
 
