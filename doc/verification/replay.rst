@@ -139,6 +139,9 @@ The rows of ``replay_slave`` and ``replay_master`` are from ``make test-replay_s
 
 The simulation times were taken on a machine loaded by the rest of the run.
 
+The equalizer's data-mode settling reaches its last level only after 28,672 settling passes, past the 3,000 data decisions of ``replay_slave``.
+``make test-replay_slave REPLAY_ARGS=+data_symbols=40000`` ran 40,128 decisions in data mode (183,154 received symbols) and passed with 87,136,956 checks, and ``make test-replay_master`` passed with 61,763,048 checks on the same design, which stops before data mode.
+
 Model link
 ----------
 
