@@ -568,6 +568,9 @@ package gdf_regs_map_pkg;
   localparam int CFG_SEQ_TRACK_MM_Z_LSB = 0;
   localparam int CFG_SEQ_TRACK_MM_Z_W = 1;
   localparam int CFG_SEQ_TRACK_MM_Z_RESET = 'h0;
+  localparam int CFG_SEQ_MASTER_LOOP_GEAR_LSB = 1;
+  localparam int CFG_SEQ_MASTER_LOOP_GEAR_W = 2;
+  localparam int CFG_SEQ_MASTER_LOOP_GEAR_RESET = 'h2;
 
   // CFG_EC_STEP
   localparam int CFG_EC_STEP_ADDR = 'h18C;
@@ -674,7 +677,7 @@ package gdf_regs_map_pkg;
       32'hFFFFFFFF,
       32'hFFFFFFFF,
       32'h000FFFFF,
-      32'h00000001,
+      32'h00000007,
       32'h00FF1F1F,
       32'h0000FFFF,
       32'hFFFF00FF,
@@ -805,7 +808,7 @@ package gdf_regs_map_pkg;
       32'h00420514,
       32'h03E80400,
       32'h00000FA0,
-      32'h00000000,
+      32'h00000004,
       32'h00001002,
       32'h00000000,
       32'h10400004,
@@ -835,22 +838,22 @@ package gdf_regs_map_pkg;
       32'h00000000,
       32'h00000000,
       32'h00000000,
-      32'h00000B2D,
-      32'h00000B2D,
-      32'h000011E9,
-      32'h0000119E,
-      32'h00000D11,
-      32'h00000E11,
-      32'h00000E11,
-      32'h00000E11,
-      32'h00000E11,
-      32'h00000E11,
-      32'h00000E11,
-      32'h00000E11,
-      32'h00000E11,
-      32'h00000E11,
-      32'h00000E11,
-      32'h00000E11,
+      32'h00000DD6,
+      32'h00000DD6,
+      32'h00001270,
+      32'h000011FF,
+      32'h00000F70,
+      32'h00001057,
+      32'h00001057,
+      32'h00001057,
+      32'h00001057,
+      32'h00001057,
+      32'h00001057,
+      32'h00001057,
+      32'h00001057,
+      32'h00001057,
+      32'h00001057,
+      32'h00001057,
       32'h00000000,
       32'h00000000,
       32'h00000000,
