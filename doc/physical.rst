@@ -48,7 +48,7 @@ The unit results below were judged when only setup at the slow corner and hold a
 Whole-block synthesis
 ---------------------
 
-``make synth`` gave the following for ``gdf_top`` at commit 6a31068 and on the RTL of commit 37d930c, which adds the equalizer's symmetric rounding, the master's loop gear and the new beta table.
+``make synth`` gave the following for ``gdf_top`` at commit 6a31068, on the RTL of commit 37d930c, which adds the equalizer's symmetric rounding, the master's loop gear and the new beta table, and on the RTL of commit f741be3, with step-tap learning on by reset.
 
 .. list-table::
    :header-rows: 1
@@ -56,26 +56,34 @@ Whole-block synthesis
    * - figure
      - 6a31068
      - 37d930c
+     - f741be3
    * - cells
      - 188,182
      - 194,078
+     - 194,319
    * - registers
      - 29,730
      - 30,157
+     - 30,194
    * - area, both SRAM macros included
      - 3,202,988 um2
      - 3,277,565 um2
+     - 3,279,532 um2
    * - slack by the synthesis estimate of the layout
      - +0.04 ns
      - +0.03 ns
+     - +0.10 ns
    * - worst slack with ideal clocks, before any repair
      - -2.920 ns
      - -2.957 ns
+     - -2.577 ns
    * - total negative slack with ideal clocks
      - -3,992 ns
      - -4,988 ns
+     - -4,189 ns
 
 At 37d930c the estimate's latest path runs from ``u_ted.s1_first_r`` to ``u_ted.beta_settled_r`` in the timing error detector, and the worst ideal-clock path from ``u_ec.g_lane[0].u_lane.o_product[0]`` to ``u_ec.u_sum.part_r[0][30]``, followed by the front end near -2.41 ns (``u_rxfe.s1_code_r`` to ``u_rxfe.s2_high_r``).
+At f741be3 the estimate's latest path runs from ``u_dfe.u_ffe.m2_first_r`` to ``u_dfe.u_ffe.acc_r[35]`` in the FFE, and the worst ideal-clock path is again the first stage of the canceller's adder tree (``u_ec.g_lane[3].u_lane.o_product[1]`` to ``u_ec.u_sum.part_r[0][30]``).
 The rest of this section describes the run at 6a31068.
 
 The estimate counts wires, the clock tree and port buffers, and its latest path runs from ``u_ec.lane_slot_r[0]`` to ``u_ec.g_lane[8].u_lane.ring_r[19][20]``, the slot select into one lane's step-tap ring.

@@ -53,7 +53,7 @@ These failures and every missed target are listed in `doc/known_issues.rst`, and
 | phase steps in data mode, 100,000 symbols | | master 6 net, slave -640 against -640 from the crystals | `make test-link_cold_start` |
 | RTL against the bit-exact model, one end against a model far end | symbol for symbol | see `doc/verification/replay.rst` | `make test-replay_slave test-replay_master` |
 | synthesized netlist against the bit-exact model, slave end | equal at every port | equal at every cycle from cold start through data mode (symbol 142,979) and 3,065 received beats, 25,174,223 checks, on the netlist before the equalizer's symmetric rounding and the master's loop gear | `make gate-replay` |
-| whole block synthesis, slow corner | 96 MHz | 194,078 cells; the layout estimate meets the clock with 0.03 ns to spare (worst slack -2.96 ns by ideal clocks before repair, on the first stage of the canceller's adder tree) | `make synth` |
+| whole block synthesis, slow corner | 96 MHz | 194,319 cells; the layout estimate meets the clock with 0.10 ns to spare (worst slack -2.58 ns by ideal clocks before repair, on the first stage of the canceller's adder tree) | `make synth` |
 | unit layouts, slow and fast corners | no negative slack, no DRC | every unit met before this round (see `doc/physical.rst`); the canceller and the equalizer were not laid out again | `make pnr UNIT=...` |
 | register file line and branch coverage, register tests alone | 90% | 100% of 241 lines and 53 branches | `make coverage-report` after the `regs_*` tests |
 | line and branch coverage, every unit, 57 passing tests | 90% | 93.8% or more a unit, 99.4% and 99.1% in all; 79 of 119 cover point bins | `make coverage-report` |
