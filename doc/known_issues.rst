@@ -120,6 +120,6 @@ Not built or not run
 
 * No layout of the whole block, no equivalence check of the whole block, no LVS and no full sign-off DRC (see the physical design notes). The monitor's layout was taken with one snapshot macro, and it now has two. The canceller and the equalizer were not laid out again after this round's changes.
 * The cover runs at rate steps 6 and 7 (``make link-extended``) were checked on the model link alone and not run on the RTL.
-* The netlist replay (``make gate-replay``) and the gate-level reset passed on the netlist of commit 6a31068, and were not run on the netlist with the equalizer's symmetric rounding, the master's loop gear and the slave's margin age rule.
+* The netlist replay (``make gate-replay``) passed on the netlists of commits 6a31068 and 37d930c, and the gate-level reset on that of 6a31068. Neither was run on the netlist with step-tap learning on by reset.
 * ``make link-loops`` was not run on the RTL of this design, and ``make link-extended`` only on the design before the equalizer's rounding change (``link_pam8``, ``link_pam16`` and ``link_crossed_pam16``).
 * ``make link-targets`` was not run to its end on this design. The model link meets the phase targets with the regenerated beta table (master +0.36/128 UI with an RMS jitter of 0.85/128 UI, slave +0.53/128 UI with 0.30/128 UI, ``make model-link MODEL_LINK_ARGS="+ppm_master=50 +ppm_slave=-50 +traffic=500000"``), and the RTL run of ``link_track``, on the design before the equalizer's symmetric rounding and with the step interval at 4,096 updates, gave mean phases close to the model link's over the first two 50,000-symbol blocks of its window (master -1.48 and +0.31/128 UI, slave +0.32 and +0.52/128 UI, against -1.52 and +0.32, +0.38 and +0.53/128 UI in a model link with every beta entry at 3,955). The Mueller and Mueller drift of the same model link with ``CFG_SEQ.TRACK_MM_Z`` (not gated) leaves the mean phase +29.2 and +27.9/128 UI from the optimum, with an RMS jitter of 1.11 and 6.19/128 UI.

@@ -366,6 +366,14 @@ Before this, the netlist's random start showed the loop-timed flag high and a PG
      - 25,174,223
      - 988 s at a load of 15 to 24, and about 2 minutes to build the harness
      - pass
+   * - commit 37d930c, 194,078 cells
+     - 142,060
+     - 145,187
+     - 3,065
+     - 18
+     - 25,016,701
+     - 540 s at a load of about 20, and about 1 minute to build the harness
+     - pass
 
 The slave reaches data mode on its first training, with phase 2 from about symbol 70,000, 3A from about 110,000 and 3B from about 130,000.
 ``make test-replay_slave`` on the RTL of the same commit took the same path: data mode at symbol 149,971, and the same 3,674,184 cycles, 3,036 phase steps, 3,096 received beats and 19 snapshots, with equal progress lines every 10,000 symbols.

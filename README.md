@@ -52,7 +52,7 @@ These failures and every missed target are listed in `doc/known_issues.rst`, and
 | Mueller and Mueller drift, same run with tracking on M&M (not gated) | | mean phase +29.2 and +27.9/128 UI, RMS jitter 1.11 and 6.19/128 UI | `make model-link MODEL_LINK_ARGS="... +cfg=CFG_SEQ.TRACK_MM_Z=1"` |
 | phase steps in data mode, 100,000 symbols | | master 6 net, slave -640 against -640 from the crystals | `make test-link_cold_start` |
 | RTL against the bit-exact model, one end against a model far end | symbol for symbol | see `doc/verification/replay.rst` | `make test-replay_slave test-replay_master` |
-| synthesized netlist against the bit-exact model, slave end | equal at every port | equal at every cycle from cold start through data mode (symbol 142,979) and 3,065 received beats, 25,174,223 checks, on the netlist before the equalizer's symmetric rounding and the master's loop gear | `make gate-replay` |
+| synthesized netlist against the bit-exact model, slave end | equal at every port | equal at every cycle from cold start through data mode (symbol 142,060) and 3,065 received beats, 25,016,701 checks, on the netlist before step-tap learning was turned on by reset | `make gate-replay` |
 | whole block synthesis, slow corner | 96 MHz | 194,319 cells; the layout estimate meets the clock with 0.10 ns to spare (worst slack -2.58 ns by ideal clocks before repair, on the first stage of the canceller's adder tree) | `make synth` |
 | unit layouts, slow and fast corners | no negative slack, no DRC | every unit met before this round (see `doc/physical.rst`); the canceller and the equalizer were not laid out again | `make pnr UNIT=...` |
 | register file line and branch coverage, register tests alone | 90% | 100% of 241 lines and 53 branches | `make coverage-report` after the `regs_*` tests |
