@@ -10,7 +10,7 @@ The model link (``make model-link``) runs the bit-exact models of both ends in t
 Failing checks
 --------------
 
-* ``test-link_cold_start`` fails on its targets alone. Both ends reach data mode at 144,041 (master) and 143,987 (slave) symbols and hold it for the whole window with no retrain, no wrong beat and no suspect beat (110,016 and 109,938 beats in order), but over 100,000 symbols the slicer SNR is 33.01 dB at the master and 33.09 dB at the slave against the model's 33.93 dB within 0.5 dB, and the echo return loss enhancement is 47.8 dB at the master and 49.8 dB at the slave against 50 dB.
+* ``test-link_cold_start`` fails on its targets alone. Both ends reach data mode at 143,445 (master) and 143,391 (slave) symbols and hold it for the whole window with no retrain, no wrong beat and no suspect beat (110,017 and 109,938 beats in order), but over 100,000 symbols the master's slicer SNR is 33.12 dB against the model's 33.93 dB within 0.5 dB (the slave's 33.67 dB meets it), and the echo return loss enhancement is 47.0 dB at the master and just under 50.0 dB at the slave against 50 dB.
 * ``test-link_ppm_plus`` fails on its targets alone. With the crystals at +50 and -50 ppm both ends reach data mode at about 144,100 symbols and hold it with no retrain and no suspect beat, at a slicer SNR of 32.74 and 33.08 dB and an echo return loss enhancement of 44.1 and 50.2 dB.
 * ``test-link_ppm_minus`` fails on its targets alone in the same way (data mode at about 144,250 symbols, 32.50 and 33.17 dB, 43.0 and 50.0 dB).
 * ``test-link_agc_step_master`` fails on the 3 dB drop of the far-end level. The monitor releases g from the burst freeze, and the master follows the 3 dB rise (PGA code 5 to 1, g 2.25 to 1.60 within about 1,500 symbols), but after the drop most PAM-4 decisions are wrong while the FBF still cancels the postcursors at the old scale, so the released g moves the wrong way and the master retrains with the burst cause (6) at about 179,000 symbols.
@@ -24,7 +24,7 @@ Missed targets
 --------------
 
 * Slicer SNR on reference loop 1 at 4 MBd: in the model link 33.18 dB at the master and 33.68 dB at the slave over 100,000 symbols of data, against the model's 33.93 dB within 0.5 dB (``make model-link``), and 33.58 and 33.71 dB over 500,000 symbols with the crystals 100 ppm apart (``make model-link MODEL_LINK_ARGS="+ppm_master=50 +ppm_slave=-50 +traffic=500000"``), which meet it. The master misses it over the first 100,000 symbols. With an ideal canceller the model link gives 33.20 and 33.72 dB, so with the step taps learning the master loses only 0.02 dB to residual echo over these 100,000 symbols, and its first 30,000 symbols of data (31.7 to 32.9 dB) hold it below the slave while the settling and the step taps converge. The equalizer alone is 0.28 dB below the model, nearly all of it from the sign-error steps of the FFE and g at gear 3 (``make dfe-channel``, Channel, noise and receiver models, section Equalizer against the model).
-* Echo return loss enhancement after activation: 47.3 dB at the master and 49.7 dB at the slave over 100,000 symbols on the model link of loop 1 (``make model-link``, against 43.9 and 50.2 dB before the step taps learned by reset, and 47.8 and 49.8 dB in ``make test-link_cold_start`` before the equalizer's change to symmetric rounding), and 48.8 and 51.8 dB over 500,000 symbols with the crystals 100 ppm apart (against 47.9 and 51.1 dB). The master's figure rises from 44.6 dB in the first 10,000 symbols of data mode to 48.9 to 49.7 dB after 50,000, for two reasons. The settling takes gear 3 from shift 8 to 12 over the first 61,000 symbols of data mode, and the dither stage learns nothing at the reset settings (its four steps fall inside the canceller's learning hold), so the master's first step in data mode goes uncompensated, and the step taps then converge over its next few steps (what the coefficients still move after a step falls from -44 to -54 dB of their energy over four steps).
+* Echo return loss enhancement after activation: 47.3 dB at the master and 49.7 dB at the slave over 100,000 symbols on the model link of loop 1 (``make model-link``, against 43.9 and 50.2 dB before the step taps learned by reset, and 47.0 and just under 50.0 dB in ``make test-link_cold_start``), and 48.8 and 51.8 dB over 500,000 symbols with the crystals 100 ppm apart (against 47.9 and 51.1 dB). The master's figure rises from 44.6 dB in the first 10,000 symbols of data mode to 48.9 to 49.7 dB after 50,000, for two reasons. The settling takes gear 3 from shift 8 to 12 over the first 61,000 symbols of data mode, and the dither stage learns nothing at the reset settings (its four steps fall inside the canceller's learning hold), so the master's first step in data mode goes uncompensated, and the step taps then converge over its next few steps (what the coefficients still move after a step falls from -44 to -54 dB of their energy over four steps).
 * Mean sampling phase and jitter with all filters adapting and the crystals 100 ppm apart: -5.34/128 UI at the master and -4.91/128 UI at the slave from the model's MMSE-optimal phase over 500,000 symbols, against 2/128, with an RMS jitter of 1.26 (master, against 1/128) and 0.30/128 UI (``make model-link``, same run as above). The RTL run of ``make link-targets`` was not repeated on this design. The Mueller and Mueller drift of the same run with ``CFG_SEQ.TRACK_MM_Z`` (not gated) leaves the mean phase +29.2 and +27.9/128 UI from the optimum, with an RMS jitter of 1.11 and 6.19/128 UI.
 * Reference loops 2 to 4 at their own rates (model link, each rate's beta table and ``CFG_SEQ.MASTER_LOOP_GEAR`` at 1, 100,000 symbols of data): loops 2 and 4 now reach data mode in most first activations, but no loop meets its SNR target, and loop3 reaches no data mode. The rows give every run. Two runs at seed 1 differ only in the few cycles that the register write takes at the start, and they show how much the outcome on these loops depends on small differences. With the reset value 2 the first activation on loop2 timed out in phase 2 at seeds 1, 2 and 3, and loop4 at seed 2 reached data mode at 165,199 symbols. ``make link-loop3`` and ``link-loop4`` were not run on the RTL of this design.
 
