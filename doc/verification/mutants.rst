@@ -65,14 +65,14 @@ Survivor of the gain control
 
 Row m31 (``gdf_agc_norm.sv`` 50) resets ``s1_valid_r`` high, so one spurious sample enters the power pipeline after every reset.
 Its magnitude is the zero of reset, and the power average it reaches is zero after reset as well, so the average rounds back to zero and the ports never differ.
-No test can kill it, and eqy cannot prove it, because its partitions start unmatched registers at arbitrary values while the equivalence holds only in states reachable from a reset.
+No test can kill it, and eqy did not prove it. Its partitions start unmatched registers at arbitrary values, while the equivalence holds only in states reachable from a reset, and one partition with every register of the unit (about 1,100 flops) did not finish in 45 minutes.
 
 We prove it with a miter instead (``dv/mutants/equiv/m31_miter.sv``).
 The unit and a copy with the row applied share their inputs, and the solver holds reset in the first cycle and leaves it free afterwards, so every later reset is covered as well.
 The outputs must be equal in every cycle.
 A counter of cycles since reset, saturating at 7, lets the miter also assert that every register of the two copies is equal from the fourth cycle after reset, when the spurious valid has left the pipeline.
 That state equality is the inductive invariant, because the power average could otherwise differ for long stretches with equal outputs.
-k-induction at depth 6 with bitwuzla closes it in about 3 minutes on the loaded machine (106 processor seconds).
+k-induction at depth 6 with bitwuzla closes it in 3 to 5 minutes on the loaded machine (106 to 116 processor seconds).
 A copy with ``s1_latch_r`` reset high instead gives a counterexample at step 5, so the miter does see a real difference.
 
 Results
