@@ -25,7 +25,7 @@ Missed targets
 --------------
 
 * Slicer SNR on reference loop 1 at 4 MBd: in the model link 33.18 dB at the master and 33.68 dB at the slave over 100,000 symbols of data, against the model's 33.93 dB within 0.5 dB (``make model-link``), and 33.47 and 33.69 dB over 500,000 symbols with the crystals 100 ppm apart (``make model-link MODEL_LINK_ARGS="+ppm_master=50 +ppm_slave=-50 +traffic=500000"``), which meet it. The master misses it over the first 100,000 symbols. With an ideal canceller the model link gives 33.20 and 33.72 dB, so with the step taps learning the master loses only 0.02 dB to residual echo over these 100,000 symbols, and its first 30,000 symbols of data (31.7 to 32.9 dB) hold it below the slave while the settling and the step taps converge. The equalizer alone is 0.28 dB below the model, nearly all of it from the sign-error steps of the FFE and g at gear 3 (``make dfe-channel``, Channel, noise and receiver models, section Equalizer against the model).
-* Echo return loss enhancement after activation: 47.3 dB at the master and 49.7 dB at the slave over 100,000 symbols on the model link of loop 1 (``make model-link``, against 43.9 and 50.2 dB before the step taps learned by reset, and 47.0 and just under 50.0 dB in ``make test-link_cold_start``), and 48.8 and 51.8 dB over 500,000 symbols with the crystals 100 ppm apart (against 47.9 and 51.1 dB). The master's figure rises from 44.6 dB in the first 10,000 symbols of data mode to 48.9 to 49.7 dB after 50,000, for two reasons. The settling takes gear 3 from shift 8 to 12 over the first 61,000 symbols of data mode, and the dither stage learns nothing at the reset settings (its four steps fall inside the canceller's learning hold), so the master's first step in data mode goes uncompensated, and the step taps then converge over its next few steps (what the coefficients still move after a step falls from -44 to -54 dB of their energy over four steps).
+* Echo return loss enhancement after activation: 46.6 dB at the master and 49.8 dB at the slave over 100,000 symbols on the model link of loop 1 (``make model-link``, against 43.9 and 50.2 dB before the step taps learned by reset, and 47.0 and just under 50.0 dB in ``make test-link_cold_start``), and 48.8 and 51.8 dB over 500,000 symbols with the crystals 100 ppm apart (against 47.9 and 51.1 dB). The master's figure rises from 44.6 dB in the first 10,000 symbols of data mode to 48.9 to 49.7 dB after 50,000, for two reasons. The settling takes gear 3 from shift 8 to 12 over the first 61,000 symbols of data mode, and the dither stage learns nothing at the reset settings (its four steps fall inside the canceller's learning hold), so the master's first step in data mode goes uncompensated, and the step taps then converge over its next few steps (what the coefficients still move after a step falls from -44 to -54 dB of their energy over four steps).
 * Reference loops 2 to 4 at their own rates (model link, each rate's beta table and ``CFG_SEQ.MASTER_LOOP_GEAR`` at 1, 100,000 symbols of data): loops 2 and 4 now reach data mode in most first activations, but no loop meets its SNR target, and loop3 reaches no data mode. The rows give every run. Two runs at seed 1 differ only in the few cycles that the register write takes at the start, and they show how much the outcome on these loops depends on small differences. With the reset value 2 the first activation on loop2 timed out in phase 2 at seeds 1, 2 and 3, and loop4 at seed 2 reached data mode at 165,199 symbols, after which the master retrained on its margin at 169,571 as before this change. The RTL run of ``make link-loop2``, which writes the gear as software would, reached data mode in its first activation at 173,892 (master) and 173,837 symbols (slave), and the master retrained on its margin (cause 5) about 4,500 symbols later, the slave following on loss of signal. ``make link-loop3`` and ``link-loop4`` were not run on the RTL of this design.
 
   .. list-table::
@@ -87,7 +87,7 @@ Missed targets
 Design weaknesses
 -----------------
 
-* The step taps learn only after the canceller has spent 16,384 passes at one gear and error source, and the dither stage switches to the DFE error at gear 3 when its first step is sent, so with four dither steps 4,160 symbols apart (the timing loop's reset values) no dither step learns. A master step in data mode is then uncompensated until the first one has been learned, and on a loop where the echo is far above the far-end signal such a step can start a decision-error burst (design review R53). Eight dither steps with phase 3A's limit at 34,000 symbols learn before data mode (master 45.3 dB in the first 10,000 symbols of data mode on the model link, cold start 174,700 symbols), but those settings belong to the timing loop and the sequencer and were not changed.
+* The step taps learn only after the canceller has spent 16,384 passes at one gear and error source, and the dither stage switches to the DFE error at gear 3 when its first step is sent, so with four dither steps 4,160 symbols apart (the timing loop's reset values) no dither step learns. A master step in data mode is then uncompensated until the first one has been learned, and on a loop where the echo is far above the far-end signal such a step can start a decision-error burst (design review R53). Eight dither steps with phase 3A's limit at 34,000 symbols learn before data mode, but on the model link of loop 1 with this round's step interval they gave the master 45.8 dB and 32.98 dB of SNR over 100,000 symbols against 46.6 and 33.16 dB with four, for a cold start 30,600 symbols longer, so the reset values stay at four steps and 20,000.
 * Step taps learn only on logical taps 0 to 15. On loop 1 at 4 MBd the rest hold 28 to 30 dB less of a step's change, but a loop whose echo spreads further would leave more of the change uncompensated.
 * The canceller carries no bits below the coefficient LSB that the product uses, so an error below 2^(mu - 1) line LSB moves no coefficient. At the settled shift 12 that is 2,048 line LSB, and on the long loops, where the DFE error lies about 60 dB below the echo, already gear 3 stops (R42). The same limit stops step tap learning on a clean own residual: at shift 8 the windows after the second and fourth dither steps on the loop 1 echo without a far end moved no step tap, because a compensated step leaves an error below 128 line LSB. On loop 1 the DFE error (about 1,200 line LSB RMS) dithers the rounding, so no fraction bits were added in this round.
 * Leakage rounded toward zero at shift 18 reaches only the largest taps and no step tap (R46).
