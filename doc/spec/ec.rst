@@ -600,7 +600,7 @@ The reset values of the steps follow from the update's time constant, about 2^(m
 * ``mu_shift`` = 6, 7, 8, 8 converge the own-residual phases (master phase 1, slave phase 2) to the noise floor within the phase timers.
   In phase 3A the master's residual still holds the far-end signal, and gear 2 leaves the residual echo about 15 dB below it by the end of the phase.
   Gear 3 then converges on the DFE error within phase 3B.
-* ``settle_max`` = 4 and ``settle_time`` = 16 take gear 3 from mu = 8 to 12 in data mode, in levels of 4,096, 8,192, 16,384 and 32,768 passes, about one time constant of each shift. The canceller's own testbench reaches 50.8 dB on the DFE error of loop 1 at the reference noise (``ec_data_mode``), where gear 3 alone stops near 43 dB, and in the two-end model of loop 1 the slave reached 50.0 and 49.0 dB on seeds 1 and 3 against 44.0 and 44.3 dB without settling. With the step taps learning and the settling kept across learned steps, the master of the two-end model of loop 1 reaches 47.3 dB over its first 100,000 symbols of data mode and 48.9 to 49.7 dB in its last 50,000, with no retrain.
+* ``settle_max`` = 4 and ``settle_time`` = 16 take gear 3 from mu = 8 to 12 in data mode, in levels of 4,096, 8,192, 16,384 and 32,768 passes, about one time constant of each shift. The canceller's own testbench reaches 50.8 dB on the DFE error of loop 1 at the reference noise (``ec_data_mode``), where gear 3 alone stops near 43 dB, and in the two-end model of loop 1 the slave reached 50.0 and 49.0 dB on seeds 1 and 3 against 44.0 and 44.3 dB without settling. With the step taps learning and the settling kept across learned steps, the master of the two-end model of loop 1 reaches 46.6 dB over its first 100,000 symbols of data mode and 46.0 to 47.4 dB in its last 50,000, with no retrain.
 * ``leak_shift`` = 18 and ``leak_interval`` = 255 leak only coefficients above 2^18 LSB (1,024 line LSB per level unit), which on loop 1 are the few largest taps, by about 2^-26 of their value a symbol. The LMS holds that at a bias of 2^(mu - 22) of the tap, about -60 dB at mu = 12, while the leak of 16 every 64 passes would bias every large tap by 2^(mu - 18), -36 dB at mu = 12.
 * ``step_boost_count`` = 0 turns the boost off. Boosted passes at mu = 7 add gradient noise to the coefficients and, through the learning window, to the step taps, which the step taps no longer need once they carry the step.
 * ``err_clip`` = 32768 bounds impulse errors at half the line word. A clip near the slicer's half spacing would turn the update into a sign-sign update with a far smaller step while the DFE error is still large.
