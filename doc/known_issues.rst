@@ -77,6 +77,8 @@ Missed targets
        - not measured
        - not measured
 
+  On the design with this round's equalizer, canceller and timing changes (seed 1, the register written), loop2 reached data mode at 179,226 symbols and held it with no retrain at 25.17 and 25.68 dB, echo return loss enhancement 43.7 and 51.7 dB and the phase +5.10 and -0.63/128 UI from the optimum, and loop4 reached it at 140,408 (master) and 159,507 symbols (slave), after which the slave retrained on its margin at 163,518. Loop1 at the reset values gave 33.16 and 33.73 dB in the same runs.
+
   Before this change loop4 reached data mode at 147,761 symbols and the master retrained on its margin at 199,258, at 23.96 dB against the model's 28.89 dB and 15.15 steps early. Its loop started at gear 2 on an equalizer that had adapted for 12,000 symbols at an unlocked phase, and it ended its travel 15 steps from the optimum. From gear 1 it ended about 9 steps early and held data mode at seed 1, but the SNR of both ends stays 1.7 to 3 dB under the model on loops 2 and 4, and at seed 2 the slave's margin retrained the link soon after data mode.
 
 * Data constellations past PAM-4 with the equalizer's rounded steps and FBF settling (model link, ``+const=N`` with the constellation code N, 2 for PAM-8, 3 for PAM-16 and 4 for PAM-32). PAM-16 on loop5 holds data mode with no suspect beat and no margin dip at 43.09 and 42.95 dB against the model's 44.65 dB, with echo return loss enhancement 40.7 and 40.8 dB. With the ideal canceller it gives 43.49 and 43.20 dB, so about 1.3 dB of the gap is the equalizer's own and 0.3 dB the canceller's. In the ideal-canceller run neither more FBF settling (up to 5, 43.38 and 43.25 dB) nor a slower g at gear 3 (shift 11, 43.25 and 43.29 dB) gains anything, and a settled FFE gained up to 0.35 dB in an earlier trial but disturbs the master's loop (Channel, noise and receiver models, section Equalizer against the model). PAM-32 on loop5 holds data mode with no retrain at 43.31 and 43.29 dB, but that is within 1 dB of the PAM-32 margin threshold (42.4 dB), so the margin flag falls 259 and 239 times and a quarter of the beats arrive marked suspect. PAM-8 on loop 1 retrains on the master's margin 4,013 symbols after data mode at seed 1 and holds at seed 3 with 146 margin dips at the master (31.93 and 33.85 dB). In both the master enters PAM-8 at 27 to 29 dB, below the PAM-8 threshold of 30.2 dB, while its canceller is still settling, and the same run with settling off or leakage shift 16 retrains in the same way. These runs were taken before the merge of the regenerated beta table, and ``make link-extended`` was not run on the RTL with this change.
