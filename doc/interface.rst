@@ -373,6 +373,10 @@ Register list
      - CFG_AGC1
      - RW
      - equalizer input normalization and beta index
+   * - 0x1B0
+     - CFG_AGC2
+     - RW
+     - gain steering in data mode
    * - 0x114
      - CFG_EC_MU
      - RW
@@ -850,6 +854,31 @@ The configuration path names the field of ``cfg_t`` that the register drives.
      - INDEX_HYSTERESIS
      - 2
      - attenuation index hysteresis, quarter steps (``cfg.agc.index_hysteresis``)
+   * - CFG_AGC2
+     - 0
+     - LEVEL_ENABLE
+     - 1
+     - steer g from the far-end level in phase 4 (``cfg.agc.level_enable``)
+   * - CFG_AGC2
+     - 7:4
+     - LEVEL_SHIFT
+     - 0xB
+     - fine level average time constant, 2^s symbols (``cfg.agc.level_shift``)
+   * - CFG_AGC2
+     - 17:12
+     - LEVEL_WINDOW
+     - 0x10
+     - fine window, 1/64 octave (``cfg.agc.level_window``)
+   * - CFG_AGC2
+     - 25:20
+     - LEVEL_COARSE
+     - 0x20
+     - coarse window, 1/64 octave (``cfg.agc.level_coarse``)
+   * - CFG_AGC2
+     - 31:26
+     - LEVEL_SETTLE
+     - 8
+     - phase 4 symbols before the reference, units of 1024 (``cfg.agc.level_settle``)
    * - CFG_EC_MU
      - 4:0
      - MU_SHIFT_0

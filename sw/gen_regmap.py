@@ -214,6 +214,13 @@ REGS = [
         f("NORM_TARGET", 0, 16, 0x0800, "far-end mean square target at the equalizer input", "agc.norm_target"),
         f("INDEX_HYSTERESIS", 16, 4, 2, "attenuation index hysteresis, quarter steps", "agc.index_hysteresis"),
     ]),
+    Reg("CFG_AGC2", 0x1B0, "RW", "gain steering in data mode", [
+        f("LEVEL_ENABLE", 0, 1, 1, "steer g from the far-end level in phase 4", "agc.level_enable"),
+        f("LEVEL_SHIFT", 4, 4, 11, "fine level average time constant, 2^s symbols", "agc.level_shift"),
+        f("LEVEL_WINDOW", 12, 6, 16, "fine window, 1/64 octave", "agc.level_window"),
+        f("LEVEL_COARSE", 20, 6, 32, "coarse window, 1/64 octave", "agc.level_coarse"),
+        f("LEVEL_SETTLE", 26, 6, 8, "phase 4 symbols before the reference, units of 1024", "agc.level_settle"),
+    ]),
     Reg("CFG_EC_MU", 0x114, "RW", "echo canceller step shifts",
         shifts4("MU_SHIFT", "ec.mu_shift", [6, 7, 8, 8], "step shift")),
     Reg("CFG_EC_LEAK", 0x118, "RW", "echo canceller leakage and step boost", [

@@ -19,6 +19,7 @@ constexpr uint32_t kConfigRegisters[] = {
     GDF_CFG_LOS_OFFSET,         GDF_CFG_BURST_LIMIT_OFFSET, GDF_CFG_SEQ_OFFSET,         GDF_CFG_EC_STEP_OFFSET,
     GDF_CFG_EC_STEP_WINDOW_OFFSET, GDF_CFG_DITHER_OFFSET,   GDF_CFG_SETTLE_TIME_OFFSET,
     GDF_CFG_FREQ_HOLD_OFFSET,   GDF_CFG_HANDOVER_LIMIT_OFFSET,
+    GDF_CFG_AGC2_OFFSET,
 };
 
 constexpr uint32_t kConfigResets[] = {
@@ -33,6 +34,7 @@ constexpr uint32_t kConfigResets[] = {
     GDF_CFG_LOS_RESET,         GDF_CFG_BURST_LIMIT_RESET, GDF_CFG_SEQ_RESET,         GDF_CFG_EC_STEP_RESET,
     GDF_CFG_EC_STEP_WINDOW_RESET, GDF_CFG_DITHER_RESET,   GDF_CFG_SETTLE_TIME_RESET,
     GDF_CFG_FREQ_HOLD_RESET,    GDF_CFG_HANDOVER_LIMIT_RESET,
+    GDF_CFG_AGC2_RESET,
 };
 
 static_assert(sizeof(kConfigRegisters) == sizeof(kConfigResets), "one reset value a register");
@@ -115,6 +117,11 @@ void RegShadow::decode() {
   c.agc.interval = FIELD(CFG_AGC0, INTERVAL);
   c.agc.norm_target = FIELD(CFG_AGC1, NORM_TARGET);
   c.agc.index_hysteresis = FIELD(CFG_AGC1, INDEX_HYSTERESIS);
+  c.agc.level_enable = FIELD(CFG_AGC2, LEVEL_ENABLE);
+  c.agc.level_shift = FIELD(CFG_AGC2, LEVEL_SHIFT);
+  c.agc.level_window = FIELD(CFG_AGC2, LEVEL_WINDOW);
+  c.agc.level_coarse = FIELD(CFG_AGC2, LEVEL_COARSE);
+  c.agc.level_settle = FIELD(CFG_AGC2, LEVEL_SETTLE);
 
   // ECHO CANCELLER
   c.ec.mu_shift = {FIELD(CFG_EC_MU, MU_SHIFT_0), FIELD(CFG_EC_MU, MU_SHIFT_1), FIELD(CFG_EC_MU, MU_SHIFT_2),

@@ -34,6 +34,11 @@ Bits pack(const Package& package, const Cfg& cfg) {
   field("agc.interval", cfg.agc.interval);
   field("agc.norm_target", cfg.agc.norm_target);
   field("agc.index_hysteresis", cfg.agc.index_hysteresis);
+  field("agc.level_enable", cfg.agc.level_enable);
+  field("agc.level_shift", cfg.agc.level_shift);
+  field("agc.level_window", cfg.agc.level_window);
+  field("agc.level_coarse", cfg.agc.level_coarse);
+  field("agc.level_settle", cfg.agc.level_settle);
 
   // ECHO CANCELLER
   for (int gear = 0; gear < 4; ++gear)
@@ -171,6 +176,11 @@ Cfg unpack_cfg(const Package& package, const Bits& bits) {
   cfg.agc.interval = get("agc.interval");
   cfg.agc.norm_target = get("agc.norm_target");
   cfg.agc.index_hysteresis = get("agc.index_hysteresis");
+  cfg.agc.level_enable = get("agc.level_enable");
+  cfg.agc.level_shift = get("agc.level_shift");
+  cfg.agc.level_window = get("agc.level_window");
+  cfg.agc.level_coarse = get("agc.level_coarse");
+  cfg.agc.level_settle = get("agc.level_settle");
   // ECHO CANCELLER
   for (int gear = 0; gear < 4; ++gear)
     cfg.ec.mu_shift[gear] = get("ec.mu_shift_" + std::to_string(gear));

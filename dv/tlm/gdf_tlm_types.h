@@ -64,6 +64,7 @@ struct CfgRxfe {
 };
 struct CfgAgc {
   int power_target = 0, hysteresis = 0, interval = 0, norm_target = 0, index_hysteresis = 0;
+  int level_enable = 0, level_shift = 0, level_window = 0, level_coarse = 0, level_settle = 0;
 };
 struct CfgEc {
   std::array<int, 4> mu_shift{};

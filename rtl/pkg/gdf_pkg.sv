@@ -286,6 +286,11 @@ package gdf_pkg;
     logic [7:0]  interval;          // symbols between code moves
     logic [15:0] norm_target;       // target far-end mean square at the equalizer input, upper bits
     logic [3:0]  index_hysteresis;  // attenuation estimate hysteresis, quarter index steps
+    logic        level_enable;      // steer g from the far-end level in phase 4
+    logic [3:0]  level_shift;       // fine level average time constant, 2^s symbols
+    logic [5:0]  level_window;      // fine steering window, 1/64 octave
+    logic [5:0]  level_coarse;      // coarse steering window, 1/64 octave
+    logic [5:0]  level_settle;      // phase 4 symbols before the reference, units of 1024
   } cfg_agc_t;
 
   typedef struct packed {

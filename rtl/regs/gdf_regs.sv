@@ -398,6 +398,11 @@ module gdf_regs
     o_cfg.agc.interval = cfg_word_r[CFG_AGC0_WORD][CFG_AGC0_INTERVAL_LSB+:CFG_AGC0_INTERVAL_W];
     o_cfg.agc.norm_target          = cfg_word_r[CFG_AGC1_WORD][CFG_AGC1_NORM_TARGET_LSB+:CFG_AGC1_NORM_TARGET_W];
     o_cfg.agc.index_hysteresis     = cfg_word_r[CFG_AGC1_WORD][CFG_AGC1_INDEX_HYSTERESIS_LSB+:CFG_AGC1_INDEX_HYSTERESIS_W];
+    o_cfg.agc.level_enable         = cfg_word_r[CFG_AGC2_WORD][CFG_AGC2_LEVEL_ENABLE_LSB+:CFG_AGC2_LEVEL_ENABLE_W];
+    o_cfg.agc.level_shift          = cfg_word_r[CFG_AGC2_WORD][CFG_AGC2_LEVEL_SHIFT_LSB+:CFG_AGC2_LEVEL_SHIFT_W];
+    o_cfg.agc.level_window         = cfg_word_r[CFG_AGC2_WORD][CFG_AGC2_LEVEL_WINDOW_LSB+:CFG_AGC2_LEVEL_WINDOW_W];
+    o_cfg.agc.level_coarse         = cfg_word_r[CFG_AGC2_WORD][CFG_AGC2_LEVEL_COARSE_LSB+:CFG_AGC2_LEVEL_COARSE_W];
+    o_cfg.agc.level_settle         = cfg_word_r[CFG_AGC2_WORD][CFG_AGC2_LEVEL_SETTLE_LSB+:CFG_AGC2_LEVEL_SETTLE_W];
 
     o_cfg.ec.mu_shift_0            = cfg_word_r[CFG_EC_MU_WORD][CFG_EC_MU_MU_SHIFT_0_LSB+:CFG_EC_MU_MU_SHIFT_0_W];
     o_cfg.ec.mu_shift_1            = cfg_word_r[CFG_EC_MU_WORD][CFG_EC_MU_MU_SHIFT_1_LSB+:CFG_EC_MU_MU_SHIFT_1_W];

@@ -245,6 +245,25 @@ package gdf_regs_map_pkg;
   localparam int CFG_AGC1_INDEX_HYSTERESIS_W = 4;
   localparam int CFG_AGC1_INDEX_HYSTERESIS_RESET = 'h2;
 
+  // CFG_AGC2
+  localparam int CFG_AGC2_ADDR = 'h1B0;
+  localparam int CFG_AGC2_WORD = 44;
+  localparam int CFG_AGC2_LEVEL_ENABLE_LSB = 0;
+  localparam int CFG_AGC2_LEVEL_ENABLE_W = 1;
+  localparam int CFG_AGC2_LEVEL_ENABLE_RESET = 'h1;
+  localparam int CFG_AGC2_LEVEL_SHIFT_LSB = 4;
+  localparam int CFG_AGC2_LEVEL_SHIFT_W = 4;
+  localparam int CFG_AGC2_LEVEL_SHIFT_RESET = 'hB;
+  localparam int CFG_AGC2_LEVEL_WINDOW_LSB = 12;
+  localparam int CFG_AGC2_LEVEL_WINDOW_W = 6;
+  localparam int CFG_AGC2_LEVEL_WINDOW_RESET = 'h10;
+  localparam int CFG_AGC2_LEVEL_COARSE_LSB = 20;
+  localparam int CFG_AGC2_LEVEL_COARSE_W = 6;
+  localparam int CFG_AGC2_LEVEL_COARSE_RESET = 'h20;
+  localparam int CFG_AGC2_LEVEL_SETTLE_LSB = 26;
+  localparam int CFG_AGC2_LEVEL_SETTLE_W = 6;
+  localparam int CFG_AGC2_LEVEL_SETTLE_RESET = 'h8;
+
   // CFG_EC_MU
   localparam int CFG_EC_MU_ADDR = 'h114;
   localparam int CFG_EC_MU_WORD = 5;
@@ -678,7 +697,7 @@ package gdf_regs_map_pkg;
       32'h00000000,
       32'h00000000,
       32'h00000000,
-      32'h00000000,
+      32'hFFF3F0F1,
       32'h00000000,
       32'h00000000,
       32'h00000000,
@@ -809,7 +828,7 @@ package gdf_regs_map_pkg;
       32'h00000000,
       32'h00000000,
       32'h00000000,
-      32'h00000000,
+      32'h220100B1,
       32'h00000000,
       32'h00000000,
       32'h00000000,
