@@ -234,18 +234,18 @@ The change that moved the handover into receive-alone acquisition and added the 
    * - R36
      - A 3 dB drop of the far-end level in PAM-4 still retrains: the released gain moves too slowly and in the wrong direction once most decisions are wrong while the FBF cancels at the old scale.
      - high
-     - A released g moves by 2^-9 of itself per decision, so its speed no longer depends on the direction or on g, and a 3 dB rise is followed. The drop still retrains, and a decision-free gain estimate is not built.
-     - ``dfe_gain_release``, ``link_agc_step_master`` and ``link_agc_step_slave`` (failing on the drop, known issues)
+     - In phase 4 the AGC steers g from the far-end level alone: g^2 times a mean square of the residual is held at a reference taken after the entry to data mode, through a coarse and a fine average, and the equalizer moves g by 2^-9 of itself a decision in the direction asked, whatever the decisions.
+     - ``tlm_agc`` (3 dB and small steps against the expected g), ``dfe_random`` (steered updates against the model), model link, ``link_agc_step_master`` and ``link_agc_step_slave`` (known issues)
    * - R37
      - In PAM-8 to PAM-32 a 3 dB level step makes most decisions wrong at the old gain, and a decision-directed release locks g at a wrong value.
      - medium
-     - The release acts only up to PAM-4. Past PAM-4 a level step retrains at the burst limit as before.
-     - ``tlm_mon`` (release against the model for random constellations), open for a link case (known issues)
+     - The release acts only up to PAM-4. The gain steering of R36 does not look at decisions and acts in every constellation.
+     - ``tlm_mon`` (release against the model for random constellations), open for a link case past PAM-4 (known issues)
    * - R38
      - Level steps of about 0.4 to 1.5 dB raise no burst, so no release, while the margin flag is low for tens of thousands of symbols.
      - medium
-     - Not built.
-     - open (known issues)
+     - The fine watch of the gain steering takes steps from 0.75 dB up. Smaller steps stay with the sign-error update of g.
+     - ``tlm_agc`` (1.2 and 0.9 dB steps), open below 0.75 dB and for a link case (known issues)
    * - R39
      - An impulse that lasts past the release point drives a released g to a false equilibrium, so a burst that would have recovered now retrains.
      - medium
@@ -254,8 +254,8 @@ The change that moved the handover into receive-alone acquisition and added the 
    * - R40
      - A pure level step moves the attenuation estimate from log2 g past the index hysteresis, so beta is re-indexed although the optimal phase is unchanged.
      - low
-     - Not built.
-     - open (known issues)
+     - The estimate and the index hold in phase 4 while the gain steering is enabled. A real change of the loss in data mode is then not re-indexed before the next retrain.
+     - ``tlm_agc`` (estimate against the model with the hold)
    * - R41
      - The release could move g where the mode vector holds the equalizer frozen, such as the master's phase 3A.
      - low

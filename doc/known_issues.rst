@@ -64,7 +64,7 @@ Design weaknesses
 * The slave's flywheel in phase 2 runs on the frequency estimate held at the handover. The handover waits for the estimate to hold within 4 ppm over 2,048 symbols, which stops only an unfinished pull-in, and at gear 2 the M&M integrator wanders by about +-1.5 ppm, so the flywheel can drift up to 8 steps over a 41,000-symbol phase 2 (R23, R32). A lower-noise estimate is not built.
 * The master's loop is proportional only, so the slave's flywheel error leaves it offset by that error over its gain, 2 steps at 1.5 ppm against a dead band of 1.5 steps (R24). The slave's integrator runs again at gear 3 from 3A and takes about 50,000 symbols to settle, which moves both received phases by about one step early in data mode.
 * The master's equalizer and loop stay frozen through 3A while the slave pulls back its flywheel drift (R55), and a burst in a learning window of the dither stage passes clipped errors into the step taps (R56).
-* The gain release is decision-directed. A level drop that leaves most decisions wrong (3 dB in PAM-4 on loop 1) is not followed, a step of 0.4 to 1.5 dB raises no burst and so no release while the margin can stay low, and past PAM-4 the release is off, so a level step there retrains at the burst limit (R36 to R38). A decision-free estimate of the gain error is not built. A pure level step also moves the attenuation estimate with g, so the beta index can move although the optimal phase did not change (R40). The burst limit is now 4,000 decisions, so a real burst that does not end retrains later than before.
+* The gain steering in data mode (gain control specification, gain steering) follows a level step from the residual power alone, but its estimate is noisy on loop 1, where the residual is strongly correlated from symbol to symbol (about 5 units, 0.25 dB, RMS on the coarse average), and g off by 0.1 dB already costs about 1 dB of slicer SNR. A trigger on that noise leaves g a few tenths of a dB off until the sign-error update of g returns it, which takes tens of thousands of symbols (model link: the master at 27 to 28 dB for three blocks after a trigger with no step). Steps below 0.75 dB are not steered. An impulse enters both averages and can start a steer, residual echo after an uncompensated master step raises the residual power like a level rise, the FFE and FBF keep adapting while g is steered, and the attenuation estimate and the beta index hold through phase 4, so a real change of the loss in data mode is not re-indexed before a retrain (R36 to R38, R40).
 * An AGC index move in tracking ramps beta with the slave's integrator running, which overshoots by about a quarter step (R27). A decision-error burst during a beta ramp lets the proportional path move the phase without feedback (R29).
 * The idle AGC's overload descent waits four tracking intervals, which can still race the loss-of-signal clear at some codes and rates (R49).
 * The master's loop waits for gear 2 in its receive-alone stage. On loop2 at 2 MBd the master starts where the unequalized eye is closed, its equalizer does not open it in gears 0 and 1, M&M then locks one UI over on wrong decisions, and the travel runs on an equalizer at about 11 dB, so phase 2 ends at 19.75 dB, below the margin, and times out. On loop3 at 1 MBd the slave's M&M acquisition in phase 1 does not open the eye and its phase runs away.

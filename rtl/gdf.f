@@ -8,6 +8,7 @@ rtl/rxfe/gdf_rxfe_mf.sv
 rtl/rxfe/gdf_rxfe.sv
 rtl/agc/gdf_agc_log2.sv
 rtl/agc/gdf_agc_norm.sv
+rtl/agc/gdf_agc_level.sv
 rtl/agc/gdf_agc.sv
 rtl/dfe/gdf_dfe_mult.sv
 rtl/dfe/gdf_dfe_lms.sv

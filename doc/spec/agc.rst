@@ -10,6 +10,7 @@ Everything it computes is in the logarithmic domain, from a leading-one position
         '--------> attenuation (receive alone, before atten_from_g)
    i_g, o_norm_shift --> log2 --> attenuation (atten_from_g) --> o_atten --> o_beta_index
    i_residual --> square --> average RP --> log2 --> (at norm_latch) --> o_norm_shift
+                     '--> averages AC, AF --> log2 --(with i_g)--> watch --> o_g_steer, o_g_steer_up
 
 Ports
 -----
@@ -61,6 +62,10 @@ Ports
      - out
      - 4
      - beta table index
+   * - o_g_steer, o_g_steer_up
+     - out
+     - 1, 1
+     - request to move g in data mode, and its direction (up when high)
 
 Logarithm
 ---------
@@ -80,7 +85,7 @@ The conversions below use 4 units for one PGA code (0.75 dB of power, exact with
 Symbol tick
 -----------
 
-At every ``i_rx_valid`` the unit samples ``i_adc_power``, ``i_g``, the mode fields, ``o_pga_code``, ``o_norm_shift`` and every ``cfg.agc`` field except ``norm_target`` as they stand in that cycle.
+At every ``i_rx_valid`` the unit samples ``i_adc_power``, ``i_g``, the mode fields, ``o_pga_code``, ``o_norm_shift`` and every ``cfg.agc`` field except ``norm_target`` and the ``level_*`` fields as they stand in that cycle.
 The PGA decision, the attenuation and the beta index of that symbol come from those samples only, so a setting written in any other cycle takes effect from the next tick.
 ``cfg.agc.norm_target`` is sampled with the residual that latches the shift (see below).
 
@@ -190,11 +195,11 @@ Level step in tracking
 
 A step of the far-end level in data mode reaches this unit twice.
 The ADC power moves, so tracking moves the PGA code one code at a time, and gdf_rxfe undoes each move at the sample where it takes effect, so the residual does not see the PGA.
-The residual does carry the step itself, and the equalizer follows it with g alone, which the monitor releases from the burst freeze once the burst outlasts an impulse (monitor specification, gain release).
-A_g follows g, so the estimate moves by the size of the step within a few thousand symbols.
-The index then moves only if the estimate leaves its bin by more than the hysteresis, and a move ramps beta to the new entry as at the handover.
-In data mode the slave's loop integrator runs during that ramp and takes part of it as a frequency, so the phase overshoots the new tracking point and then decays.
-Holding the integrator while beta ramps in tracking would remove the overshoot, and that belongs to the timing loop, not to this unit.
+The residual does carry the step itself, and only g has to follow it, because the FFE is normalized to its cursor and the FBF works on decisions at the slicer's scale.
+This unit steers g to the new level without looking at a decision (see gain steering below).
+While the steering may act (``cfg.agc.level_enable`` set and ``mode.phase`` = ``PHASE_4`` at the tick), no estimate is made, so ``o_atten`` and ``o_beta_index`` hold through phase 4.
+A pure level step therefore never moves beta.
+The estimate cannot tell a level step from a flat change of the loss, so a real change of the cable in data mode is not re-indexed before the next retrain.
 
 Equalizer input normalization
 -----------------------------
@@ -237,6 +242,56 @@ which is the s that brings log2(RP 4^s) nearest to log2(norm_target 2^14), ties 
   A retrain always goes through the quiet state.
 * Otherwise it holds.
 
+Gain steering
+-------------
+
+In data mode we steer g from the far-end level alone.
+The residual carries the far-end signal referred to the line, well above the residual echo and the noise, so its mean square follows the far-end level and ignores the PGA.
+A matched g scales the far-end cursor to one level at the slicer, so g^2 times that mean square stays constant while g is right, whatever the decisions are.
+After a level step the product moves, and g is pushed back until it returns to its reference.
+
+Two averages of the residual's square serve as level estimates.
+Both take the same q as RP, and with F the fine shift ``cfg.agc.level_shift`` and C = max(F - 1, 0):
+
+.. code-block:: text
+
+   A[k+1] = A[k] + floor((q^2 - A[k] + h) / 2^S)      h = 2^(S - 1), or 0 for S = 0
+
+with S = C for the coarse average AC and S = F for the fine average AF.
+At a residual where the watch is off (``cfg.agc.level_enable`` clear or ``mode.phase`` other than ``PHASE_4``), AC takes the new RP instead, so both averages start from RP at the entry to phase 4.
+At a residual where the watch is off or the coarse timer is not zero, AF takes the new AC.
+Both are 32 bits and, like RP, stay between 0 and 2^30.
+
+The logarithms here use a finer table, in 1/64 octave (0.047 dB of power):
+
+.. code-block:: text
+
+   L64(v) = 64 e + T64[m]      m = the six bits below the leading one (zero-filled when e < 6)
+   L64(0) = 0
+   T64[m] = round(64 log2(1 + m/64))
+
+With Lg = 2 L64(``i_g``), the two errors are EC = Lg + L64(AC) - R and EF = Lg + L64(AF) - R, where R is the reference.
+Each residual is handled as follows, in this order, with the mode and settings sampled with it.
+
+* Watch off: the settle count, the armed flag and both timers go to 0.
+* Watch on, not armed: the settle count counts residuals.
+  At the residual where it would reach 1024 ``cfg.agc.level_settle``, R takes Lg + L64(AF), the watch is armed and the count returns to 0.
+* Armed: a coarse trigger is abs(EC) > Wc (``cfg.agc.level_coarse``), a fine trigger is abs(EF) > Wf (``cfg.agc.level_window``) while both timers are 0.
+  A trigger sets the coarse timer to 4 2^C and clears the fine timer.
+  Otherwise a coarse timer above 0 counts down, and when it reaches 0 the fine timer is set to 4 2^F.
+  Otherwise a fine timer above 0 counts down.
+
+The request ``o_g_steer`` then follows from the new state.
+With the coarse timer above 0 it is abs(EC) > Wc >> 4, with the fine timer above 0 it is abs(EF) > Wf >> 4, and otherwise it is low.
+It is also low while abs(EC) > 4 Wc, because a level that has fallen that far has gone rather than stepped, and loss of signal or the margin will retrain.
+``o_g_steer_up`` is high when a request is made and the error it was made on is negative.
+Both change nine clocks after ``i_res_valid`` and hold until the next residual, so the equalizer's pass of residual k + 1 uses the request from residual k.
+The equalizer specification gives what a steered g does.
+
+The coarse average takes a large step within a few of its time constants, and the fine one, loaded from it while it steers, then removes the noise that the coarse average leaves in g.
+A small step that stays inside the coarse window is caught by the fine trigger.
+Its window is what limits the smallest step that is followed: at the reset values a step of 0.75 dB or more.
+
 Timing
 ------
 
@@ -257,12 +312,18 @@ Settings
   The shift rounds the RMS to within 3 dB of that, so with the cursor shares of the reference loops (0.38 to 0.77) the equalizer gain g settles between about 1.3 and 5.3, and ``cfg.dfe.g_init`` = 2.0 starts near the short loops' values.
   A smaller input puts g far above its start, and the decision-directed start then stalls, because the sign-error update of g is weak while the eye is closed.
 * ``index_hysteresis`` = 2 (2 dB) keeps the beta index from toggling on the estimate's noise.
+* ``level_shift`` = 11 gives the fine average 2,048 symbols and the coarse one 1,024.
+  On reference loop 1 the residual is strongly correlated from symbol to symbol, and the coarse error then wanders by about 5 units (0.25 dB) RMS with a settled g.
+* ``level_coarse`` = 32 (1.5 dB) and ``level_window`` = 16 (0.75 dB) keep both triggers several times that wander away, because a g off by 0.1 dB already costs about 1 dB of slicer SNR at 33 dB.
+* ``level_settle`` = 8 arms the watch 8,192 residuals into phase 4, four fine time constants after both averages started from RP.
+* ``level_enable`` = 0 restores the unit without steering, with the attenuation estimate running in phase 4.
 
 Reset
 -----
 
 The unit has one reset, ``i_rst_n`` (the datapath reset, hard or soft).
 After it ``o_pga_code`` is 0, ``o_norm_shift`` 4, ``o_atten`` 0, ``o_beta_index`` 0, the counter, RP and the pending code are clear, and the previous formula is A_alone.
+The level averages, R, the settle count, the timers and the steering request are 0, and the watch is not armed.
 Inputs are ignored during reset, and a tick or residual in the first cycle after it is taken as usual.
 A decision still in the pipeline when the reset comes is dropped.
 
@@ -274,3 +335,4 @@ Assertions
 * ``i_sym_strobe`` never meets a decision still in the pipeline, and no decision overwrites a pending code that was not loaded.
 * ``o_norm_shift`` changes only at a latch or in the quiet state.
 * ``o_pga_code`` changes only in the cycle after ``i_sym_strobe``.
+* ``o_g_steer`` is high only while the watch is armed, ``o_g_steer_up`` only with it, and both change only at the steering update of a residual.

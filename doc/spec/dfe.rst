@@ -44,6 +44,10 @@ Ports
      - in
      - 1, 1, 1
      - burst freeze, gain release and snapshot hold
+   * - i_g_steer, i_g_steer_up
+     - in
+     - 1, 1
+     - gain steering request from the AGC and its direction
    * - i_slice_switch, i_slice_switch_idx
      - in
      - 1, idx_t
@@ -217,7 +221,7 @@ The update of pass n uses:
 - e = e[n-1] and its large-error flag, both from the previous pass,
 - x[n-1+i] for c[-i], u[n-1] for g, and a[n-1-j] for b[j].
 
-All conditions below are sampled in the i_res_valid cycle that starts pass n (mode, i_freeze, i_g_release, i_snap_hold, the shift fields and the leak fields of i_cfg).
+All conditions below are sampled in the i_res_valid cycle that starts pass n (mode, i_freeze, i_g_release, i_g_steer, i_g_steer_up, i_snap_hold, the shift fields and the leak fields of i_cfg).
 
 The update of a filter is enabled when all of these hold:
 
@@ -238,6 +242,11 @@ So g alone follows the step, and the burst freeze keeps every other coefficient 
 A step proportional to g takes the same number of decisions for a rise and a drop of the level and on every loop, about 180 for 3 dB when every decision agrees.
 The sign-error step u >> mu of the gears was tried first: at gear 0, and at twice that step, the master on reference loop 1 followed a 3 dB rise but not a 3 dB drop, which halves u, before the sequencer's ``margin_time``.
 Decisions beyond the grid are skipped, because the slicer error of a clipped impulse sample there drives g down at every decision.
+
+The update of g is also enabled while i_g_steer is high, when the previous pass made a decision, mode.phase is not PHASE_QUIET, i_snap_hold is low and mode.g_adapt is set.
+A steered update ignores the error, the decision, i_freeze, the large-error flag and the outer boundary: its step is d = g >> 9 in stored LSB with the sign given by i_g_steer_up (+ when high), so g moves by 2^-9 of itself a decision in the direction that the AGC asks for.
+It takes precedence over the release and the sign-error update of g, and leakage applies as to any other update of g.
+The AGC raises the request in data mode from the far-end level alone (AGC specification, gain steering), so a level step is followed whatever the decisions are.
 
 sign(e) is +1 for e > 0, -1 for e < 0 and 0 for e = 0.
 mu is the filter's shift for the gear in mode.dfe_gear (for example cfg.dfe.ffe_mu_shift_2 at gear 2).

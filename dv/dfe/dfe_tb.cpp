@@ -83,6 +83,7 @@ class DfeBench {
   Mode mode;
   bool freeze = false;
   bool g_release = false;
+  int g_steer = 0;  // +1 up, -1 down
   bool snap_hold = false;
   int norm_shift = 4;
   Channel channel;
@@ -162,7 +163,7 @@ class DfeBench {
       if (in.slice_switch) model_.slice_switch(cycle_, in.switch_idx, applied_.common.data_const);
       if (in.res) {
         DfeModel::Start start = model_.residual(cycle_, in.residual, residuals_ & 0xff, norm_shift,
-                                                mode, applied_, freeze, snap_hold, g_release);
+                                                mode, applied_, freeze, snap_hold, g_release, g_steer);
         satx_queue_.push_back({cycle_ + 1, start.sat_x});
         if (start.decides) decision_queue_.push_back(cycle_ + kDfeDecLatency);
         last_res_ = cycle_;
@@ -180,6 +181,8 @@ class DfeBench {
     dut_->i_norm_shift = norm_shift;
     dut_->i_freeze = freeze;
     dut_->i_g_release = g_release;
+    dut_->i_g_steer = g_steer != 0;
+    dut_->i_g_steer_up = g_steer > 0;
     dut_->i_snap_hold = snap_hold;
     dut_->i_slice_switch = in.slice_switch;
     dut_->i_slice_switch_idx = in.switch_idx & 0xff;
@@ -703,6 +706,7 @@ void dfe_random(DfeBench& bench) {
     for (int i = 0; i < 100; ++i) {
       bench.freeze = pick(rng) < 5;
       bench.g_release = pick(rng) < 5;
+      bench.g_steer = pick(rng) < 5 ? (pick(rng) < 50 ? 1 : -1) : 0;
       bench.snap_hold = pick(rng) < 5;
       if (pick(rng) < 3) {
         bench.impulse = std::uniform_int_distribution<int>(-60000, 60000)(rng);
@@ -719,6 +723,7 @@ void dfe_random(DfeBench& bench) {
   }
   bench.freeze = false;
   bench.g_release = false;
+  bench.g_steer = 0;
   bench.snap_hold = false;
 }
 

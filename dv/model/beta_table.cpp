@@ -188,7 +188,7 @@ Result run_cable(const Cable& cable, const std::string& dir, int rate, uint64_t 
 
     agc.sym_strobe();
     AgcTick tick = agc.tick(mode, cfg, out.adc_power, static_cast<int>(dfe.g_visible()));
-    agc.residual(out.sample, mode, cfg);
+    agc.residual(out.sample, mode, cfg, static_cast<int>(dfe.g_visible()));
     agc.land_shift();
     dfe.residual(symbols, out.sample, out.idx, agc.norm_shift(), mode, cfg, false, false);
     DfeDecision decision = dfe.take();

@@ -52,7 +52,7 @@ DfeDecision DfeModel::take() {
 
 DfeModel::Start DfeModel::residual(int64_t cycle, int64_t r, int idx, int norm_shift,
                                    const Mode& mode, const Cfg& cfg, bool freeze, bool snap_hold,
-                                   bool g_release) {
+                                   bool g_release, int g_steer) {
   if (pending_) slice();
   DfeDecision out;
   Start start;
@@ -89,7 +89,8 @@ DfeModel::Start DfeModel::residual(int64_t cycle, int64_t r, int idx, int norm_s
     out.ffe_update = allowed && mode.ffe_adapt;
     out.fbf_update = allowed && mode.fbf_adapt;
     const bool released = prev_decided_ && !snap_hold && g_release && !prev_outside_;
-    out.g_update = (allowed || released) && mode.g_adapt;
+    const bool steered = prev_decided_ && !snap_hold && g_steer != 0;
+    out.g_update = (allowed || released || steered) && mode.g_adapt;
     const int s = sign(prev_err_);
     const int gear = mode.dfe_gear;
     const int leak_shift = cfg.dfe.leak_shift;
@@ -106,9 +107,15 @@ DfeModel::Start DfeModel::residual(int64_t cycle, int64_t r, int idx, int norm_s
     }
     if (out.g_update) {
       int64_t step = asr(prev_u_, cfg.dfe.g_mu_shift[gear]);
-      if (g_release) step = prev_u_ < 0 ? -(g_ >> kGainRelativeShift) : g_ >> kGainRelativeShift;
+      int direction = s;
+      if (g_steer != 0) {
+        step = g_ >> kGainRelativeShift;
+        direction = g_steer;
+      } else if (g_release) {
+        step = prev_u_ < 0 ? -(g_ >> kGainRelativeShift) : g_ >> kGainRelativeShift;
+      }
       int64_t leak = out.leak ? asr(g_, leak_shift) : 0;
-      g_ = clamp(g_ + s * step - leak, 0, kGainHigh, out.sat_g);
+      g_ = clamp(g_ + direction * step - leak, 0, kGainHigh, out.sat_g);
     }
     if (out.fbf_update) {
       int mu = cfg.dfe.fbf_mu_shift[gear];

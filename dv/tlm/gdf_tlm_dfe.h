@@ -47,7 +47,7 @@ class DfeModel {
     bool decides = false;
   };
   Start residual(int64_t cycle, int64_t r, int idx, int norm_shift, const Mode& mode, const Cfg& cfg,
-                 bool freeze, bool snap_hold, bool g_release = false);
+                 bool freeze, bool snap_hold, bool g_release = false, int g_steer = 0);
   // The decision of the last pass that made one, sliced with every pulse up
   // to two cycles before its o_dec_valid.
   DfeDecision take();

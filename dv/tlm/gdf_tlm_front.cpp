@@ -246,6 +246,25 @@ int AgcModel::log2_16(uint64_t v) {
   return 16 * e + table[m];
 }
 
+// One step of a level average with time constant 2^shift, or a load of another average.
+uint64_t AgcModel::average(uint64_t value, int64_t q, int shift, bool load, uint64_t other) {
+  if (load) return other;
+  const int64_t v = static_cast<int64_t>(value);
+  const int64_t half = shift > 0 ? int64_t{1} << (shift - 1) : 0;
+  return static_cast<uint64_t>(v + asr(q * q - v + half, shift));
+}
+
+int AgcModel::log2_64(uint64_t v) {
+  static const int table[64] = {0,  1,  3,  4,  6,  7,  8, 10, 11, 12, 13, 15, 16, 17, 18, 19,
+                                21, 22, 23, 24, 25, 26, 27, 28, 29, 30, 31, 32, 34, 35, 35, 36,
+                                37, 38, 39, 40, 41, 42, 43, 44, 45, 46, 47, 47, 48, 49, 50, 51,
+                                52, 52, 53, 54, 55, 56, 56, 57, 58, 59, 60, 60, 61, 62, 63, 63};
+  if (v == 0) return 0;
+  int e = 63 - __builtin_clzll(v);
+  int m = e >= 6 ? static_cast<int>((v >> (e - 6)) & 63) : static_cast<int>((v << (6 - e)) & 63);
+  return 64 * e + table[m];
+}
+
 void AgcModel::reset() {
   code_ = 0;
   pending_ = false;
@@ -258,6 +277,14 @@ void AgcModel::reset() {
   rp_ = 0;
   shift_ = 4;
   next_shift_ = 4;
+  coarse_ = 0;
+  level_ = 0;
+  settle_count_ = 0;
+  armed_ = false;
+  level_ref_ = 0;
+  coarse_timer_ = 0;
+  fine_timer_ = 0;
+  steer_ = GainSteer();
 }
 
 AgcTick AgcModel::tick(const Mode& mode, const Cfg& cfg, int adc_power, int g) {
@@ -303,7 +330,9 @@ AgcTick AgcModel::tick(const Mode& mode, const Cfg& cfg, int adc_power, int g) {
   // ATTENUATION
   const bool from_g = mode.atten_from_g != 0;
   const bool alone = !from_g && mode.tx_src == kTxSilent;
-  if (from_g || alone) {
+  // Steering moves g on purpose, so the estimate holds while it may act.
+  const bool steering = cfg.agc.level_enable != 0 && mode.phase == kPhase4;
+  if ((from_g || alone) && !steering) {
     int64_t estimate;
     if (from_g) {
       estimate = 6 * (int64_t{log2_16(static_cast<uint64_t>(g))} + 16 * int64_t{shift_}) - kAttenGOffset;
@@ -333,10 +362,62 @@ bool AgcModel::sym_strobe() {
   return changed;
 }
 
-bool AgcModel::residual(int64_t r, const Mode& mode, const Cfg& cfg) {
+bool AgcModel::residual(int64_t r, const Mode& mode, const Cfg& cfg, int g) {
   int64_t q = asr(r, 4);
   int64_t rp = static_cast<int64_t>(rp_);
   rp_ = static_cast<uint64_t>(rp + asr(q * q - rp + 128, 8));
+
+  // LEVEL AVERAGES
+  // Both start from RP at the entry to phase 4. The fine one follows the coarse one while
+  // the coarse watch is active, so it does not lag a step that the coarse watch has taken.
+  const bool watching = cfg.agc.level_enable != 0 && mode.phase == kPhase4;
+  const int fine_shift = cfg.agc.level_shift;
+  const int coarse_shift = std::max(fine_shift - 1, 0);
+  const bool follow = !watching || coarse_timer_ != 0;
+  coarse_ = average(coarse_, q, coarse_shift, !watching, rp_);
+  level_ = average(level_, q, fine_shift, follow, coarse_);
+
+  // GAIN STEERING
+  const int lg = 2 * log2_64(static_cast<uint64_t>(g));
+  const int coarse_error = lg + log2_64(coarse_) - level_ref_;
+  const int fine_error = lg + log2_64(level_) - level_ref_;
+  if (!watching) {
+    settle_count_ = 0;
+    armed_ = false;
+    coarse_timer_ = 0;
+    fine_timer_ = 0;
+  } else if (!armed_) {
+    if (settle_count_ + 1 >= cfg.agc.level_settle * 1024) {
+      armed_ = true;
+      level_ref_ = lg + log2_64(level_);
+      settle_count_ = 0;
+    } else {
+      ++settle_count_;
+    }
+  } else {
+    // Either watch starts a coarse period, which hands over to a fine one at its end.
+    const bool coarse_trigger = std::abs(coarse_error) > cfg.agc.level_coarse;
+    const bool fine_trigger = coarse_timer_ == 0 && fine_timer_ == 0 && std::abs(fine_error) > cfg.agc.level_window;
+    if (coarse_trigger || fine_trigger) {
+      coarse_timer_ = 4 << coarse_shift;
+      fine_timer_ = 0;
+    } else if (coarse_timer_ != 0) {
+      --coarse_timer_;
+      if (coarse_timer_ == 0) fine_timer_ = 4 << fine_shift;
+    } else if (fine_timer_ != 0) {
+      --fine_timer_;
+    }
+  }
+  steer_ = GainSteer();
+  const bool in_range = std::abs(coarse_error) <= 4 * cfg.agc.level_coarse;
+  if (armed_ && coarse_timer_ != 0) {
+    steer_.active = in_range && std::abs(coarse_error) > cfg.agc.level_coarse >> 4;
+    steer_.up = steer_.active && coarse_error < 0;
+  } else if (armed_ && fine_timer_ != 0) {
+    steer_.active = in_range && std::abs(fine_error) > cfg.agc.level_window >> 4;
+    steer_.up = steer_.active && fine_error < 0;
+  }
+
   if (!mode.norm_latch) return false;
   int lr = log2_16(rp_);
   int ln = log2_16(static_cast<uint64_t>(cfg.agc.norm_target));

@@ -127,6 +127,12 @@ class RxfeModel {
 // AGC
 constexpr int kAttenGOffset = 1082;  // 1/16 dB, lossless connection at unity transmit gain
 
+// Request to the equalizer to move g by 2^-9 of itself each decision
+struct GainSteer {
+  bool active = false;
+  bool up = false;
+};
+
 struct AgcTick {
   bool decision = false;  // a new code waits for the next symbol strobe
   int pending_code = 0;
@@ -139,13 +145,16 @@ class AgcModel {
   AgcModel() { reset(); }
   void reset();
   static int log2_16(uint64_t v);
+  static int log2_64(uint64_t v);
+  static uint64_t average(uint64_t value, int64_t q, int shift, bool load, uint64_t other);
 
   // i_rx_valid, with the inputs and outputs as they stand in its cycle
   AgcTick tick(const Mode& mode, const Cfg& cfg, int adc_power, int g);
   // i_sym_strobe: returns true when o_pga_code changes at the end of the cycle
   bool sym_strobe();
-  // i_res_valid; returns true when o_norm_shift takes a new value seven clocks later
-  bool residual(int64_t r, const Mode& mode, const Cfg& cfg);
+  // i_res_valid, with g as it stands in its cycle; returns true when o_norm_shift takes a new
+  // value seven clocks later. The gain steering of this residual reaches the next one.
+  bool residual(int64_t r, const Mode& mode, const Cfg& cfg, int g);
 
   int pga_code() const { return code_; }
   int norm_shift() const { return shift_; }
@@ -153,6 +162,10 @@ class AgcModel {
   int atten() const { return atten_; }
   int beta_index() const { return index_; }
   uint64_t residual_power() const { return rp_; }
+  uint64_t level_power() const { return level_; }
+  GainSteer steer() const { return steer_; }
+  bool level_armed() const { return armed_; }
+  int level_reference() const { return level_ref_; }
   // The shift as it stands once any latch in flight has landed.
   void land_shift() { shift_ = next_shift_; }
 
@@ -168,6 +181,16 @@ class AgcModel {
   uint64_t rp_ = 0;
   int shift_ = 4;
   int next_shift_ = 4;
+
+  // gain steering
+  uint64_t coarse_ = 0;  // residual power averages for the coarse and fine watch
+  uint64_t level_ = 0;
+  int settle_count_ = 0;
+  bool armed_ = false;
+  int level_ref_ = 0;
+  int coarse_timer_ = 0;  // residuals left in which a watch may steer
+  int fine_timer_ = 0;
+  GainSteer steer_;
 };
 
 }  // namespace gdf_tlm

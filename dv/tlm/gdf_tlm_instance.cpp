@@ -194,8 +194,9 @@ InstanceOut InstanceModel::clock(const InstanceIn& in) {
   if (res_now) {
     int idx = static_cast<int>(residual_passes_.front() & 0xff);
     const int64_t residual = equalizer_input ? equalizer_input(residuals_.front().value) : residuals_.front().value;
+    const GainSteer steer = agc_.steer();
     DfeModel::Start start = dfe_.residual(static_cast<int64_t>(c), residual, idx, norm_shift_, mode, cfg, freeze,
-                                          snap_hold, g_release);
+                                          snap_hold, g_release, steer.active ? (steer.up ? 1 : -1) : 0);
     if (start.decides) decisions_.push_back(c + kDfeDecLatency);
     residuals_.pop_front();
     residual_passes_.pop_front();
@@ -230,7 +231,7 @@ InstanceOut InstanceModel::clock(const InstanceIn& in) {
     sym_strobes_.pop_front();
     agc_.sym_strobe();
   }
-  if (res_now && agc_.residual(out.residual, mode, cfg)) {
+  if (res_now && agc_.residual(out.residual, mode, cfg, static_cast<int>(g_now_))) {
     shifts_.push_back({c + kAgcShiftLatency, agc_.pending_shift()});
     agc_.land_shift();
   }

@@ -15,7 +15,9 @@ module gdf_agc
     output logic  [       PGA_W-1:0] o_pga_code,
     output logic  [NORM_SHIFT_W-1:0] o_norm_shift,
     output logic  [  BETA_IDX_W-1:0] o_beta_index,
-    output logic  [             7:0] o_atten
+    output logic  [             7:0] o_atten,
+    output logic                     o_g_steer,
+    output logic                     o_g_steer_up
 );
 
   // WIDTHS AND CONSTANTS
@@ -38,6 +40,7 @@ module gdf_agc
   logic                     tick_alone_r;
   logic                     tick_quiet_r;
   logic                     tick_idle_r;
+  logic                     tick_steering_r;  // g may be steered, so the estimate holds
   logic  [       LOG_W-1:0] tick_power_log_r;
   logic  [       LOG_W-1:0] tick_target_log_r;
   logic  [             3:0] tick_hysteresis_r;
@@ -96,6 +99,7 @@ module gdf_agc
       tick_alone_r            <= 1'b0;
       tick_quiet_r            <= 1'b0;
       tick_idle_r             <= 1'b0;
+      tick_steering_r         <= 1'b0;
       tick_power_log_r        <= '0;
       tick_target_log_r       <= '0;
       tick_hysteresis_r       <= '0;
@@ -120,6 +124,7 @@ module gdf_agc
         end
         tick_acquire_r          <= i_mode.agc_acquire || !agc_active;
         tick_idle_r             <= !agc_active;
+        tick_steering_r         <= i_cfg.agc.level_enable && i_mode.phase == PHASE_4;
         tick_from_g_r           <= i_mode.atten_from_g;
         tick_alone_r            <= !i_mode.atten_from_g && i_mode.tx_src == TXSRC_SILENT;
         tick_power_log_r        <= tick_power_log;
@@ -247,13 +252,17 @@ module gdf_agc
 
   // ATTENUATION
   // A tick in which this end transmits without atten_from_g gives no estimate, since
-  // its ADC power holds echo. o_atten and o_beta_index then hold.
+  // its ADC power holds echo. A tick in which g may be steered gives none either, because a
+  // level step moves g without moving the best phase. o_atten and o_beta_index then hold.
   logic                      atten_fine_valid_r;
   logic signed [ATTEN_W-1:0] atten_fine_r;
   logic                      atten_source_r;  // the last estimate came from g
   logic                      atten_reload_r;  // load the index without hysteresis
   logic signed [ATTEN_W-1:0] atten_sum;
   logic signed [ATTEN_W-4:0] atten_rounded;
+  logic                      estimate;
+
+  assign estimate = (tick_from_g_r || tick_alone_r) && !tick_steering_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -262,8 +271,8 @@ module gdf_agc
       atten_source_r     <= 1'b0;
       atten_reload_r     <= 1'b0;
     end else begin
-      atten_fine_valid_r <= est_valid_r && (tick_from_g_r || tick_alone_r);
-      if (est_valid_r && (tick_from_g_r || tick_alone_r)) begin
+      atten_fine_valid_r <= est_valid_r && estimate;
+      if (est_valid_r && estimate) begin
         atten_source_r <= tick_from_g_r;
         atten_reload_r <= tick_from_g_r != atten_source_r;
         atten_fine_r   <= tick_from_g_r ? atten_g_r : atten_alone_r;
@@ -320,15 +329,40 @@ module gdf_agc
   end
 
   // NORMALIZATION
+  logic        square_valid;
+  logic [31:0] square;
+  logic        power_valid;
+  logic [31:0] power;
+
   gdf_agc_norm u_norm (
-      .i_clk        (i_clk),
-      .i_rst_n      (i_rst_n),
-      .i_res_valid  (i_res_valid),
-      .i_residual   (i_residual),
-      .i_latch      (i_mode.norm_latch),
-      .i_quiet      (tick_quiet_r),
-      .i_norm_target(i_cfg.agc.norm_target),
-      .o_norm_shift (o_norm_shift)
+      .i_clk         (i_clk),
+      .i_rst_n       (i_rst_n),
+      .i_res_valid   (i_res_valid),
+      .i_residual    (i_residual),
+      .i_latch       (i_mode.norm_latch),
+      .i_quiet       (tick_quiet_r),
+      .i_norm_target (i_cfg.agc.norm_target),
+      .o_norm_shift  (o_norm_shift),
+      .o_square_valid(square_valid),
+      .o_square      (square),
+      .o_power_valid (power_valid),
+      .o_power       (power)
+  );
+
+  // GAIN STEERING
+  gdf_agc_level u_level (
+      .i_clk         (i_clk),
+      .i_rst_n       (i_rst_n),
+      .i_cfg         (i_cfg.agc),
+      .i_phase       (i_mode.phase),
+      .i_res_valid   (i_res_valid),
+      .i_g           (i_g),
+      .i_square_valid(square_valid),
+      .i_square      (square),
+      .i_power_valid (power_valid),
+      .i_power       (power),
+      .o_steer       (o_g_steer),
+      .o_steer_up    (o_g_steer_up)
   );
 
   // ASSERTIONS

@@ -9,7 +9,11 @@ module gdf_agc_norm
     input  logic                     i_latch,
     input  logic                     i_quiet,
     input  logic  [            15:0] i_norm_target,
-    output logic  [NORM_SHIFT_W-1:0] o_norm_shift
+    output logic  [NORM_SHIFT_W-1:0] o_norm_shift,
+    output logic                     o_square_valid,
+    output logic  [            31:0] o_square,
+    output logic                     o_power_valid,   // o_power shows the new average
+    output logic  [            31:0] o_power
 );
 
   // WIDTHS
@@ -116,6 +120,7 @@ module gdf_agc_norm
   logic                      diff_valid_r;
   logic                      diff_latch_r;
   logic                      s4_latch_r;
+  logic                      power_valid_r;
 
   assign power_diff = $signed(
       {1'b0, POWER_W'(s3_square_r)}
@@ -125,15 +130,17 @@ module gdf_agc_norm
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      power_r      <= '0;
-      power_diff_r <= '0;
-      diff_valid_r <= 1'b0;
-      diff_latch_r <= 1'b0;
-      s4_latch_r   <= 1'b0;
+      power_r       <= '0;
+      power_diff_r  <= '0;
+      diff_valid_r  <= 1'b0;
+      diff_latch_r  <= 1'b0;
+      s4_latch_r    <= 1'b0;
+      power_valid_r <= 1'b0;
     end else begin
       diff_valid_r <= s3_valid_r;
+      power_valid_r <= diff_valid_r;
       diff_latch_r <= s3_latch_r;
-      s4_latch_r   <= diff_latch_r;
+      s4_latch_r <= diff_latch_r;
       if (s3_valid_r) begin
         power_diff_r <= power_diff >>> POWER_SHIFT;
       end
@@ -142,6 +149,11 @@ module gdf_agc_norm
       end
     end
   end
+
+  assign o_square_valid = s3_valid_r;
+  assign o_square       = POWER_W'(s3_square_r);
+  assign o_power_valid  = power_valid_r;
+  assign o_power        = power_r;
 
   // STAGE 5: LOGARITHM
   logic [RP_LOG_W-1:0] power_log;

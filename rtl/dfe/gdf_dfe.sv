@@ -16,6 +16,8 @@ module gdf_dfe
     // Update holds and slicer switch
     input logic i_freeze,
     input logic i_g_release,
+    input logic i_g_steer,     // move g by 2^-9 of itself a decision, whatever the decision
+    input logic i_g_steer_up,
     input logic i_snap_hold,
     input logic i_slice_switch,
     input idx_t i_slice_switch_idx,
@@ -195,8 +197,11 @@ module gdf_dfe
   logic               pass_data_ok_r;
   idx_t               pass_regr_idx_r;
   logic               pass_g_relative_r;
+  logic               pass_g_steer_r;
+  logic               pass_g_steer_up_r;
   logic               upd_base;
   logic               upd_release;
+  logic               upd_steer;
   logic               err_outside_r;  // z of the last decision beyond the outer decision boundary
 
   // A released g adapts through the burst on large errors as well. It skips a decision beyond the
@@ -204,6 +209,7 @@ module gdf_dfe
   always_comb begin
     upd_base    = err_valid_r && !quiet && !i_freeze && !i_snap_hold && !(i_mode.burst_arm && o_err_large);
     upd_release = err_valid_r && !quiet && !i_snap_hold && i_g_release && !err_outside_r;
+    upd_steer = err_valid_r && !quiet && !i_snap_hold && i_g_steer;
   end
 
   always_ff @(posedge i_clk) begin
@@ -214,6 +220,8 @@ module gdf_dfe
       pass_upd_fbf_r    <= 1'b0;
       pass_upd_g_r      <= 1'b0;
       pass_g_relative_r <= 1'b0;
+      pass_g_steer_r    <= 1'b0;
+      pass_g_steer_up_r <= 1'b0;
       pass_err_neg_r    <= 1'b0;
       pass_err_zero_r   <= 1'b0;
       pass_leak_r       <= 1'b0;
@@ -228,8 +236,10 @@ module gdf_dfe
       pass_clear_r      <= quiet;
       pass_upd_ffe_r    <= upd_base && i_mode.ffe_adapt;
       pass_upd_fbf_r    <= upd_base && i_mode.fbf_adapt;
-      pass_upd_g_r      <= (upd_base || upd_release) && i_mode.g_adapt;
-      pass_g_relative_r <= i_g_release;
+      pass_upd_g_r      <= (upd_base || upd_release || upd_steer) && i_mode.g_adapt;
+      pass_g_relative_r <= i_g_release || i_g_steer;
+      pass_g_steer_r    <= i_g_steer;
+      pass_g_steer_up_r <= i_g_steer_up;
       pass_err_neg_r    <= o_err < 0;
       pass_err_zero_r   <= o_err == '0;
       pass_leak_r       <= leak_nxt;
@@ -252,7 +262,7 @@ module gdf_dfe
           pass_mu_fbf_r <= i_cfg.dfe.fbf_mu_shift_3;
         end
       endcase
-      if (i_g_release) begin
+      if (i_g_release || i_g_steer) begin
         pass_mu_g_r <= '0;
       end else begin
         case (i_mode.dfe_gear)
@@ -284,6 +294,8 @@ module gdf_dfe
       .i_upd_ffe     (pass_upd_ffe_r),
       .i_upd_g       (pass_upd_g_r),
       .i_g_relative  (pass_g_relative_r),
+      .i_g_steer     (pass_g_steer_r),
+      .i_g_steer_up  (pass_g_steer_up_r),
       .i_step_neg    (pass_err_neg_r),
       .i_step_zero   (pass_err_zero_r),
       .i_mu_ffe      (pass_mu_ffe_r),

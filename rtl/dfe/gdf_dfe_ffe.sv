@@ -14,6 +14,8 @@ module gdf_dfe_ffe
     input logic               i_upd_ffe,
     input logic               i_upd_g,
     input logic               i_g_relative,
+    input logic               i_g_steer,
+    input logic               i_g_steer_up,
     input logic               i_step_neg,
     input logic               i_step_zero,
     input logic [SHIFT_W-1:0] i_mu_ffe,
@@ -144,15 +146,24 @@ module gdf_dfe_ffe
   // A released g steps by 2^-G_RELATIVE_SHIFT of itself, in the direction of sign(u), so that it
   // follows a level step at the same rate in both directions and on every loop.
   localparam int G_RELATIVE_SHIFT = 9;
-  x_t g_regressor;
+  // A steered g takes its direction from the AGC instead of the error.
+  x_t   g_regressor;
+  logic g_step_neg;
+  logic g_step_zero;
 
   always_comb begin
     g_regressor = u_r;
+    g_step_neg  = i_step_neg;
+    g_step_zero = i_step_zero;
     if (i_g_relative) begin
       g_regressor = X_W'(g_r[DFE_COEF_ACC_W-1:G_RELATIVE_SHIFT]);
-      if (u_r[X_W-1]) begin
+      if (u_r[X_W-1] && !i_g_steer) begin
         g_regressor = -g_regressor;
       end
+    end
+    if (i_g_steer) begin
+      g_step_neg  = !i_g_steer_up;
+      g_step_zero = 1'b0;
     end
   end
 
@@ -165,8 +176,8 @@ module gdf_dfe_ffe
       .i_coef      (g_r),
       .i_regressor (g_regressor),
       .i_enable    (i_upd_g),
-      .i_step_neg  (i_step_neg),
-      .i_step_zero (i_step_zero),
+      .i_step_neg  (g_step_neg),
+      .i_step_zero (g_step_zero),
       .i_mu_shift  (i_mu_g),
       .i_leak      (i_leak),
       .i_leak_shift(i_leak_shift),

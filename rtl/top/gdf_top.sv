@@ -135,6 +135,8 @@ module gdf_top
   logic                           burst_active;
   logic                           burst_limit;
   logic                           g_release;
+  logic                           g_steer;
+  logic                           g_steer_up;
   logic                           suspect;
   logic                           snap_hold;
   logic                           snap_rd;
@@ -287,7 +289,9 @@ module gdf_top
       .o_pga_code  (o_pga_code),
       .o_norm_shift(norm_shift),
       .o_beta_index(beta_index),
-      .o_atten     (atten)
+      .o_atten     (atten),
+      .o_g_steer   (g_steer),
+      .o_g_steer_up(g_steer_up)
   );
 
   gdf_ec u_ec (
@@ -338,6 +342,8 @@ module gdf_top
       .i_norm_shift      (norm_shift),
       .i_freeze          (burst_active),
       .i_g_release       (g_release),
+      .i_g_steer         (g_steer),
+      .i_g_steer_up      (g_steer_up),
       .i_snap_hold       (snap_hold),
       .i_slice_switch    (slice_switch),
       .i_slice_switch_idx(slice_switch_idx),

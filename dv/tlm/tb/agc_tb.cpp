@@ -147,6 +147,114 @@ int run_far_end_case(Vgdf_agc& dut, VerilatedContext& context, const Package& pa
   return 0;
 }
 
+// LEVEL STEP IN DATA MODE
+// A far end whose level steps by step_db while the end is in phase 4. The testbench plays the
+// equalizer's part of the steering: while o_g_steer is high at a residual, g moves by 2^-9 of
+// itself in the requested direction. The far-end cursor at the slicer is g times the level, so
+// g must end step_db below where it started, whatever the unit's estimate says.
+struct LevelCase {
+  double step_db;
+  int shift;
+};
+
+int run_level_case(Vgdf_agc& dut, VerilatedContext& context, const Package& package, const LevelCase& test,
+                   std::mt19937_64& rng, Checks& checks) {
+  const uint64_t kDataMode = 2048, kSettleResiduals = 4u << test.shift;
+  const uint64_t kStepAt = kDataMode + kSettleResiduals + (2u << test.shift), kEnd = kStepAt + (24u << test.shift);
+  const int spacing = 24;
+  char label[64];
+  std::snprintf(label, sizeof(label), "level step of %+.1f dB", test.step_db);
+  const std::string name = label;
+  std::normal_distribution<double> normal(0.0, 1.0);
+  AgcModel model;
+  Cfg cfg;
+  Mode mode;
+  cfg.agc.power_target = 1024;
+  cfg.agc.hysteresis = 2;
+  cfg.agc.interval = 64;
+  cfg.agc.norm_target = 2048;
+  cfg.agc.index_hysteresis = 2;
+  cfg.agc.level_enable = 1;
+  cfg.agc.level_shift = test.shift;
+  cfg.agc.level_window = 16;
+  cfg.agc.level_coarse = 32;
+  cfg.agc.level_settle = kSettleResiduals / 1024;
+  const Bits cfg_bits = pack(package, cfg);
+  mode.phase = kPhase3b;
+  const Bits early_bits = pack(package, mode);
+  mode.phase = kPhase4;
+  const Bits mode_bits = pack(package, mode);
+
+  int64_t g_stored = int64_t{9000} << 8;  // the equalizer's 24-bit g
+  double g_before = 0.0;
+  bool started = false, steered_before = false;
+  uint64_t residuals = 0, steered = 0;
+  int slot = 1;
+  GainSteer steer_next;
+  uint64_t steer_at = 0;
+  bool steer = false, steer_up = false;
+  for (uint64_t cycle = 0; residuals < kEnd; ++cycle) {
+    if (steer_at == cycle) {
+      steer = steer_next.active;
+      steer_up = steer_next.up;
+    }
+    if (started) {
+      checks.equal(dut.o_g_steer, steer, name + ", steering request, cycle " + std::to_string(cycle));
+      checks.equal(dut.o_g_steer_up, steer_up, name + ", steering direction, cycle " + std::to_string(cycle));
+    }
+
+    const bool reset = cycle < 3;
+    const bool res_valid = !reset && slot == 17;
+    slot = (slot + 1) % spacing;
+    const double level = residuals >= kStepAt ? std::pow(10.0, test.step_db / 20.0) : 1.0;
+    int64_t residual = std::llround(3000.0 * level * normal(rng));
+    residual = std::max<int64_t>(-(1 << 19), std::min<int64_t>((1 << 19) - 1, residual));
+    const int g = static_cast<int>(g_stored >> 8);
+    const bool data_mode = residuals >= kDataMode;
+
+    if (reset) {
+      model.reset();
+      slot = 1;
+    } else if (res_valid) {
+      // the equalizer samples the request with the residual
+      if (dut.o_g_steer) {
+        g_stored += dut.o_g_steer_up ? g_stored >> 9 : -(g_stored >> 9);
+        ++steered;
+        if (residuals < kStepAt) steered_before = true;
+      }
+      mode.phase = data_mode ? kPhase4 : kPhase3b;
+      model.residual(residual, mode, cfg, g);
+      steer_next = model.steer();
+      steer_at = cycle + 9;
+      ++residuals;
+      if (residuals == kStepAt) g_before = g;
+    }
+
+    drive(dut.i_cfg, cfg_bits);
+    drive(dut.i_mode, data_mode ? mode_bits : early_bits);
+    dut.i_rst_n = !reset;
+    dut.i_rx_valid = 0;
+    dut.i_sym_strobe = 0;
+    dut.i_adc_power = 1024;
+    dut.i_res_valid = res_valid;
+    dut.i_residual = static_cast<uint32_t>(residual) & 0xfffff;
+    dut.i_g = g;
+    dut.i_clk = 0;
+    dut.eval();
+    dut.i_clk = 1;
+    dut.eval();
+    context.timeInc(1);
+    started = started || reset;
+  }
+
+  const double moved_db = 20.0 * std::log10(static_cast<double>(g_stored >> 8) / g_before);
+  std::printf("%s, fine average 2^%d residuals: g moved %+.2f dB in %llu steered residuals\n", name.c_str(),
+              test.shift, moved_db, static_cast<unsigned long long>(steered));
+  checks.expect(!steered_before, name + ": no steering before the step");
+  checks.expect(std::fabs(moved_db + test.step_db) <= 0.35, name + ": g follows the step within 0.35 dB");
+  return 0;
+}
+
 }  // namespace
 
 int main(int argc, char** argv) {
@@ -177,9 +285,10 @@ int main(int argc, char** argv) {
     int adc_power = 1000, g = 4096;
     double residual_scale = 2000.0;
     int code = 0, atten = 0, index = 0, shift = 4;
-    uint64_t atten_at = 0, index_at = 0, shift_at = 0, quiet_until = 0;
+    uint64_t atten_at = 0, index_at = 0, shift_at = 0, quiet_until = 0, steer_at = 0;
     int atten_next = 0, index_next = 0, shift_next = 4;
-    uint64_t ticks = 0, code_moves = 0, latches = 0;
+    GainSteer steer, steer_next;
+    uint64_t ticks = 0, code_moves = 0, latches = 0, steered = 0;
 
     // ENTRY TO FULL DUPLEX
     // Receive alone, latch, the estimate from g, then this end starts to send and
@@ -198,6 +307,7 @@ int main(int argc, char** argv) {
       if (atten_at == cycle) atten = atten_next;
       if (index_at == cycle) index = index_next;
       if (shift_at == cycle) shift = shift_next;
+      if (steer_at == cycle) steer = steer_next;
 
       // OBSERVE
       if (started) {
@@ -205,6 +315,8 @@ int main(int argc, char** argv) {
         checks.equal(dut->o_atten, atten, "attenuation, " + at);
         checks.equal(dut->o_beta_index, index, "beta index, " + at);
         if (cycle >= quiet_until) checks.equal(dut->o_norm_shift, shift, "normalization shift, " + at);
+        checks.equal(dut->o_g_steer, steer.active, "steering request, " + at);
+        checks.equal(dut->o_g_steer_up, steer.up, "steering direction, " + at);
       }
 
       // The values that stand once kSettled's tick has landed are held to the end of
@@ -250,6 +362,11 @@ int main(int argc, char** argv) {
         cfg.agc.interval = pick(0, 40);
         cfg.agc.norm_target = pick(0, 3) == 0 ? pick(0, 65535) : 256;
         cfg.agc.index_hysteresis = pick(0, 15);
+        cfg.agc.level_enable = pick(0, 3) != 0;
+        cfg.agc.level_shift = pick(0, 6);
+        cfg.agc.level_window = pick(0, 63);
+        cfg.agc.level_coarse = pick(0, 63);
+        cfg.agc.level_settle = pick(0, 1);
         next_spacing = pick(32, 64);
       }
       if (!directed && pick(0, 2000) == 0) {
@@ -276,7 +393,8 @@ int main(int argc, char** argv) {
         model.reset();
         code = atten = index = 0;
         shift = shift_next = 4;
-        atten_at = index_at = shift_at = 0;
+        atten_at = index_at = shift_at = steer_at = 0;
+        steer = steer_next = GainSteer();
         slot = 1;
       } else {
         if (sym_strobe && model.sym_strobe()) ++code_moves;
@@ -294,11 +412,16 @@ int main(int argc, char** argv) {
             quiet_until = cycle + 10;
           }
         }
-        if (res_valid && model.residual(residual, mode, cfg)) {
+        if (res_valid && model.residual(residual, mode, cfg, g)) {
           shift_next = model.pending_shift();
           shift_at = cycle + 7;
           ++latches;
           model.land_shift();
+        }
+        if (res_valid) {
+          steer_next = model.steer();
+          steer_at = cycle + 9;
+          if (steer_next.active) ++steered;
         }
       }
 
@@ -325,15 +448,21 @@ int main(int argc, char** argv) {
       run_far_end_case(*dut, context, package, test, checks);
     }
 
+    // Level steps in both directions, large and small
+    for (const LevelCase& test : {LevelCase{-3.0, 11}, LevelCase{3.0, 11}, LevelCase{-1.2, 11}, LevelCase{0.9, 11}})
+      run_level_case(*dut, context, package, test, rng, checks);
+
     dut->final();
 #if VM_COVERAGE
     context.coveragep()->write();
 #endif
-    std::printf("result: %llu ticks, %llu code moves, %llu latches\n", (unsigned long long)ticks,
-                (unsigned long long)code_moves, (unsigned long long)latches);
+    std::printf("result: %llu ticks, %llu code moves, %llu latches, %llu steered residuals\n",
+                (unsigned long long)ticks, (unsigned long long)code_moves, (unsigned long long)latches,
+                (unsigned long long)steered);
     std::printf("entry to full duplex: attenuation %d (0.5 dB), beta index %d, %d checks in full duplex\n",
                 settled_atten, settled_index, duplex_checks);
     checks.expect(duplex_checks > 0, "the directed case reached full duplex");
+    checks.expect(steered > 0, "the random case steered g");
   } catch (const std::exception& error) {
     std::printf("FAIL: %s\n", error.what());
     return 1;
