@@ -255,9 +255,11 @@ Both take the same q as RP, and with F the fine shift ``cfg.agc.level_shift`` an
 
 .. code-block:: text
 
-   A[k+1] = A[k] + floor((q^2 - A[k] + h) / 2^S)      h = 2^(S - 1), or 0 for S = 0
+   p      = min(q^2, 4 AC[k])
+   A[k+1] = A[k] + floor((p - A[k] + h) / 2^S)      h = 2^(S - 1), or 0 for S = 0
 
 with S = C for the coarse average AC and S = F for the fine average AF.
+The limit p keeps an impulse from moving the averages by its energy: a 100-symbol impulse far above the far end then adds at most about 300 symbols' worth of power to AC, about 1 dB at C = 10.
 At a residual where the watch is off (``cfg.agc.level_enable`` clear or ``mode.phase`` other than ``PHASE_4``), AC takes the new RP instead, so both averages start from RP at the entry to phase 4.
 At a residual where the watch is off or the coarse timer is not zero, AF takes the new AC.
 Both are 32 bits and, like RP, stay between 0 and 2^30.

@@ -229,7 +229,8 @@ The update of a filter is enabled when all of these hold:
 - mode.phase is not PHASE_QUIET,
 - i_freeze and i_snap_hold are low,
 - mode.burst_arm is low or the large-error flag of e[n-1] is low,
-- the filter's own adapt bit is set (mode.ffe_adapt, mode.fbf_adapt, mode.g_adapt).
+- the filter's own adapt bit is set (mode.ffe_adapt, mode.fbf_adapt, mode.g_adapt),
+- for the FFE and the FBF, i_g_steer is low, so that they do not follow decisions taken at a wrong gain while the AGC steers g.
 
 The update of g is also enabled while i_g_release is high, when the previous pass made a decision, mode.phase is not PHASE_QUIET, i_snap_hold is low, mode.g_adapt is set and z[n-1] lay inside the outer decision boundaries (the slicer's clamp of q did not act).
 i_freeze and the large-error flag do not stop it then.

@@ -86,8 +86,9 @@ DfeModel::Start DfeModel::residual(int64_t cycle, int64_t r, int idx, int norm_s
   } else {
     const bool allowed =
         prev_decided_ && !freeze && !snap_hold && !(mode.burst_arm && prev_large_);
-    out.ffe_update = allowed && mode.ffe_adapt;
-    out.fbf_update = allowed && mode.fbf_adapt;
+    // The FFE and FBF hold while g is steered, so they do not follow decisions taken at a wrong gain.
+    out.ffe_update = allowed && g_steer == 0 && mode.ffe_adapt;
+    out.fbf_update = allowed && g_steer == 0 && mode.fbf_adapt;
     const bool released = prev_decided_ && !snap_hold && g_release && !prev_outside_;
     const bool steered = prev_decided_ && !snap_hold && g_steer != 0;
     out.g_update = (allowed || released || steered) && mode.g_adapt;

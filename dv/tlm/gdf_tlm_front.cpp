@@ -247,11 +247,11 @@ int AgcModel::log2_16(uint64_t v) {
 }
 
 // One step of a level average with time constant 2^shift, or a load of another average.
-uint64_t AgcModel::average(uint64_t value, int64_t q, int shift, bool load, uint64_t other) {
+uint64_t AgcModel::average(uint64_t value, int64_t square, int shift, bool load, uint64_t other) {
   if (load) return other;
   const int64_t v = static_cast<int64_t>(value);
   const int64_t half = shift > 0 ? int64_t{1} << (shift - 1) : 0;
-  return static_cast<uint64_t>(v + asr(q * q - v + half, shift));
+  return static_cast<uint64_t>(v + asr(square - v + half, shift));
 }
 
 int AgcModel::log2_64(uint64_t v) {
@@ -374,8 +374,12 @@ bool AgcModel::residual(int64_t r, const Mode& mode, const Cfg& cfg, int g) {
   const int fine_shift = cfg.agc.level_shift;
   const int coarse_shift = std::max(fine_shift - 1, 0);
   const bool follow = !watching || coarse_timer_ != 0;
-  coarse_ = average(coarse_, q, coarse_shift, !watching, rp_);
-  level_ = average(level_, q, fine_shift, follow, coarse_);
+  // A square above four times the coarse average is taken as that, so an impulse moves
+  // the averages far less than its energy would.
+  const uint64_t limit = coarse_ << 2;
+  const int64_t square = static_cast<int64_t>(std::min(static_cast<uint64_t>(q * q), limit));
+  coarse_ = average(coarse_, square, coarse_shift, !watching, rp_);
+  level_ = average(level_, square, fine_shift, follow, coarse_);
 
   // GAIN STEERING
   const int lg = 2 * log2_64(static_cast<uint64_t>(g));

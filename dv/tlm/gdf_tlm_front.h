@@ -146,7 +146,7 @@ class AgcModel {
   void reset();
   static int log2_16(uint64_t v);
   static int log2_64(uint64_t v);
-  static uint64_t average(uint64_t value, int64_t q, int shift, bool load, uint64_t other);
+  static uint64_t average(uint64_t value, int64_t square, int shift, bool load, uint64_t other);
 
   // i_rx_valid, with the inputs and outputs as they stand in its cycle
   AgcTick tick(const Mode& mode, const Cfg& cfg, int adc_power, int g);

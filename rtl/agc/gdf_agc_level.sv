@@ -77,6 +77,20 @@ module gdf_agc_level
   logic signed [  POWER_W:0] fine_diff_r;
   logic                      level_valid_r;
 
+  // A square above four times the coarse average is taken as that, so an impulse moves the
+  // averages far less than its energy would.
+  logic        [POWER_W+1:0] square_limit;
+  logic        [POWER_W-1:0] square;
+
+  assign square_limit = {coarse_r, 2'b00};
+  assign square = ((POWER_W + 2)'(i_square) > square_limit) ? POWER_W'(square_limit) : i_square;
+
+  logic signed [POWER_W:0] coarse_step;
+  logic signed [POWER_W:0] fine_step;
+
+  assign coarse_step = $signed({1'b0, square}) - $signed({1'b0, coarse_r}) + coarse_half;
+  assign fine_step   = $signed({1'b0, square}) - $signed({1'b0, fine_r}) + fine_half;
+
   assign coarse_half = (coarse_shift_r == '0) ? '0 : (POWER_W + 1)'(1) <<< (coarse_shift_r - 1'b1);
   assign fine_half   = (fine_shift_r == '0) ? '0 : (POWER_W + 1)'(1) <<< (fine_shift_r - 1'b1);
   assign coarse_nxt  = watch_r ? POWER_W'($signed({1'b0, coarse_r}) + coarse_diff_r) : i_power;
@@ -91,16 +105,8 @@ module gdf_agc_level
     end else begin
       level_valid_r <= i_power_valid;
       if (i_square_valid) begin
-        coarse_diff_r <= ($signed(
-            {1'b0, i_square}
-        ) - $signed(
-            {1'b0, coarse_r}
-        ) + coarse_half) >>> coarse_shift_r;
-        fine_diff_r <= ($signed(
-            {1'b0, i_square}
-        ) - $signed(
-            {1'b0, fine_r}
-        ) + fine_half) >>> fine_shift_r;
+        coarse_diff_r <= coarse_step >>> coarse_shift_r;
+        fine_diff_r   <= fine_step >>> fine_shift_r;
       end
       if (i_power_valid) begin
         coarse_r <= coarse_nxt;

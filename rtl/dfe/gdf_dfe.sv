@@ -234,8 +234,8 @@ module gdf_dfe
     end else if (i_res_valid) begin
       pass_dec_r        <= fill_r == FILL_W'(FFE_TAPS - 1);
       pass_clear_r      <= quiet;
-      pass_upd_ffe_r    <= upd_base && i_mode.ffe_adapt;
-      pass_upd_fbf_r    <= upd_base && i_mode.fbf_adapt;
+      pass_upd_ffe_r    <= upd_base && !i_g_steer && i_mode.ffe_adapt;
+      pass_upd_fbf_r    <= upd_base && !i_g_steer && i_mode.fbf_adapt;
       pass_upd_g_r      <= (upd_base || upd_release || upd_steer) && i_mode.g_adapt;
       pass_g_relative_r <= i_g_release || i_g_steer;
       pass_g_steer_r    <= i_g_steer;
