@@ -13,8 +13,7 @@ Failing checks
 * ``test-link_cold_start`` fails on its targets alone. Both ends reach data mode at 144,041 (master) and 143,987 (slave) symbols and hold it for the whole window with no retrain, no wrong beat and no suspect beat (110,017 and 109,938 beats in order), but over 100,000 symbols the slicer SNR is 32.74 dB at the master and 33.07 dB at the slave against the model's 33.93 dB within 0.5 dB, and the echo return loss enhancement is 44.2 dB at the master and 49.7 dB at the slave against 50 dB.
 * ``test-link_ppm_plus`` fails on its targets alone. With the crystals at +50 and -50 ppm both ends reach data mode at about 144,100 symbols and hold it with no retrain and no suspect beat, at a slicer SNR of 32.74 and 33.08 dB and an echo return loss enhancement of 44.1 and 50.2 dB.
 * ``test-link_ppm_minus`` fails on its targets alone in the same way (data mode at about 144,250 symbols, 32.50 and 33.17 dB, 43.0 and 50.0 dB).
-* ``test-link_agc_step_master`` fails on the 3 dB drop of the far-end level. The monitor releases g from the burst freeze, and the master follows the 3 dB rise (PGA code 5 to 1, g 2.25 to 1.60 within about 1,500 symbols), but after the drop most PAM-4 decisions are wrong while the FBF still cancels the postcursors at the old scale, so the released g moves the wrong way and the master retrains with the burst cause (6) at about 179,000 symbols.
-* ``test-link_agc_step_slave`` fails in the same way at the slave.
+* ``test-link_agc_step_master`` and ``test-link_agc_step_slave`` were not run to their end on the RTL with the gain steering of this round. Before it both failed on the 3 dB drop of the far-end level (the master retrained with the burst cause at about 179,000 symbols). On the model link (``make model-link MODEL_LINK_ARGS="+level_step=master"``, and ``slave``) neither end retrains across the 3 dB rise and drop any more, where both ends retrained before. The stepped end is left with a lower SNR for tens of thousands of symbols (master 24.1 dB in the block of the rise and 20.3 dB in the block of the drop, 30.5 dB four blocks later, 28.56 dB over the window), because the steering leaves g a few tenths of a dB off and only the sign-error update of g removes the rest, so the tests may still fail on their SNR checks.
 * ``test-ec_data_mode`` fails on all seven of its windows after a master step. With settling on, the canceller reaches 50.8 dB on the DFE error of loop 1 at the reference noise, but every master step restarts the settling, and the 4,096 symbols after each step at gear 3 give 41.2 to 43.3 dB.
 * ``test-link_rate2_third_pam8`` (``make link-extended``, outside CI) fails. With seed 1 on loop1 at rate step 2, PAM-8 and every activation timer at a third of its reset value, both ends reach phase 3B (the slave by symbol 43,600 and the master by 49,600, its margin flag up), but the slave's echo-converged flag stays low, so it never sends its ready pattern, and its phase 3B times out (cause 3) at about 57,600 symbols, followed by the master on loss of signal (cause 4). The model link at the same timers reached data mode at 50,104 and 50,061 symbols. The two runs write the configuration at different symbols (the front end took rate step 2 at symbol 7 on the RTL and 1 in the model link), so they are not the same run, and the case was not replayed against the model. The CI runs use half of the timers.
 * ``coverage`` fails on the test plan's cover points alone. Every unit is at 93.8% or more of its lines and branches (99.4% and 99.1% in all over 57 passing tests), but 40 of 119 bins stayed unreached before the cover runs at rate steps 2 to 5 joined CI. Those runs pass on the RTL and enter data mode in PAM-8, PAM-16, PAM-4 and PAM-4 at rate steps 2 to 5, which leaves 30 bins unreached: 26 bins of constellation by rate (the 8 of PAM-32, which no run holds, the 6 of rate steps 6 and 7, which ``make link-extended`` reaches, and 12 more that need a cold start each), the rate bins 6 and 7, the PAM-32 bin and the realign bin ``down`` (``o_realign_dir`` low), which no passing test reaches. This count adds the bins that ``make coverage-report`` showed over the four cover runs alone to the 79 of the last CI run, and ``make ci`` was not run with them.
@@ -91,7 +90,7 @@ Design weaknesses
 * The slave's flywheel in phase 2 runs on the frequency estimate held at the handover. The handover waits for the estimate to hold within 4 ppm over 2,048 symbols, which stops only an unfinished pull-in, and at gear 2 the M&M integrator wanders by about +-1.5 ppm, so the flywheel can drift up to 8 steps over a 41,000-symbol phase 2 (R23, R32). A lower-noise estimate is not built.
 * The master's loop is proportional only, so the slave's flywheel error leaves it offset by that error over its gain, 2 steps at 1.5 ppm against a dead band of 1.5 steps (R24). The slave's integrator runs again at gear 3 from 3A and takes about 50,000 symbols to settle, which moves both received phases by about one step early in data mode.
 * The master's equalizer and loop stay frozen through 3A while the slave pulls back its flywheel drift (R55), and a burst in a learning window of the dither stage passes clipped errors into the step taps (R56).
-* The gain steering in data mode (gain control specification, gain steering) follows a level step from the residual power alone, but its estimate is noisy on loop 1, where the residual is strongly correlated from symbol to symbol (about 5 units, 0.25 dB, RMS on the coarse average), and g off by 0.1 dB already costs about 1 dB of slicer SNR. A trigger on that noise leaves g a few tenths of a dB off until the sign-error update of g returns it, which takes tens of thousands of symbols (model link: the master at 27 to 28 dB for three blocks after a trigger with no step). Steps below 0.75 dB are not steered. An impulse enters both averages and can start a steer, residual echo after an uncompensated master step raises the residual power like a level rise, the FFE and FBF keep adapting while g is steered, and the attenuation estimate and the beta index hold through phase 4, so a real change of the loss in data mode is not re-indexed before a retrain (R36 to R38, R40).
+* The gain steering in data mode (gain control specification, gain steering) follows a level step from the residual power alone, but its estimate is noisy on loop 1, where the residual is strongly correlated from symbol to symbol (about 5 units, 0.25 dB, RMS on the coarse average), and g off by 0.1 dB already costs about 1 dB of slicer SNR. A trigger on that noise leaves g a few tenths of a dB off until the sign-error update of g returns it, which takes tens of thousands of symbols (model link before the impulse limit: the master at 27 to 28 dB for two blocks after a trigger with no step). The same slow return follows every real step. Steps below 0.75 dB are not steered, and a 1 dB step is (model link, ``+far_gain_slave=1.122``: no retrain, where the same run without the steering retrains the slave on its margin). An impulse is limited to four times the coarse average in both averages but can still start a steer, residual echo after an uncompensated master step raises the residual power like a level rise, no run past PAM-4 or on the longer loops was made, and the attenuation estimate and the beta index hold through phase 4, so a real change of the loss in data mode is not re-indexed before a retrain (R36 to R38, R40).
 * An AGC index move in tracking ramps beta with the slave's integrator running, which overshoots by about a quarter step (R27). A decision-error burst during a beta ramp lets the proportional path move the phase without feedback (R29).
 * The idle AGC's overload descent waits four tracking intervals, which can still race the loss-of-signal clear at some codes and rates (R49).
 * The master's receive-alone loop starts at ``CFG_SEQ.MASTER_LOOP_GEAR``, which is 2 by reset and which software sets to 1 at 2 MBd and below. At 2 the master on loop2 starts where its equalizer does not open the 2-PAM eye in gears 0 and 1, M&M then pulls on wrong decisions, and phase 2 ends below the margin and times out (model link, seeds 1 to 3, every first activation). At 1 the first activation reached data mode at seeds 2 and 3 and timed out at seed 1, where M&M walked the phase 3.5 UI in gear 1 before the eye opened and phase 2 ended at 21.5 dB. The start phase of the master in phase 2 is set by the round trip, so these runs test one start phase of loop2, and no sweep of the start phase over a UI has been run. Nothing moves the master's start phase between attempts.

@@ -32,7 +32,7 @@ The specification is in `doc/spec/` (one section a unit, every word length, roun
 Both ends train from cold start to data mode over the loop model in about 144,000 symbols and hold it.
 In `make test-link_cold_start` the link stays in data mode for the whole 110,000-symbol window with no retrain, no wrong beat and no suspect beat at either port, and it holds data mode the same way with the crystals 100 ppm apart.
 Resets of either end, hard and soft, receive backpressure, an impulse burst, a margin retrain, a rate change, the crossed pair and PAM-4 traffic pass at the top level.
-The slicer SNR (about 0.9 dB short at both ends), the echo return loss enhancement at the master (44 dB against 50) and the phase target are still missed, a 3 dB drop of the far-end level retrains the link, reference loops 2 and 4 at their own rates reach data mode in most model link runs but miss their SNR targets, and loop 3 reaches no data mode.
+The slicer SNR (about 0.9 dB short at both ends), the echo return loss enhancement at the master (44 dB against 50) and the phase target are still missed, a 3 dB step of the far-end level no longer retrains the link on the model link but leaves the stepped end's SNR low for tens of thousands of symbols, reference loops 2 and 4 at their own rates reach data mode in most model link runs but miss their SNR targets, and loop 3 reaches no data mode.
 These failures and every missed target are listed in `doc/known_issues.rst`, and the run prints them as known.
 
 ## Measured results
