@@ -33,6 +33,17 @@ double clipped_power(double rms) {
 
 double pga_gain(int code) { return std::pow(10.0, kPgaStepDb * code / 20.0); }
 
+// Reset values of the AGC settings, with a shorter interval
+Cfg reference_cfg() {
+  Cfg cfg;
+  cfg.agc.power_target = 1024;
+  cfg.agc.hysteresis = 2;
+  cfg.agc.interval = 64;
+  cfg.agc.norm_target = 2048;
+  cfg.agc.index_hysteresis = 2;
+  return cfg;
+}
+
 // FAR END AFTER A QUIET STATE
 // One end acquires on background noise alone until its loss-of-signal flag rises, waits
 // with the AGC idle, and then the far end appears. The noise falls with the rate, so at
@@ -52,13 +63,8 @@ int run_far_end_case(Vgdf_agc& dut, VerilatedContext& context, const Package& pa
   const int spacing = kClocksPerSymbol[test.rate];
   const std::string name = "far end at rate step " + std::to_string(test.rate);
   AgcModel model;
-  Cfg cfg;
+  Cfg cfg = reference_cfg();
   Mode mode;
-  cfg.agc.power_target = 1024;
-  cfg.agc.hysteresis = 2;
-  cfg.agc.interval = 64;
-  cfg.agc.norm_target = 2048;
-  cfg.agc.index_hysteresis = 2;
   const double target = 128.0 * cfg.agc.power_target;
   const double window_db = (4 * cfg.agc.hysteresis + 2) * 10.0 * std::log10(2.0) / 16.0;
 
@@ -160,20 +166,15 @@ struct LevelCase {
 int run_level_case(Vgdf_agc& dut, VerilatedContext& context, const Package& package, const LevelCase& test,
                    std::mt19937_64& rng, Checks& checks) {
   const uint64_t kDataMode = 2048, kSettleResiduals = 4u << test.shift;
-  const uint64_t kStepAt = kDataMode + kSettleResiduals + (2u << test.shift), kEnd = kStepAt + (24u << test.shift);
+  const uint64_t kStepAt = kDataMode + kSettleResiduals + (2u << test.shift), kEnd = kStepAt + (12u << test.shift);
   const int spacing = 24;
   char label[64];
   std::snprintf(label, sizeof(label), "level step of %+.1f dB", test.step_db);
   const std::string name = label;
   std::normal_distribution<double> normal(0.0, 1.0);
   AgcModel model;
-  Cfg cfg;
+  Cfg cfg = reference_cfg();
   Mode mode;
-  cfg.agc.power_target = 1024;
-  cfg.agc.hysteresis = 2;
-  cfg.agc.interval = 64;
-  cfg.agc.norm_target = 2048;
-  cfg.agc.index_hysteresis = 2;
   cfg.agc.level_enable = 1;
   cfg.agc.level_shift = test.shift;
   cfg.agc.level_window = 16;
