@@ -291,7 +291,7 @@ package gdf_regs_map_pkg;
   localparam int CFG_EC_LEAK_LEAK_INTERVAL_RESET = 'hFF;
   localparam int CFG_EC_LEAK_BOOST_COUNT_LSB = 16;
   localparam int CFG_EC_LEAK_BOOST_COUNT_W = 8;
-  localparam int CFG_EC_LEAK_BOOST_COUNT_RESET = 'hFF;
+  localparam int CFG_EC_LEAK_BOOST_COUNT_RESET = 'h0;
   localparam int CFG_EC_LEAK_BOOST_GEAR_LSB = 24;
   localparam int CFG_EC_LEAK_BOOST_GEAR_W = 2;
   localparam int CFG_EC_LEAK_BOOST_GEAR_RESET = 'h1;
@@ -442,7 +442,7 @@ package gdf_regs_map_pkg;
   localparam int CFG_TLOOP_DEAD_BAND_RESET = 'h60;
   localparam int CFG_TLOOP_MIN_STEP_INTERVAL_LSB = 8;
   localparam int CFG_TLOOP_MIN_STEP_INTERVAL_W = 8;
-  localparam int CFG_TLOOP_MIN_STEP_INTERVAL_RESET = 'h20;
+  localparam int CFG_TLOOP_MIN_STEP_INTERVAL_RESET = 'h80;
   localparam int CFG_TLOOP_FREQ_LIMIT_LSB = 16;
   localparam int CFG_TLOOP_FREQ_LIMIT_W = 15;
   localparam int CFG_TLOOP_FREQ_LIMIT_RESET = 'hD1B;
@@ -596,20 +596,23 @@ package gdf_regs_map_pkg;
   localparam int CFG_EC_STEP_WORD = 35;
   localparam int CFG_EC_STEP_LEARN_SHIFT_LSB = 0;
   localparam int CFG_EC_STEP_LEARN_SHIFT_W = 5;
-  localparam int CFG_EC_STEP_LEARN_SHIFT_RESET = 'h2;
+  localparam int CFG_EC_STEP_LEARN_SHIFT_RESET = 'h0;
   localparam int CFG_EC_STEP_LEAK_SHIFT_LSB = 8;
   localparam int CFG_EC_STEP_LEAK_SHIFT_W = 5;
   localparam int CFG_EC_STEP_LEAK_SHIFT_RESET = 'h10;
   localparam int CFG_EC_STEP_LEAK_INTERVAL_LSB = 16;
   localparam int CFG_EC_STEP_LEAK_INTERVAL_W = 8;
   localparam int CFG_EC_STEP_LEAK_INTERVAL_RESET = 'h0;
+  localparam int CFG_EC_STEP_HOLD_LSB = 24;
+  localparam int CFG_EC_STEP_HOLD_W = 8;
+  localparam int CFG_EC_STEP_HOLD_RESET = 'h40;
 
   // CFG_EC_STEP_WINDOW
   localparam int CFG_EC_STEP_WINDOW_ADDR = 'h190;
   localparam int CFG_EC_STEP_WINDOW_WORD = 36;
   localparam int CFG_EC_STEP_WINDOW_VALUE_LSB = 0;
   localparam int CFG_EC_STEP_WINDOW_VALUE_W = 16;
-  localparam int CFG_EC_STEP_WINDOW_VALUE_RESET = 'h0;
+  localparam int CFG_EC_STEP_WINDOW_VALUE_RESET = 'h1000;
 
   // CFG_DITHER
   localparam int CFG_DITHER_ADDR = 'h194;
@@ -697,7 +700,7 @@ package gdf_regs_map_pkg;
       32'hFFFFFFFF,
       32'h000FFFFF,
       32'h00000007,
-      32'h00FF1F1F,
+      32'hFFFF1F1F,
       32'h0000FFFF,
       32'hFFFF00FF,
       32'h000FFFFF,
@@ -799,7 +802,7 @@ package gdf_regs_map_pkg;
       32'hFF020400,
       32'h00020800,
       32'h08080706,
-      32'h01FFFF12,
+      32'h0100FF12,
       32'h10048000,
       32'h06020101,
       32'h0A060504,
@@ -809,7 +812,7 @@ package gdf_regs_map_pkg;
       32'h00013051,
       32'h0906041F,
       32'h100A061F,
-      32'h0D1B2060,
+      32'h0D1B8060,
       32'h00001000,
       32'h0000EA60,
       32'h000186A0,
@@ -828,8 +831,8 @@ package gdf_regs_map_pkg;
       32'h03E80400,
       32'h00000FA0,
       32'h00000004,
-      32'h00001002,
-      32'h00000000,
+      32'h40001000,
+      32'h00001000,
       32'h10400004,
       32'h00002EE0,
       32'h00000000,
