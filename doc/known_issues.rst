@@ -13,7 +13,7 @@ Failing checks
 * ``test-link_cold_start`` fails on its targets alone. Both ends reach data mode at 143,950 (master) and 143,896 (slave) symbols and hold it for the whole window with no retrain, no wrong beat and no suspect beat (110,017 and 109,938 beats in order). Over 100,000 symbols the slicer SNR is 33.77 dB at the slave, within 0.5 dB of the model's 33.93 dB, but 32.89 dB at the master, and the echo return loss enhancement is 44.7 dB at the master and 49.8 dB at the slave against 50 dB (``make test-link_cold_start`` on the equalizer's rounded steps and FBF settling, not yet in ``.ci/run``).
 * ``test-link_ppm_plus`` fails on its targets alone. With the crystals at +50 and -50 ppm both ends reach data mode at about 144,100 symbols and hold it with no retrain and no suspect beat, at a slicer SNR of 32.74 and 33.08 dB and an echo return loss enhancement of 44.1 and 50.2 dB.
 * ``test-link_ppm_minus`` fails on its targets alone in the same way (data mode at about 144,250 symbols, 32.50 and 33.17 dB, 43.0 and 50.0 dB).
-* ``test-link_agc_step_master`` and ``test-link_agc_step_slave`` were not run to their end on the RTL of this merge. Before the gain steering both failed on the 3 dB drop of the far-end level (the master retrained with the burst cause at about 179,000 symbols). On the model link of this merge (``make model-link MODEL_LINK_ARGS="+level_step=master"``, and ``slave``) neither end retrains across the 3 dB rise and drop, where both ends retrained before. The stepped end loses SNR in the blocks of the steps (master 24.2 and 22.5 dB, slave 23.4 and 25.0 dB, in blocks of 10,000 symbols) and is back near 33 dB two to three blocks later, so over the window the stepped end reads 30.46 dB (master) and 32.11 dB (slave). In the slave case the master, whose level did not step, also fell to 25.0 dB for a block and read 30.70 dB over the window, which is either a trigger of its steering on the estimate's noise or a level change from its own residual echo.
+* ``test-link_agc_step_master`` and ``test-link_agc_step_slave`` fail on the beats of the stepped end alone. With the gain steering neither end retrains across the 3 dB rise and drop any more, and no beat arrives wrong without the suspect mark, but the stepped end marks 6,138 (master) and 6,368 (slave) of its received beats suspect, so only 17,639 and 16,224 (master) and 17,077 and 16,552 (slave) beats of the two 20,000-symbol halves arrive in order, and its slicer SNR over the 40,000 symbols is 29.02 dB (master) and 28.41 dB (slave). Before the steering the master retrained with the burst cause at about 179,000 symbols. These RTL runs were made on the design before the last merge of main (one cold start forking both cases). On the model link of the merged design (``make model-link MODEL_LINK_ARGS="+level_step=master"``, and ``slave``) neither end retrains either, the stepped end loses SNR in the blocks of the steps (master 24.2 and 22.5 dB, slave 23.4 and 25.0 dB, in blocks of 10,000 symbols) and is back near 33 dB two to three blocks later. In the slave case the master, whose level did not step, also fell to 25.0 dB for a block (30.70 dB over the window), which is either a trigger of its steering on the estimate's noise or a level change from its own residual echo.
 * ``test-ec_step_truth`` fails on its targets alone (the unit and the model agree on every residual). It fits the loop 1 echo at two neighbouring phases by least squares, which puts a step's change at -39.9 dB of the echo response, and compares the learned step taps with it. With the dither stage as the sequencer runs it (four steps from the switch to the DFE error) no step is learned, because all four fall inside the learning hold. With the dither after the hold the step taps reach 0.85 of the true change with an error of -10.5 dB of it after four steps (-11.9 dB after the third), against the -12 dB that 50 dB after a compensated step needs.
 * ``test-ec_data_mode`` fails on five of its seven windows after a master step. The canceller settles to 50.9 dB on the DFE error of loop 1 at the reference noise and keeps its settled shift across the steps, and the two steps back to the starting phase give 51.2 and 51.6 dB, but the five steps away from it give 39.6 to 45.4 dB. Its dither runs on the own residual without the far end, where a compensated step leaves errors below the coefficient LSB's rounding threshold, and with the hold only the last dither step learns, so the step taps enter data mode short of the true change, and at the settled shift each window adds little to them.
 * ``test-link_rate2_third_pam8`` (``make link-extended``, outside CI) fails. With seed 1 on loop1 at rate step 2, PAM-8 and every activation timer at a third of its reset value, both ends reach phase 3B (the slave by symbol 43,600 and the master by 49,600, its margin flag up), but the slave's echo-converged flag stays low, so it never sends its ready pattern, and its phase 3B times out (cause 3) at about 57,600 symbols, followed by the master on loss of signal (cause 4). The model link at the same timers reached data mode at 50,104 and 50,061 symbols. The two runs write the configuration at different symbols (the front end took rate step 2 at symbol 7 on the RTL and 1 in the model link), so they are not the same run, and the case was not replayed against the model. The CI runs use half of the timers.
