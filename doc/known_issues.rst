@@ -13,8 +13,7 @@ Failing checks
 * ``test-link_cold_start`` fails on its targets alone. Both ends reach data mode at 143,950 (master) and 143,896 (slave) symbols and hold it for the whole window with no retrain, no wrong beat and no suspect beat (110,017 and 109,938 beats in order). Over 100,000 symbols the slicer SNR is 33.77 dB at the slave, within 0.5 dB of the model's 33.93 dB, but 32.89 dB at the master, and the echo return loss enhancement is 44.7 dB at the master and 49.8 dB at the slave against 50 dB (``make test-link_cold_start`` on the equalizer's rounded steps and FBF settling, not yet in ``.ci/run``).
 * ``test-link_ppm_plus`` fails on its targets alone. With the crystals at +50 and -50 ppm both ends reach data mode at about 144,100 symbols and hold it with no retrain and no suspect beat, at a slicer SNR of 32.74 and 33.08 dB and an echo return loss enhancement of 44.1 and 50.2 dB.
 * ``test-link_ppm_minus`` fails on its targets alone in the same way (data mode at about 144,250 symbols, 32.50 and 33.17 dB, 43.0 and 50.0 dB).
-* ``test-link_agc_step_master`` fails on the 3 dB drop of the far-end level. The monitor releases g from the burst freeze, and the master follows the 3 dB rise (PGA code 5 to 1, g 2.25 to 1.60 within about 1,500 symbols), but after the drop most PAM-4 decisions are wrong while the FBF still cancels the postcursors at the old scale, so the released g moves the wrong way and the master retrains with the burst cause (6) at about 179,000 symbols.
-* ``test-link_agc_step_slave`` fails in the same way at the slave.
+* ``test-link_agc_step_master`` and ``test-link_agc_step_slave`` fail on the beats of the stepped end alone. With the gain steering neither end retrains across the 3 dB rise and drop any more, and no beat arrives wrong without the suspect mark, but the stepped end marks 6,138 (master) and 6,368 (slave) of its received beats suspect, so only 17,639 and 16,224 (master) and 17,077 and 16,552 (slave) beats of the two 20,000-symbol halves arrive in order, and its slicer SNR over the 40,000 symbols is 29.02 dB (master) and 28.41 dB (slave). Before the steering the master retrained with the burst cause at about 179,000 symbols. These RTL runs were made on the design before the last merge of main (one cold start forking both cases). On the model link of the merged design (``make model-link MODEL_LINK_ARGS="+level_step=master"``, and ``slave``) neither end retrains either, the stepped end loses SNR in the blocks of the steps (master 24.2 and 22.5 dB, slave 23.4 and 25.0 dB, in blocks of 10,000 symbols) and is back near 33 dB two to three blocks later. In the slave case the master, whose level did not step, also fell to 25.0 dB for a block (30.70 dB over the window), which is either a trigger of its steering on the estimate's noise or a level change from its own residual echo.
 * ``test-ec_step_truth`` fails on its targets alone (the unit and the model agree on every residual). It fits the loop 1 echo at two neighbouring phases by least squares, which puts a step's change at -39.9 dB of the echo response, and compares the learned step taps with it. With the dither stage as the sequencer runs it (four steps from the switch to the DFE error) no step is learned, because all four fall inside the learning hold. With the dither after the hold the step taps reach 0.85 of the true change with an error of -10.5 dB of it after four steps (-11.9 dB after the third), against the -12 dB that 50 dB after a compensated step needs.
 * ``test-ec_data_mode`` fails on five of its seven windows after a master step. The canceller settles to 50.9 dB on the DFE error of loop 1 at the reference noise and keeps its settled shift across the steps, and the two steps back to the starting phase give 51.2 and 51.6 dB, but the five steps away from it give 39.6 to 45.4 dB. Its dither runs on the own residual without the far end, where a compensated step leaves errors below the coefficient LSB's rounding threshold, and with the hold only the last dither step learns, so the step taps enter data mode short of the true change, and at the settled shift each window adds little to them.
 * ``test-link_rate2_third_pam8`` (``make link-extended``, outside CI) fails. With seed 1 on loop1 at rate step 2, PAM-8 and every activation timer at a third of its reset value, both ends reach phase 3B (the slave by symbol 43,600 and the master by 49,600, its margin flag up), but the slave's echo-converged flag stays low, so it never sends its ready pattern, and its phase 3B times out (cause 3) at about 57,600 symbols, followed by the master on loss of signal (cause 4). The model link at the same timers reached data mode at 50,104 and 50,061 symbols. The two runs write the configuration at different symbols (the front end took rate step 2 at symbol 7 on the RTL and 1 in the model link), so they are not the same run, and the case was not replayed against the model. The CI runs use half of the timers.
@@ -96,7 +95,7 @@ Design weaknesses
 * The slave's flywheel in phase 2 runs on the frequency estimate held at the handover. The handover waits for the estimate to hold within 4 ppm over 2,048 symbols, which stops only an unfinished pull-in, and at gear 2 the M&M integrator wanders by about +-1.5 ppm, so the flywheel can drift up to 8 steps over a 41,000-symbol phase 2 (R23, R32). A lower-noise estimate is not built.
 * The master's loop is proportional only, so the slave's flywheel error leaves it offset by that error over its gain, 2 steps at 1.5 ppm against a dead band of 1.5 steps (R24). The slave's integrator runs again at gear 3 from 3A and takes about 50,000 symbols to settle, which moves the master's received phase about two steps later. The master's loop is off through 3A, and c[-1] still lags its phase 2 travel, so it enters data mode 3 to 4 steps early and steps later about 4 times in its first 80,000 symbols, which leaves about 3 dB less echo return loss enhancement in each 50,000 symbols with a step (model link). After that it steps about once in 100,000 symbols between the two step values either side of the detector's zero. A wider dead band, a longer step interval or a lower gear 3 gain does not cut these steps without missing the jitter target (Timing loop, section Starting values).
 * The master's equalizer and loop stay frozen through 3A while the slave pulls back its flywheel drift (R55), and a burst in a learning window of the dither stage passes clipped errors into the step taps (R56).
-* The gain release is decision-directed. A level drop that leaves most decisions wrong (3 dB in PAM-4 on loop 1) is not followed, a step of 0.4 to 1.5 dB raises no burst and so no release while the margin can stay low, and past PAM-4 the release is off, so a level step there retrains at the burst limit (R36 to R38). A decision-free estimate of the gain error is not built. A pure level step also moves the attenuation estimate with g, so the beta index can move although the optimal phase did not change (R40). The burst limit is now 4,000 decisions, so a real burst that does not end retrains later than before.
+* The gain steering in data mode (gain control specification, gain steering) follows a level step from the residual power alone, but its estimate is noisy on loop 1, where the residual is strongly correlated from symbol to symbol (about 5 units, 0.25 dB, RMS on the coarse average), and g off by 0.1 dB already costs about 1 dB of slicer SNR. A trigger on that noise leaves g a few tenths of a dB off until the sign-error update of g returns it, which takes tens of thousands of symbols (model link before the impulse limit: the master at 27 to 28 dB for two blocks after a trigger with no step). The same slow return follows every real step. Steps below 0.75 dB are not steered, and a 1 dB step is (model link, ``+far_gain_slave=1.122``: no retrain, where the same run without the steering retrains the slave on its margin). An impulse is limited to four times the coarse average in both averages but can still start a steer, residual echo after an uncompensated master step raises the residual power like a level rise, no run past PAM-4 or on the longer loops was made, and the attenuation estimate and the beta index hold through phase 4, so a real change of the loss in data mode is not re-indexed before a retrain (R36 to R38, R40).
 * An AGC index move in tracking ramps beta with the slave's integrator running, which overshoots by about a quarter step (R27). A decision-error burst during a beta ramp lets the proportional path move the phase without feedback (R29).
 * The idle AGC's overload descent waits four tracking intervals, which can still race the loss-of-signal clear at some codes and rates (R49).
 * The master's receive-alone loop starts at ``CFG_SEQ.MASTER_LOOP_GEAR``, which is 2 by reset and which software sets to 1 at 2 MBd and below. At 2 the master on loop2 starts where its equalizer does not open the 2-PAM eye in gears 0 and 1, M&M then pulls on wrong decisions, and phase 2 ends below the margin and times out (model link, seeds 1 to 3, every first activation). At 1 the first activation reached data mode at seeds 2 and 3 and timed out at seed 1, where M&M walked the phase 3.5 UI in gear 1 before the eye opened and phase 2 ended at 21.5 dB. The start phase of the master in phase 2 is set by the round trip, so these runs test one start phase of loop2, and no sweep of the start phase over a UI has been run. Nothing moves the master's start phase between attempts.
