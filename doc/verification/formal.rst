@@ -475,13 +475,13 @@ PAM-32 at rate step 4 on half of them reached data mode but marked 3,412 of 4,00
      - CI
      - 74,479
      - 7.7 million
-     - not run on this design
+     - pass, data mode at 74,850 symbols, 29 checks
    * - ``link_rate4_pam4``
      - half
      - CI
      - 71,999
      - 10.0 million
-     - not run on this design
+     - pass, data mode at 72,875 symbols, 29 checks
    * - ``link_rate5_pam4``
      - half
      - CI
@@ -502,7 +502,7 @@ PAM-32 at rate step 4 on half of them reached data mode but marked 3,412 of 4,00
      - not run
 
 The table gives the model link on this design, with the equalizer's symmetric LMS rounding, except at rate step 6, which was run on the design before it.
-In the model link every run held data mode over its window with no retrain and no beat marked suspect, and the four CI runs passed on the RTL of the design before that change (data mode at 71,983, 74,641, 79,790 and 74,292 symbols) with every beat in order and none marked suspect.
+In the model link every run held data mode over its window with no retrain and no beat marked suspect, and the four CI runs passed on the RTL of the design before that change (data mode at 71,983, 74,641, 79,790 and 74,292 symbols) with every beat in order and none marked suspect. On this design the RTL column gives the runs that ended in time.
 ``make coverage-report`` over those four RTL runs alone shows the rate bins 2 to 5, the PAM-4, PAM-8 and PAM-16 bins and the four bins of constellation by rate hit, so CI should reach 89 of the 119 bins.
 The model run at rate step 6 kept the quiet time at 2,048 symbols, where the cover run keeps the reset 4,096, so the RTL run will not match the table there.
 On that design the four CI runs took 40.4 million cycles of both ends on the RTL, 1,483 processor seconds at the 18,000 to 26,000 cycles a second of the loaded machine.
