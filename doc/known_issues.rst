@@ -117,5 +117,5 @@ Not built or not run
 --------------------
 
 * No layout of the whole block, no equivalence check of the whole block, no LVS and no full sign-off DRC (see the physical design notes). The monitor's layout was taken with one snapshot macro, and it now has two. The canceller and the equalizer were not laid out again after this round's changes.
-* The cover runs at rate steps 6 and 7 (``make link-extended``) were checked on the model link alone and not run on the RTL.
+* The cover runs at rate steps 6 and 7 (``make link-extended``) were checked on the model link alone and not run on the RTL. The four of CI passed on the RTL of this design.
 * ``make link-targets`` and ``make link-loops`` were not run on the RTL of this design, and ``make link-extended`` only on the design before the equalizer's rounding change (``link_pam8``, ``link_pam16`` and ``link_crossed_pam16``).
