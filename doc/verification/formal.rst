@@ -503,7 +503,7 @@ PAM-32 at rate step 4 on half of them reached data mode but marked 3,412 of 4,00
 
 The table gives the model link on this design, with the equalizer's symmetric LMS rounding, except at rate step 6, which was run on the design before it.
 In the model link every run held data mode over its window with no retrain and no beat marked suspect, and the four CI runs passed on the RTL of this design and of the one before it (data mode at 71,983, 74,641, 79,790 and 74,292 symbols there) with every beat in order and none marked suspect.
-``make coverage-report`` over those four RTL runs alone shows the rate bins 2 to 5, the PAM-4, PAM-8 and PAM-16 bins and the four bins of constellation by rate hit, so CI should reach 89 of the 119 bins.
+``make coverage-report`` over the four RTL runs of this design alone shows the rate bins 2 to 5, the PAM-4, PAM-8 and PAM-16 bins and the four bins of constellation by rate hit, so CI should reach 89 of the 119 bins.
 The model run at rate step 6 kept the quiet time at 2,048 symbols, where the cover run keeps the reset 4,096, so the RTL run will not match the table there.
 On this design the four CI runs took 39.4 million cycles of both ends on the RTL, 1,542 processor seconds at the 12,000 to 27,000 cycles a second of the loaded machine.
 They start from reset and wait only for the harness build, and the longest of them is about two thirds of the longest chain of CI (the cold start and the master's soft reset, 22 million cycles), so they run in the slots that the chain leaves free.
