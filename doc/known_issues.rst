@@ -16,6 +16,7 @@ Failing checks
 * ``test-link_agc_step_master`` fails on the 3 dB drop of the far-end level. The monitor releases g from the burst freeze, and the master follows the 3 dB rise (PGA code 5 to 1, g 2.25 to 1.60 within about 1,500 symbols), but after the drop most PAM-4 decisions are wrong while the FBF still cancels the postcursors at the old scale, so the released g moves the wrong way and the master retrains with the burst cause (6) at about 179,000 symbols.
 * ``test-link_agc_step_slave`` fails in the same way at the slave.
 * ``test-ec_data_mode`` fails on all seven of its windows after a master step. With settling on, the canceller reaches 50.8 dB on the DFE error of loop 1 at the reference noise, but every master step restarts the settling, and the 4,096 symbols after each step at gear 3 give 41.2 to 43.3 dB.
+* ``test-link_crossed_pam8`` (``make link-extended``, outside CI) fails on the RTL of this design (seed 1, loop1, crossed pair, PAM-8). Both ends reach data mode at 143,392 and 143,330 symbols with ``STATUS.RX_INVERT`` set, but in the 10,000 symbols of data before the window only 6,973 beats from the slave arrive unmarked at the master (2,973 marked suspect, none wrong), against at least 8,800. Over the window the slicer SNR is 32.52 and 33.74 dB and the echo return loss enhancement 44.5 and 48.6 dB. The model link at the same settings reaches data mode at 143,430 and 143,376 symbols, 38 and 46 symbols later, with 32.71 and 33.75 dB and 45.2 and 48.4 dB, so the RTL and the model link are not equal on this run either.
 * ``test-link_rate2_third_pam8`` (``make link-extended``, outside CI) failed on the design before the equalizer's rounding change and was not run on this one. With seed 1 on loop1 at rate step 2, PAM-8 and every activation timer at a third of its reset value, both ends reach phase 3B (the slave by symbol 43,600 and the master by 49,600, its margin flag up), but the slave's echo-converged flag stays low, so it never sends its ready pattern, and its phase 3B times out (cause 3) at about 57,600 symbols, followed by the master on loss of signal (cause 4). The model link at the same timers reached data mode at 50,104 and 50,061 symbols. The two runs write the configuration at different symbols (the front end took rate step 2 at symbol 7 on the RTL and 1 in the model link), so they are not the same run, and the case was not replayed against the model. The CI runs use half of the timers.
 * On loop5 the RTL link and the model link are not equal (design before the equalizer's rounding change, seed 1, crystals +20 and -30 ppm, ``make test-link_pam16`` against ``make model-link MODEL_LINK_ARGS="+loop=loop5 +const=3 +traffic=50000"``). The RTL reaches data mode at 139,609 and 139,567 symbols, 15 symbols before the model link (139,624 and 139,582), and over the window the slave's SNR is 41.22 against 41.41 dB and the master's echo return loss enhancement 40.1 against 40.6 dB. The crossed pair on loop5 differs the same way (data mode 15 symbols earlier, slave SNR 41.05 against 41.65 dB). On loop1 the two give the same cycle count and figures. Status dumps every 1,000 symbols show the same PGA code, normalization and beta index at both ends through symbol 69,000 (crossed pair, ``LINK_ARGS=+trace=1000``), but the harness reads them over APB a few cycles apart from the model, so the first symbol that differs was not found, and no replay of one end on loop5 was run.
 * ``coverage`` fails on the test plan's cover points alone. Every unit is at 93.8% or more of its lines and branches (99.4% and 99.1% in all over 57 passing tests), but 40 of 119 bins stayed unreached before the cover runs at rate steps 2 to 5 joined CI. Those runs pass on the RTL and enter data mode in PAM-8, PAM-16, PAM-4 and PAM-4 at rate steps 2 to 5, which leaves 30 bins unreached: 26 bins of constellation by rate (the 8 of PAM-32, which no run holds, the 6 of rate steps 6 and 7, which ``make link-extended`` reaches, and 12 more that need a cold start each), the rate bins 6 and 7, the PAM-32 bin and the realign bin ``down`` (``o_realign_dir`` low), which no passing test reaches. This count adds the bins that ``make coverage-report`` showed over the four cover runs alone to the 79 of the last CI run, and ``make ci`` was not run with them.
@@ -118,4 +119,4 @@ Not built or not run
 
 * No layout of the whole block, no equivalence check of the whole block, no LVS and no full sign-off DRC (see the physical design notes). The monitor's layout was taken with one snapshot macro, and it now has two. The canceller and the equalizer were not laid out again after this round's changes.
 * The cover runs at rate steps 6 and 7 (``make link-extended``) were checked on the model link alone and not run on the RTL. The four of CI passed on the RTL of this design.
-* ``make link-targets`` and ``make link-loops`` were not run on the RTL of this design, and ``make link-extended`` only on the design before the equalizer's rounding change (``link_pam8``, ``link_pam16`` and ``link_crossed_pam16``).
+* ``make link-targets`` and ``make link-loops`` were not run on the RTL of this design, and ``make link-extended`` only in part: ``link_pam8``, ``link_pam16`` and ``link_crossed_pam16`` on the design before the equalizer's rounding change, and ``link_crossed_pam8`` on this one.

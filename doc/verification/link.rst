@@ -369,7 +369,8 @@ The model link counts retrains and suspect beats over the window alone, and the 
 The margin flag's threshold lies near 24 dB for PAM-4 and 6 dB higher for each step of the constellation, so near 30, 36 and 42 dB for PAM-8, 16 and 32.
 On loop 5 the block reaches about 43 dB against the model's 44.65 dB, so PAM-16 holds, and PAM-32 retrains straight and marks a third of its beats suspect crossed. A block within 0.5 dB of the model would clear the PAM-32 threshold by about 2 dB.
 
-The RTL tests ran on the design before the equalizer's rounding change.
+On this design ``link_crossed_pam8`` failed on the RTL: only 6,973 of the first 10,000 beats from the slave arrived unmarked, and it reached data mode about 40 symbols before the model link, with 32.52 and 33.74 dB and 44.5 and 48.6 dB over the window.
+The other RTL tests ran on the design before the equalizer's rounding change.
 There ``link_pam8`` failed, because the master's margin flag fell at the dips after its own phase steps and only 1,219 of the first 10,000 beats from the slave arrived unmarked, while ``link_pam16`` and ``link_crossed_pam16`` passed (41.12 and 41.22 dB, 41.17 and 41.05 dB).
 On loop 1 the RTL and the model link of that design gave the same cycle count and every printed figure to its last digit.
 On loop 5 the RTL reached data mode 15 symbols before the model link at both ends, straight and crossed, and its figures differed by up to 0.6 dB of SNR and 0.9 dB of echo return loss enhancement (see the known issues).
