@@ -126,7 +126,7 @@ The window is the test's data traffic after 10,000 symbols of data mode, and an 
      - symbols from the end of reset to the first rise of ``o_link_up`` at that end
      - at most 300,000 symbols
    * - slicer SNR
-     - mean of the ``MSE.SNR`` readings, one every 1,000 symbols of the window, against ``feasible_snr_dB`` of the receiver model for the same loop, rate and noise, its SNR at the MMSE-optimal phase
+     - the ``MSE.SNR`` readings, one every 1,000 symbols of the window, averaged as error power over symbol power and converted back to dB, against ``feasible_snr_dB`` of the receiver model for the same loop, rate and noise, its SNR at the MMSE-optimal phase
      - within 0.5 dB of the model
    * - echo return loss enhancement
      - echo power at the canceller input over the power of the echo left after the canceller's estimate

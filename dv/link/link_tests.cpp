@@ -160,7 +160,7 @@ class LinkTest {
   uint64_t rx_count[2] = {0, 0};
   bool stall_watch = true;
   bool collect_snr = false;  // average the SNR register at every poll
-  double snr_sum[2] = {0.0, 0.0};
+  double snr_sum[2] = {0.0, 0.0};  // mean square error over symbol power, averaged linearly
   uint64_t snr_count[2] = {0, 0};
   bool snapshot_started = false;
   bool measured = false;  // a measurement window was opened
@@ -204,7 +204,7 @@ class LinkTest {
       if (poll_busy[i] || bench.ends[i]->in_reset()) continue;
       if (collect_snr && bench.link_up(i))
         bench.read_async(i, regs::kSnr.addr, [this, i](uint32_t word, bool) {
-          snr_sum[i] += 0.25 * regs::kSnr.get(word);
+          snr_sum[i] += std::pow(10.0, -0.025 * regs::kSnr.get(word));
           ++snr_count[i];
         });
       poll_busy[i] = true;
@@ -540,7 +540,7 @@ class LinkTest {
     for (int i = 0; i < 2; ++i) {
       const End& end = *bench.ends[i];
       const Measure& m = end.measure;
-      double snr = snr_count[i] > 0 ? snr_sum[i] / static_cast<double>(snr_count[i]) : 0.0;
+      double snr = snr_count[i] > 0 ? -10.0 * std::log10(snr_sum[i] / static_cast<double>(snr_count[i])) : 0.0;
       uint64_t symbols = m.echo_samples;
       if (model > 0.0)
         std::printf("result: %s slicer SNR %.2f dB over %llu readings, model %.2f dB, requirement within %.1f dB\n",

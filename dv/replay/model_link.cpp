@@ -148,7 +148,7 @@ struct Measure {
   double phase_sum = 0.0;
   double phase_square = 0.0;
   uint64_t phase_samples = 0;
-  double snr_sum = 0.0;
+  double snr_sum = 0.0;  // mean square error over symbol power, averaged linearly
   uint64_t snr_count = 0;
   double decided_square = 0.0, error_square = 0.0;  // decision words, for an SNR of our own
   double adc_echo_square = 0.0, adc_rounding_square = 0.0;  // echo at the ADC and its rounding to a word
@@ -171,7 +171,7 @@ struct Measure {
     const double mean = phase_mean();
     return std::sqrt(std::max(0.0, phase_square / static_cast<double>(phase_samples) - mean * mean));
   }
-  double snr() const { return snr_count ? snr_sum / static_cast<double>(snr_count) : 0.0; }
+  double snr() const { return snr_count ? -10.0 * std::log10(snr_sum / static_cast<double>(snr_count)) : 0.0; }
   double decision_snr() const { return error_square > 0.0 ? 10.0 * std::log10(decided_square / error_square) : 0.0; }
 };
 
@@ -707,7 +707,7 @@ void Link::poll() {
     if (poll_busy_[i] || end.reset_left > 0) continue;
     if (measuring && end.link_up)
       end.apb.push_back({false, GDF_MSE_OFFSET, 0, [&end](uint32_t word) {
-                           end.measure.snr_sum += 0.25 * ((word & GDF_MSE_SNR_MASK) >> GDF_MSE_SNR_SHIFT);
+                           end.measure.snr_sum += std::pow(10.0, -0.025 * ((word & GDF_MSE_SNR_MASK) >> GDF_MSE_SNR_SHIFT));
                            ++end.measure.snr_count;
                          }});
     poll_busy_[i] = true;
@@ -896,7 +896,7 @@ int run(Link& link) {
   link.measuring = false;
 
   // figures
-  const double model = link.model_value("snr_dB");
+  const double model = link.model_value("feasible_snr_dB");
   const End& slave = *link.ends[1];
   const double seconds = static_cast<double>(slave.afe.cycle - slave_start) * slave.afe.period();
   const double offset = (options.ppm_master - options.ppm_slave) * 1e-6;
@@ -1032,7 +1032,7 @@ int main(int argc, char** argv) {
               options.ideal_canceller[0] ? ", ideal canceller at the master" : "",
               options.ideal_canceller[1] ? ", ideal canceller at the slave" : "");
   modellink::Link link(options);
-  const double optimum = link.model_value("opt_frac_steps");
+  const double optimum = link.model_value("feasible_frac_steps");
   if (optimum >= 0.0 && link.model_value("rate_step") == options.rate) link.optimum_fraction = optimum / modellink::kStepsPerUi;
   const auto start = std::chrono::steady_clock::now();
   const int status = modellink::run(link);
