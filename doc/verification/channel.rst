@@ -851,7 +851,7 @@ The reset values of the beta table come from the bit-exact model, because the bl
 
 A cable is settled when its decisions over the window match the far-end symbols (best lag, not inverted) with an error rate of at most 1e-3, the mean c[-1] of the two halves of the window differ by at most 0.005, which is less than one phase step of the c[-1] slope, c[-1] lies within 0.05 of the model's at the tracking phase, and the SNR of the window is at most 5 dB below the model's bound.
 The last two rules reject an equalizer that ends on another solution of the sign-error LMS with error-free decisions.
-Such a cable reached 7 to 12 dB less SNR than the model at the same phase with c[-1] 0.08 to 0.14 short of the model's (0.4 mm 700 and 900 m, 0.5 mm 900 m), and in the mean of index 4 it moved the entry from 0.241 to 0.203, which put the tracking point of loop1 about 5 steps early.
+Such a cable reached 7 to 12 dB less SNR than the model at the same phase with c[-1] 0.08 to 0.14 short of the model's (0.4 mm 700 and 900 m, 0.5 mm 900 m), and in the mean of index 4 it moved the entry from about 0.24 to 0.203, which put the tracking point of loop1 about 5 steps early.
 A settled cable falls 1 to 3.4 dB short of the model, which is the equalizer's own loss, largest on the short cables at 2 MBd.
 A cable that does not settle at the fixed phase is run again from its M&M lock, and it steps to the tracking phase one step every 64 symbols from ``gear_time_2`` on, so that it arrives before gear 3.
 Its row gives the second run.
@@ -863,47 +863,47 @@ An index that no settled cable reaches takes the entry of the nearest index that
 The sweep runs both gauges from 100 m in 100 m steps, to 2,000 m of 0.4 mm and 2,600 m of 0.5 mm, which is past 73 dB of loss at 2 MHz.
 The estimate column is ``o_atten`` in dB at the end of the window.
 
-==========  ==========  ==================  =============  ============  ================  ===============  ===================  =============  =====  ================
+==========  ==========  ==================  =============  ============  ================  ===============  ===================  =============  =====  ===============
 gauge (mm)  length (m)  loss at 2 MHz (dB)  phase (steps)  c[-1], model  c[-1], bit-exact  SNR, model (dB)  SNR, bit-exact (dB)  estimate (dB)  index  result
-==========  ==========  ==================  =============  ============  ================  ===============  ===================  =============  =====  ================
-0.4         100         3.67                10             -0.20881      -0.20890          44.65            42.52                5.0            1      settled
-0.4         200         7.33                13             -0.28254      -0.28262          41.30            39.73                7.5            1      settled
-0.4         300         10.99               8              -0.29461      -0.29458          39.14            37.72                10.0           2      settled
-0.4         400         14.65               0              -0.28790      -0.28771          37.27            35.99                12.5           3      settled
-0.4         500         18.32               -11            -0.26443      -0.26359          35.46            34.30                14.5           3      settled
-0.4         600         21.98               -23            -0.24134      -0.23857          33.68            32.48                17.0           4      settled
-0.4         700         25.65               -36            -0.22014      -0.13996          31.86            21.51                18.5           4      c[-1] 0.08 off
-0.4         800         29.31               -48            -0.21143      -0.20619          29.71            28.59                22.0           5      settled
-0.4         900         32.97               -57            -0.23084      -0.10953          27.03            20.04                23.5           5      c[-1] 0.12 off
-0.4         1000        36.64               -63            -0.27460                        23.95                                                       error rate 0.005
-0.4         1100        40.30               -71            -0.30988                        20.85                                                       error rate 0.43
+==========  ==========  ==================  =============  ============  ================  ===============  ===================  =============  =====  ===============
+0.4         100         3.67                10             -0.20881      -0.20879          44.65            42.55                5.0            1      settled
+0.4         200         7.33                13             -0.28254      -0.28259          41.30            39.79                7.5            1      settled
+0.4         300         10.99               8              -0.29461      -0.29468          39.14            37.85                10.0           2      settled
+0.4         400         14.65               0              -0.28790      -0.28790          37.27            36.06                12.5           3      settled
+0.4         500         18.32               -11            -0.26443      -0.26429          35.46            34.36                14.5           3      settled
+0.4         600         21.98               -23            -0.24134      -0.24054          33.68            32.64                17.0           4      settled
+0.4         700         25.65               -36            -0.22014                        31.86                                                       drift -0.005
+0.4         800         29.31               -48            -0.21143      -0.20902          29.71            28.68                22.0           5      settled
+0.4         900         32.97               -57            -0.23084      -0.11695          27.03            20.48                23.5           5      c[-1] 0.11 off
+0.4         1000        36.64               -63            -0.27460                        23.95                                                       error rate 0.11
+0.4         1100        40.30               -71            -0.30988                        20.85                                                       error rate 0.34
 0.4         1200        43.97               -81            -0.33121                        17.98                                                       error rate 0.5
-0.4         1300        47.63               -95            -0.31208                        15.46                                                       error rate 0.32
-0.4         1400        51.29               -110           -0.26341                        13.33                                                       error rate 0.43
+0.4         1300        47.63               -95            -0.31208                        15.46                                                       error rate 0.15
+0.4         1400        51.29               -110           -0.26341                        13.33                                                       error rate 0.5
 0.4         1500        54.96               -128           -0.16899                        11.60                                                       error rate 0.5
 0.4         1600        58.62               -148           -0.03737                        10.21                                                       error rate 0.5
 0.4         1700        62.28               -169           0.11235                         9.10                                                        error rate 0.5
 0.4         1800        65.95               -193           0.29426                         8.20                                                        error rate 0.5
 0.4         1900        69.61               -217           0.46980                         7.46                                                        error rate 0.5
 0.4         2000        73.28               -243           0.66044                         6.84                                                        error rate 0.5
-0.5         100         2.94                1              -0.13851      -0.13857          46.74            44.01                4.5            1      settled
-0.5         200         5.87                9              -0.23464      -0.23475          43.09            41.29                6.5            1      settled
-0.5         300         8.81                9              -0.27847      -0.27842          40.77            39.32                8.0            2      settled
-0.5         400         11.75               5              -0.29171      -0.29130          38.94            37.61                10.5           2      settled
-0.5         500         14.69               -1             -0.29265      -0.29232          37.32            36.06                12.5           3      settled
-0.5         600         17.63               -9             -0.28213      -0.28118          35.87            34.63                14.0           3      settled
-0.5         700         20.56               -20            -0.25611      -0.25425          34.56            33.38                16.0           4      settled
-0.5         800         23.50               -31            -0.23419      -0.23078          33.26            32.02                18.0           4      settled
-0.5         900         26.44               -40            -0.23344                        31.53                                                       drift -0.005
-0.5         1000        29.38               -44            -0.26900      -0.26382          29.05            28.07                22.0           5      settled
-0.5         1100        32.32               -45            -0.33359      -0.29599          26.07            23.98                23.5           5      settled
-0.5         1200        35.26               -47            -0.40038                        23.06                                                       drift -0.009
-0.5         1300        38.20               -53            -0.44174                        20.28                                                       error rate 0.28
-0.5         1400        41.13               -61            -0.47054                        17.81                                                       error rate 0.43
+0.5         100         2.94                1              -0.13851      -0.13854          46.74            44.04                4.5            1      settled
+0.5         200         5.87                9              -0.23464      -0.23481          43.09            41.34                6.5            1      settled
+0.5         300         8.81                9              -0.27847      -0.27844          40.77            39.38                8.0            2      settled
+0.5         400         11.75               5              -0.29171      -0.29160          38.94            37.73                10.5           2      settled
+0.5         500         14.69               -1             -0.29265      -0.29254          37.32            36.08                12.5           3      settled
+0.5         600         17.63               -9             -0.28213      -0.28201          35.87            34.72                14.0           3      settled
+0.5         700         20.56               -20            -0.25611      -0.25577          34.56            33.50                16.0           4      settled
+0.5         800         23.50               -31            -0.23419      -0.23274          33.26            32.17                18.0           4      settled
+0.5         900         26.44               -40            -0.23344                        31.53                                                       drift -0.007
+0.5         1000        29.38               -44            -0.26900      -0.26726          29.05            28.16                22.0           5      settled
+0.5         1100        32.32               -45            -0.33359      -0.29946          26.07            24.29                23.5           5      settled
+0.5         1200        35.26               -47            -0.40038                        23.06                                                       drift -0.007
+0.5         1300        38.20               -53            -0.44174                        20.28                                                       error rate 0.3
+0.5         1400        41.13               -61            -0.47054                        17.81                                                       error rate 0.46
 0.5         1500        44.07               -71            -0.48340                        15.64                                                       error rate 0.5
 0.5         1600        47.01               -84            -0.46532                        13.78                                                       error rate 0.5
-0.5         1700        49.95               -99            -0.42150                        12.22                                                       error rate 0.33
-0.5         1800        52.89               -115           -0.35750                        10.92                                                       error rate 0.48
+0.5         1700        49.95               -99            -0.42150                        12.22                                                       error rate 0.32
+0.5         1800        52.89               -115           -0.35750                        10.92                                                       error rate 0.49
 0.5         1900        55.83               -133           -0.26493                        9.86                                                        error rate 0.5
 0.5         2000        58.76               -153           -0.14733                        9.01                                                        error rate 0.5
 0.5         2100        61.70               -174           -0.01992                        8.31                                                        error rate 0.5
@@ -912,7 +912,7 @@ gauge (mm)  length (m)  loss at 2 MHz (dB)  phase (steps)  c[-1], model  c[-1], 
 0.5         2400        70.52               -239           0.38573                         6.78                                                        error rate 0.5
 0.5         2500        73.46               -261           0.52407                         6.38                                                        error rate 0.5
 0.5         2600        76.40               -283           0.65989                         6.02                                                        error rate 0.5
-==========  ==========  ==================  =============  ============  ================  ===============  ===================  =============  =====  ================
+==========  ==========  ==================  =============  ============  ================  ===============  ===================  =============  =====  ===============
 
 The resulting table, at 4 MBd with background noise and NEXT from one disturber:
 
@@ -925,44 +925,45 @@ The resulting table, at 4 MBd with background noise and NEXT from one disturber:
      - hex
      - cables
    * - 0
-     - 0.21621
+     - 0.21618
      - 3542
      - 0x0dd6
      - none, entry of index 1
    * - 1
-     - 0.21621
+     - 0.21618
      - 3542
      - 0x0dd6
      - 0.4 mm 100 and 200 m, 0.5 mm 100 and 200 m
    * - 2
-     - 0.28810
-     - 4720
-     - 0x1270
+     - 0.28824
+     - 4722
+     - 0x1272
      - 0.4 mm 300 m, 0.5 mm 300 and 400 m
    * - 3
-     - 0.28120
-     - 4607
-     - 0x11ff
+     - 0.28169
+     - 4615
+     - 0x1207
      - 0.4 mm 400 and 500 m, 0.5 mm 500 and 600 m
    * - 4
-     - 0.24120
-     - 3952
-     - 0x0f70
+     - 0.24302
+     - 3982
+     - 0x0f8e
      - 0.4 mm 600 m, 0.5 mm 700 and 800 m
    * - 5
-     - 0.25533
-     - 4183
-     - 0x1057
+     - 0.25858
+     - 4237
+     - 0x108d
      - 0.4 mm 800 m, 0.5 mm 1,000 and 1,100 m
    * - 6 to 15
-     - 0.25533
-     - 4183
-     - 0x1057
+     - 0.25858
+     - 4237
+     - 0x108d
      - none, entry of index 5
+
 
 Note the following about this table:
 
-* No cable settles beyond 33 dB of loss at 2 MHz (0.4 mm past 800 m, 0.5 mm past 1,100 m), where the model's SNR bound falls below about 24 dB. There the decision-directed start of the equalizer fails at the fixed phase and from the M&M lock alike. It ends with wrong decisions, an inverted cursor, a c[-1] that still moves or a solution far below the model, so indices 6 to 15 hold no measured entry. Reference loop1 (0.5 mm, 750 m) lands in index 4, whose entry lies within 0.001 of the model's c[-1] on loop1 (-0.2414), and loop2 to loop4 lie past the last settled row.
+* No cable settles beyond 33 dB of loss at 2 MHz (0.4 mm past 800 m, 0.5 mm past 1,100 m), where the model's SNR bound falls below about 24 dB. There the decision-directed start of the equalizer fails at the fixed phase and from the M&M lock alike. It ends with wrong decisions, an inverted cursor, a c[-1] that still moves or a solution far below the model, so indices 6 to 15 hold no measured entry. Reference loop1 (0.5 mm, 750 m) lands in index 4, whose entry lies within 0.002 of the model's c[-1] on loop1 (-0.2414), and loop2 to loop4 lie past the last settled row.
 * No cable of the sweep gives index 0, because the estimate of the shortest cable is already 4.5 dB.
 * Within one index beta spreads by up to 0.14 (index 1), about 20 steps at the loop1 slope, because c[-1] at the tracking phase is not a function of the estimate alone.
 * The table holds for 4 MBd, the reset transmit gain and the reference noise only.
