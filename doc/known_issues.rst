@@ -122,4 +122,4 @@ Not built or not run
 * The cover runs at rate steps 6 and 7 (``make link-extended``) were checked on the model link alone and not run on the RTL.
 * The netlist replay (``make gate-replay``) and the gate-level reset passed on the netlist of commit 6a31068, and were not run on the netlist with the equalizer's symmetric rounding, the master's loop gear and the slave's margin age rule.
 * ``make link-loops`` was not run on the RTL of this design, and ``make link-extended`` only on the design before the equalizer's rounding change (``link_pam8``, ``link_pam16`` and ``link_crossed_pam16``).
-* ``make link-targets`` was not run to its end on this design. The model link meets the phase targets with the regenerated beta table (master +0.36/128 UI with an RMS jitter of 0.85/128 UI, slave +0.53/128 UI with 0.30/128 UI, ``make model-link MODEL_LINK_ARGS="+ppm_master=50 +ppm_slave=-50 +traffic=500000"``), and the RTL run of ``link_track``, on the design before the equalizer's symmetric rounding and with the step interval at 4,096 updates, gave mean phases close to the model link's over the first two 50,000-symbol blocks of its window (master -1.48 and +0.31/128 UI, slave +0.32 and +0.52/128 UI, against -1.52 and +0.32, +0.38 and +0.53/128 UI in a model link with every beta entry at 3,955). The Mueller and Mueller drift of the same model link with ``CFG_SEQ.TRACK_MM_Z`` (not gated) leaves the mean phase +29.2 and +27.9/128 UI from the optimum, with an RMS jitter of 1.11 and 6.19/128 UI.
+* ``make link-targets`` ran its tracking run (``link_track``) to the end on the design before the equalizer's symmetric rounding, with the step interval at 4,096 updates and beta 0.2412 at index 4. It meets the phase targets (master +0.36/128 UI with an RMS jitter of 0.84/128 UI, slave +0.53/128 UI with 0.30/128 UI over 500,000 symbols, crystals at +50 and -50 ppm), as the model link does on the same design (+0.36 with 0.85, +0.53 with 0.30), and fails on the slicer SNR (33.07 and 33.05 dB) and the master's echo return loss enhancement (48.8 dB), listed above. Its Mueller and Mueller twin (``link_track_mm``) was not run to its end. In the model link with ``CFG_SEQ.TRACK_MM_Z`` (not gated) the mean phase is +29.2 and +27.9/128 UI from the optimum, with an RMS jitter of 1.11 and 6.19/128 UI.
