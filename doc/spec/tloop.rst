@@ -313,6 +313,8 @@ An interval of 32,640 updates lets P run ahead of A, so A overshoots and the mas
 At 16,384 updates the catch-up steps come exactly 16,384 symbols apart instead of 10,000 to 15,000, and the steps after it 46,000 and 67,000 symbols apart, at nearly the same jitter.
 A lower gear 3 gain leaves the master further from its tracking point at the end of phase 2.
 The steps that remain are the catch-up after phase 3A, so fewer master steps need the master aligned before data mode rather than a slower loop.
+On the design with the equalizer's symmetric rounding and the step taps learning by reset, the master enters data mode about 6 steps early.
+The reset values then give 6 master steps in the first 100,000 symbols and 9 in 500,000, at a mean phase of +0.21/128 UI and an RMS jitter of 1.14/128 UI.
 
 The integrator is bounded at ``freq_limit`` = 3,355 (200 ppm), twice the largest crystal offset, which leaves room for the overshoot of pull-in at gear 1.
 M&M on the decisions of an equalizer that started at a phase where the eye does not open (a reset or retrain can leave the phase anywhere in the UI) has a bias of its own, which without the bound wound the slave's integrator up to its 32-bit limit (1,950 ppm) in a link run after the master's soft reset.
