@@ -1068,7 +1068,7 @@ The configuration path names the field of ``cfg_t`` that the register drives.
    * - CFG_TLOOP
      - 15:8
      - MIN_STEP_INTERVAL
-     - 0x80
+     - 0x20
      - master minimum spacing of step requests in full duplex, 128 updates (``cfg.tloop.min_step_interval``)
    * - CFG_TLOOP
      - 30:16

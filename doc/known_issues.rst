@@ -26,7 +26,6 @@ Missed targets
 
 * Slicer SNR on reference loop 1 at 4 MBd: in the model link 33.18 dB at the master and 33.68 dB at the slave over 100,000 symbols of data, against the model's 33.93 dB within 0.5 dB (``make model-link``), and 33.47 and 33.69 dB over 500,000 symbols with the crystals 100 ppm apart (``make model-link MODEL_LINK_ARGS="+ppm_master=50 +ppm_slave=-50 +traffic=500000"``), which meet it. The master misses it over the first 100,000 symbols. With an ideal canceller the model link gives 33.20 and 33.72 dB, so with the step taps learning the master loses only 0.02 dB to residual echo over these 100,000 symbols, and its first 30,000 symbols of data (31.7 to 32.9 dB) hold it below the slave while the settling and the step taps converge. The equalizer alone is 0.28 dB below the model, nearly all of it from the sign-error steps of the FFE and g at gear 3 (``make dfe-channel``, Channel, noise and receiver models, section Equalizer against the model).
 * Echo return loss enhancement after activation: 47.3 dB at the master and 49.7 dB at the slave over 100,000 symbols on the model link of loop 1 (``make model-link``, against 43.9 and 50.2 dB before the step taps learned by reset, and 47.8 and 49.8 dB in ``make test-link_cold_start`` before the equalizer's change to symmetric rounding), and 49.3 and 51.1 dB over 500,000 symbols with the crystals 100 ppm apart (against 47.9 and 51.1 dB). The master's figure rises from 44.6 dB in the first 10,000 symbols of data mode to 48.9 to 49.7 dB after 50,000, for two reasons. The settling takes gear 3 from shift 8 to 12 over the first 61,000 symbols of data mode, and the dither stage learns nothing at the reset settings (its four steps fall inside the canceller's learning hold), so the master's first step in data mode goes uncompensated, and the step taps then converge over its next few steps (what the coefficients still move after a step falls from -44 to -54 dB of their energy over four steps).
-* Master RMS jitter with all filters adapting and the crystals 100 ppm apart, on this design: 1.14/128 UI against 1/128, at a mean phase of +0.21/128 UI from the model's optimum (slave +0.39/128 UI, jitter 0.31/128 UI) over 500,000 symbols (``make model-link MODEL_LINK_ARGS="+ppm_master=50 +ppm_slave=-50 +traffic=500000"``). The master enters data mode about 6 steps early and catches up with 6 steps, 16,384 symbols apart by its minimum step interval, in the first 100,000 symbols. On the design before the equalizer's symmetric rounding and the step taps' learning by reset it entered 4 steps early and met the target (see the tracking run below).
 * Reference loops 2 to 4 at their own rates (model link, each rate's beta table and ``CFG_SEQ.MASTER_LOOP_GEAR`` at 1, 100,000 symbols of data): loops 2 and 4 now reach data mode in most first activations, but no loop meets its SNR target, and loop3 reaches no data mode. The rows give every run. Two runs at seed 1 differ only in the few cycles that the register write takes at the start, and they show how much the outcome on these loops depends on small differences. With the reset value 2 the first activation on loop2 timed out in phase 2 at seeds 1, 2 and 3, and loop4 at seed 2 reached data mode at 165,199 symbols, after which the master retrained on its margin at 169,571 as before this change. The RTL run of ``make link-loop2``, which writes the gear as software would, reached data mode in its first activation at 173,892 (master) and 173,837 symbols (slave), and the master retrained on its margin (cause 5) about 4,500 symbols later, the slave following on loss of signal. ``make link-loop3`` and ``link-loop4`` were not run on the RTL of this design.
 
   .. list-table::

@@ -256,7 +256,7 @@ REGS = [
         shifts4("SHIFT", "tloop.ki_shift", [31, 6, 10, 16], "integral shift")),
     Reg("CFG_TLOOP", 0x140, "RW", "master loop step control", [
         f("DEAD_BAND", 0, 8, 96, "master phase error below this sends no step in full duplex, 1/64 step", "tloop.dead_band"),
-        f("MIN_STEP_INTERVAL", 8, 8, 128, "master minimum spacing of step requests in full duplex, 128 updates",
+        f("MIN_STEP_INTERVAL", 8, 8, 32, "master minimum spacing of step requests in full duplex, 128 updates",
           "tloop.min_step_interval"),
         f("FREQ_LIMIT", 16, 15, 3355, "frequency estimate bound either side of zero, 2^-24 UI a symbol (3355 is 200 ppm)",
           "tloop.freq_limit"),

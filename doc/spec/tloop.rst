@@ -244,8 +244,8 @@ Critical damping needs ki close to 2 kp - 2.
 Gear 0 holds the loop, because M&M on the decisions of an equalizer that has not opened the eye is biased, and at the gains of gear 1 the bias walks the phase through whole UIs.
 The sequencer's gear 1 starts after 4,000 symbols, by which a 100 ppm offset has moved the phase by 0.4 UI, within the pull-in range of gear 1.
 The tracking gear keeps the loop slower than the FFE's last gear, which the equalizer detector needs (c[-1] follows a phase change only at the FFE's step rate).
-For the master in full duplex we start with ``dead_band`` = 96 (1.5 steps), which covers the slave's one-step sawtooth, and ``min_step_interval`` = 128 (16,384 updates).
-The interval keeps master steps far enough apart that the step taps can learn each one alone, and it is longer than their default learning window.
+For the master in full duplex we start with ``dead_band`` = 96 (1.5 steps), which covers the slave's one-step sawtooth, and ``min_step_interval`` = 32 (4,096 updates).
+In the steady state the master's steps then come 65,000 symbols or more apart, and only the catch-up after phase 3A brings steps within 16,384 symbols of each other.
 The master travels to its tracking point in phase 2, but it still enters data mode 3 to 4 steps early.
 At the end of phase 2 c[-1] lags the travel, so the detector shows about 1.7 steps of error where the phase is 5 steps early.
 In phase 3A the master's loop is off while the slave's integrator settles again at gear 3 and moves the slave's transmit phase about 2 steps later.
@@ -258,8 +258,8 @@ Its received signal has no frequency to follow, and an integrator would only lea
 
 We chose ``dead_band`` and ``min_step_interval`` from the runs below.
 Each is a model link on loop1 with the crystals at +50 and -50 ppm and 500,000 symbols of data mode after 10,000 of settling.
-The first row is the reset configuration, and the second differs from it only in ``min_step_interval``.
-Each row below those changes one master field or both ends' gear 3 shifts of the second row, with every beta entry at the index 4 value (3,952).
+The first two rows are the reset configuration and ``min_step_interval`` = 128 on the design with the equalizer's symmetric rounding and the step taps learning by reset, and the third row the reset configuration on the design before them.
+Each row below those changes one master field or both ends' gear 3 shifts of the third row, with every beta entry at the index 4 value (3,952).
 The phase figures are the master's, from the model's MMSE-optimal phase.
 
 .. list-table::
@@ -274,10 +274,16 @@ The phase figures are the master's, from the model's MMSE-optimal phase.
    * - reset values
      - 4
      - 6
-     - +0.34
-     - 0.89
-     - 48.5
-   * - ``min_step_interval`` = 32
+     - +0.18
+     - 0.79
+     - 49.1
+   * - ``min_step_interval`` = 128
+     - 6
+     - 9
+     - +0.21
+     - 1.14
+     - 47.4
+   * - reset values, design before
      - 4
      - 6
      - +0.36
@@ -310,11 +316,9 @@ The phase figures are the master's, from the model's MMSE-optimal phase.
 
 A wider dead band saves at most one step and leaves A longer away from the detector's zero, which costs more jitter than the steps are worth.
 An interval of 32,640 updates lets P run ahead of A, so A overshoots and the master steps back and forth.
-At 16,384 updates the catch-up steps come exactly 16,384 symbols apart instead of 10,000 to 15,000, and the steps after it 46,000 and 67,000 symbols apart, at nearly the same jitter.
+At 16,384 updates the catch-up steps come exactly 16,384 symbols apart, but P runs ahead of A in each wait, so the master takes 6 steps where 4 suffice and misses the jitter target.
 A lower gear 3 gain leaves the master further from its tracking point at the end of phase 2.
 The steps that remain are the catch-up after phase 3A, so fewer master steps need the master aligned before data mode rather than a slower loop.
-On the design with the equalizer's symmetric rounding and the step taps learning by reset, the master enters data mode about 6 steps early.
-The reset values then give 6 master steps in the first 100,000 symbols and 9 in 500,000, at a mean phase of +0.21/128 UI and an RMS jitter of 1.14/128 UI.
 
 The integrator is bounded at ``freq_limit`` = 3,355 (200 ppm), twice the largest crystal offset, which leaves room for the overshoot of pull-in at gear 1.
 M&M on the decisions of an equalizer that started at a phase where the eye does not open (a reset or retrain can leave the phase anywhere in the UI) has a bias of its own, which without the bound wound the slave's integrator up to its 32-bit limit (1,950 ppm) in a link run after the master's soft reset.

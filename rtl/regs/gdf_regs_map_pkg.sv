@@ -423,7 +423,7 @@ package gdf_regs_map_pkg;
   localparam int CFG_TLOOP_DEAD_BAND_RESET = 'h60;
   localparam int CFG_TLOOP_MIN_STEP_INTERVAL_LSB = 8;
   localparam int CFG_TLOOP_MIN_STEP_INTERVAL_W = 8;
-  localparam int CFG_TLOOP_MIN_STEP_INTERVAL_RESET = 'h80;
+  localparam int CFG_TLOOP_MIN_STEP_INTERVAL_RESET = 'h20;
   localparam int CFG_TLOOP_FREQ_LIMIT_LSB = 16;
   localparam int CFG_TLOOP_FREQ_LIMIT_W = 15;
   localparam int CFG_TLOOP_FREQ_LIMIT_RESET = 'hD1B;
@@ -793,7 +793,7 @@ package gdf_regs_map_pkg;
       32'h00013051,
       32'h0906041F,
       32'h100A061F,
-      32'h0D1B8060,
+      32'h0D1B2060,
       32'h00001000,
       32'h0000EA60,
       32'h000186A0,

@@ -48,7 +48,7 @@ These failures and every missed target are listed in `doc/known_issues.rst`, and
 | echo return loss enhancement, loop 1, 500,000 symbols, crystals 100 ppm apart | at least 50 dB | master 47.7 dB, slave 51.3 dB | `make model-link`, as above |
 | echo return loss enhancement, canceller unit on the loop 1 echo at moving phases | at least 50 dB | 52.9 to 55.2 dB after single master steps, 54.9 dB after 40,000 step-free symbols (gear 3 at shift 7) | `make test-ec_step_taps` |
 | echo return loss enhancement, canceller unit on the DFE error with the loop 1 far end and reference noise | at least 50 dB | 50.8 dB after 64,000 symbols of data mode with settling on, 41.2 to 43.3 dB over the windows after master steps | `make test-ec_data_mode` |
-| mean sampling phase against the model's optimum, loop 1, 500,000 symbols, crystals 100 ppm apart | within 2/128 UI, RMS jitter at most 1/128 UI | master +0.21/128 UI (jitter 1.14), slave +0.39/128 UI (jitter 0.31) | `make model-link`, as above; `make link-targets` for the RTL run |
+| mean sampling phase against the model's optimum, loop 1, 500,000 symbols, crystals 100 ppm apart | within 2/128 UI, RMS jitter at most 1/128 UI | master +0.18/128 UI (jitter 0.79), slave +0.39/128 UI (jitter 0.30) | `make model-link`, as above; `make link-targets` for the RTL run |
 | Mueller and Mueller drift, same run with tracking on M&M (not gated) | | mean phase +29.2 and +27.9/128 UI, RMS jitter 1.11 and 6.19/128 UI | `make model-link MODEL_LINK_ARGS="... +cfg=CFG_SEQ.TRACK_MM_Z=1"` |
 | phase steps in data mode, 100,000 symbols | | master 6 net, slave -640 against -640 from the crystals | `make test-link_cold_start` |
 | RTL against the bit-exact model, one end against a model far end | symbol for symbol | see `doc/verification/replay.rst` | `make test-replay_slave test-replay_master` |
