@@ -1097,7 +1097,7 @@ The configuration path names the field of ``cfg_t`` that the register drives.
    * - CFG_TLOOP
      - 15:8
      - MIN_STEP_INTERVAL
-     - 0x80
+     - 0x20
      - master minimum spacing of step requests in full duplex, 128 updates (``cfg.tloop.min_step_interval``)
    * - CFG_TLOOP
      - 30:16
@@ -1283,7 +1283,7 @@ The configuration path names the field of ``cfg_t`` that the register drives.
      - 15:0
      - VALUE
      - 0
-     - beta, Q2.14, reset of entries 0 to 15: 0x0DD6 0x0DD6 0x1270 0x11FF 0x0F70 0x1057 0x1057 0x1057 0x1057 0x1057 0x1057 0x1057 0x1057 0x1057 0x1057 0x1057 (``cfg.ted.beta_table``)
+     - beta, Q2.14, reset of entries 0 to 15: 0x0DD6 0x0DD6 0x1272 0x1207 0x0F8E 0x108D 0x108D 0x108D 0x108D 0x108D 0x108D 0x108D 0x108D 0x108D 0x108D 0x108D (``cfg.ted.beta_table``)
    * - SNAP
      - 31:0
      - WORD
