@@ -10,7 +10,7 @@ The model link (``make model-link``) runs the bit-exact models of both ends in t
 Failing checks
 --------------
 
-* ``test-link_cold_start`` fails on its targets alone. Both ends reach data mode at 143,950 (master) and 143,896 (slave) symbols and hold it for the whole window with no retrain, no wrong beat and no suspect beat (110,017 and 109,938 beats in order). Over 100,000 symbols the slicer SNR is 33.77 dB at the slave, within 0.5 dB of the model's 33.93 dB, but 32.89 dB at the master, and the echo return loss enhancement is 44.7 dB at the master and 49.8 dB at the slave against 50 dB (``make test-link_cold_start`` on the equalizer's rounded steps and FBF settling, not yet in ``.ci/run``).
+* ``test-link_cold_start`` fails on the master's targets alone. Both ends reach data mode at 143,445 (master) and 143,391 (slave) symbols and hold it for the whole window with no retrain, no wrong beat and no suspect beat (110,017 and 109,938 beats in order). Over 100,000 symbols the slave meets its targets (slicer SNR 33.63 dB against the model's 33.93 dB within 0.5 dB, echo return loss enhancement 50.5 dB), but the master gives 33.20 dB and 45.1 dB (``make test-link_cold_start`` on this branch after the merge of the regenerated beta table, not yet in ``.ci/run``).
 * ``test-link_ppm_plus`` fails on its targets alone. With the crystals at +50 and -50 ppm both ends reach data mode at about 144,100 symbols and hold it with no retrain and no suspect beat, at a slicer SNR of 32.74 and 33.08 dB and an echo return loss enhancement of 44.1 and 50.2 dB.
 * ``test-link_ppm_minus`` fails on its targets alone in the same way (data mode at about 144,250 symbols, 32.50 and 33.17 dB, 43.0 and 50.0 dB).
 * ``test-link_agc_step_master`` fails on the 3 dB drop of the far-end level. The monitor releases g from the burst freeze, and the master follows the 3 dB rise (PGA code 5 to 1, g 2.25 to 1.60 within about 1,500 symbols), but after the drop most PAM-4 decisions are wrong while the FBF still cancels the postcursors at the old scale, so the released g moves the wrong way and the master retrains with the burst cause (6) at about 179,000 symbols.
@@ -22,9 +22,9 @@ Failing checks
 Missed targets
 --------------
 
-* Slicer SNR on reference loop 1 at 4 MBd: 32.89 dB at the master and 33.77 dB at the slave over 100,000 symbols of data, against the model's 33.93 dB within 0.5 dB (``make test-link_cold_start``; the model link gives 33.00 and 33.80 dB), and 33.47 and 33.69 dB over 500,000 symbols with the crystals 100 ppm apart (``make model-link MODEL_LINK_ARGS="+ppm_master=50 +ppm_slave=-50 +traffic=500000"``), which meet it. The master misses it over the first 100,000 symbols. With an ideal canceller the model link gives 33.20 and 33.72 dB, so the master loses about 0.2 dB to residual echo and 0.5 dB more than the slave around its own phase steps (RMS jitter 1.45/128 UI against the slave's 0.31). The equalizer alone is 0.28 dB below the model, nearly all of it from the sign-error steps of the FFE and g at gear 3 (``make dfe-channel``, Channel, noise and receiver models, section Equalizer against the model).
-* Echo return loss enhancement after activation: 44.2 dB at the master and 49.7 dB at the slave over 100,000 symbols (``make test-link_cold_start``), and 47.9 and 51.1 dB over 500,000 symbols as the canceller's data-mode settling proceeds (``make model-link``, same run as above). The master loses most at its own steps: a master step leaves about 38 dB, and the canceller settles again from gear 3 after each. Step-tap learning is off by reset, because the taps learned in the dither stage, now on the equalizer's error, still miss a step's real change (master 40.8 dB with learning against 43.9 dB without on the model link).
-* Mean sampling phase and jitter with all filters adapting and the crystals 100 ppm apart: -5.88/128 UI at the master and -5.38/128 UI at the slave from the model's MMSE-optimal phase over 500,000 symbols, against 2/128, with an RMS jitter of 1.27 (master, against 1/128) and 0.31/128 UI (``make model-link``, same run as above). The equalizer's rounded steps and leakage moved its settled c[-1] at the tracking phase by about -41 Q2.14 LSB on loop 1 (``make dfe-channel``), and the beta table was not generated again for it. The RTL run of ``make link-targets`` was not repeated on this design. The Mueller and Mueller drift of the same run with ``CFG_SEQ.TRACK_MM_Z`` (not gated) leaves the mean phase +29.2 and +27.9/128 UI from the optimum, with an RMS jitter of 1.11 and 6.19/128 UI.
+* Slicer SNR on reference loop 1 at 4 MBd: 33.20 dB at the master and 33.63 dB at the slave over 100,000 symbols of data, against the model's 33.93 dB within 0.5 dB (``make test-link_cold_start``; the model link gives 32.98 and 33.64 dB). Over 500,000 symbols with the crystals 100 ppm apart both ends meet it, at 33.58 and 33.71 dB (``make model-link MODEL_LINK_ARGS="+ppm_master=50 +ppm_slave=-50 +traffic=500000"``). The master misses it over the first 100,000 symbols of data. Before the merge of the regenerated beta table the model link with an ideal canceller gave 33.20 and 33.72 dB, so the master lost about 0.2 dB to residual echo and 0.5 dB more than the slave around its own phase steps. The equalizer alone is 0.28 dB below the model, nearly all of it from the sign-error steps of the FFE and g at gear 3 (``make dfe-channel``, Channel, noise and receiver models, section Equalizer against the model).
+* Echo return loss enhancement after activation: 45.1 dB at the master and 50.5 dB at the slave over 100,000 symbols (``make test-link_cold_start``), and 48.5 and 51.3 dB over 500,000 symbols as the canceller's data-mode settling proceeds (``make model-link``, same run as above). The master loses most at its own steps: a master step leaves about 38 dB, and the canceller settles again from gear 3 after each. Step-tap learning is off by reset, because the taps learned in the dither stage, now on the equalizer's error, still miss a step's real change (master 40.8 dB with learning against 43.9 dB without on the model link).
+* Mean sampling phase and jitter with all filters adapting and the crystals 100 ppm apart: -0.04/128 UI at the master and +0.12/128 UI at the slave from the model's MMSE-optimal phase over 500,000 symbols, within 2/128, with an RMS jitter of 0.92 and 0.31/128 UI, within 1/128 (``make model-link``, same run as above). Over the 100,000 symbols of ``make test-link_cold_start`` the master's RMS jitter is 1.23/128 UI. The equalizer's rounded steps and leakage moved its settled c[-1] at the tracking phase by about -41 Q2.14 LSB on loop 1 (``make dfe-channel``), and the beta table was not generated again for it. The RTL run of ``make link-targets`` was not repeated on this design, so the item stays until it is. The Mueller and Mueller drift of the same run with ``CFG_SEQ.TRACK_MM_Z`` (not gated) leaves the mean phase +29.2 and +27.9/128 UI from the optimum, with an RMS jitter of 1.11 and 6.19/128 UI.
 * Reference loops 2 to 4 at their own rates (model link, each rate's beta table and ``CFG_SEQ.MASTER_LOOP_GEAR`` at 1, 100,000 symbols of data): loops 2 and 4 now reach data mode in most first activations, but no loop meets its SNR target, and loop3 reaches no data mode. The rows give every run. Two runs at seed 1 differ only in the few cycles that the register write takes at the start, and they show how much the outcome on these loops depends on small differences. With the reset value 2 the first activation on loop2 timed out in phase 2 at seeds 1, 2 and 3, and loop4 at seed 2 reached data mode at 165,199 symbols. ``make link-loop3`` and ``link-loop4`` were not run on the RTL of this design.
 
   .. list-table::

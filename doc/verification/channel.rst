@@ -1079,9 +1079,12 @@ At the reset registers it gave 25.9 dB over symbols 90,000 to 100,000, 31.1 dB a
 In the model link on loop 1 at the reset registers (``make model-link``, seed 1) the monitor read 33.00 dB at the master and 33.80 dB at the slave, against 32.76 and 33.09 dB before the symmetric rounding, the FBF fraction bits and settling.
 With the ideal canceller (``+ideal_canceller=1``) it read 33.20 and 33.72 dB.
 Over 500,000 symbols (``+traffic=500000``) it read 33.55 and 33.77 dB, with the crystals 100 ppm apart (``+ppm_master=50 +ppm_slave=-50``) 33.47 and 33.69 dB, and with the opposite offset (``+ppm_master=-50 +ppm_slave=50``) 33.35 and 33.68 dB, with no retrain in any of them.
+After the merge of the beta table generated again with the equalizer before this change, the same runs gave 32.98 and 33.64 dB over 100,000 symbols and 33.58 and 33.71 dB over 500,000 symbols with the crystals 100 ppm apart.
 The master's figure over the first 100,000 symbols is set by its residual echo (45.1 dB of echo return loss enhancement) and by its own phase steps.
 A trial that settled the FFE as well raised the slave to 33.82 dB but took the master to 32.50 dB, and with leakage shift 16 to 31.68 dB, with its RMS jitter up to 1.85/128 UI, because the master's loop then sees c[-1] follow each of its steps more slowly.
 Leakage shift 18 and 20 held data mode with no retrain on this design.
+
+The rounded steps and the leakage move the settled c[-1] at -25/128 UI from -4002 to -4043 in Q2.14 (``g cm1`` line of the driver), so the beta table has to be generated again with this equalizer.
 
 The remaining 0.28 dB is a known difference from the model, which takes exact MMSE coefficients where the block adapts by sign-error LMS with fixed steps.
 The target stays as it is.

@@ -32,23 +32,23 @@ The specification is in `doc/spec/` (one section a unit, every word length, roun
 Both ends train from cold start to data mode over the loop model in about 144,000 symbols and hold it.
 In `make test-link_cold_start` the link stays in data mode for the whole 110,000-symbol window with no retrain, no wrong beat and no suspect beat at either port, and it holds data mode the same way with the crystals 100 ppm apart.
 Resets of either end, hard and soft, receive backpressure, an impulse burst, a margin retrain, a rate change, the crossed pair and PAM-4 traffic pass at the top level.
-The slicer SNR at the master (1.0 dB short over the first 100,000 symbols of data), the echo return loss enhancement at the master (44 dB against 50) and the phase target are still missed, a 3 dB drop of the far-end level retrains the link, reference loops 2 and 4 at their own rates reach data mode in most model link runs but miss their SNR targets, and loop 3 reaches no data mode.
+The slicer SNR at the master (0.7 dB short over the first 100,000 symbols of data) and the echo return loss enhancement at the master (45 dB against 50) are still missed, the phase target is met in the model link but not yet run on the RTL, a 3 dB drop of the far-end level retrains the link, reference loops 2 and 4 at their own rates reach data mode in most model link runs but miss their SNR targets, and loop 3 reaches no data mode.
 These failures and every missed target are listed in `doc/known_issues.rst`, and the run prints them as known.
 
 ## Measured results
 
 | figure | target | measured | make target |
 |---|---|---|---|
-| cold start to data mode, reference loop 1, 4 MBd | at most 300,000 symbols | 143,950 (master) and 143,896 (slave) symbols, PAM-4 | `make test-link_cold_start` |
+| cold start to data mode, reference loop 1, 4 MBd | at most 300,000 symbols | 143,445 (master) and 143,391 (slave) symbols, PAM-4 | `make test-link_cold_start` |
 | data after data mode, 110,000 symbols both ways | error free | 110,017 and 109,938 beats in order, none wrong, none marked suspect, no retrain | `make test-link_cold_start` |
-| slicer SNR in data mode, loop 1, 100,000 symbols | within 0.5 dB of the model (33.93 dB) | master 32.89 dB, slave 33.77 dB | `make test-link_cold_start` |
-| slicer SNR, loop 1, 500,000 symbols, crystals 100 ppm apart | within 0.5 dB of the model (33.93 dB) | master 33.47 dB, slave 33.69 dB | `make model-link MODEL_LINK_ARGS="+ppm_master=50 +ppm_slave=-50 +traffic=500000"` |
+| slicer SNR in data mode, loop 1, 100,000 symbols | within 0.5 dB of the model (33.93 dB) | master 33.20 dB, slave 33.63 dB | `make test-link_cold_start` |
+| slicer SNR, loop 1, 500,000 symbols, crystals 100 ppm apart | within 0.5 dB of the model (33.93 dB) | master 33.58 dB, slave 33.71 dB | `make model-link MODEL_LINK_ARGS="+ppm_master=50 +ppm_slave=-50 +traffic=500000"` |
 | equalizer alone on the receiver model's loop 1 | within 0.5 dB of the model (34.01 dB at that phase) | 33.73 dB | `make dfe-channel DFE_CHANNEL_ARGS="--symbols 1000000 -- window=200000"` |
-| echo return loss enhancement in the link, loop 1, 100,000 symbols | at least 50 dB | master 44.7 dB, slave 49.8 dB | `make test-link_cold_start` |
-| echo return loss enhancement, loop 1, 500,000 symbols, crystals 100 ppm apart | at least 50 dB | master 47.7 dB, slave 51.3 dB | `make model-link`, as above |
+| echo return loss enhancement in the link, loop 1, 100,000 symbols | at least 50 dB | master 45.1 dB, slave 50.5 dB | `make test-link_cold_start` |
+| echo return loss enhancement, loop 1, 500,000 symbols, crystals 100 ppm apart | at least 50 dB | master 48.5 dB, slave 51.3 dB | `make model-link`, as above |
 | echo return loss enhancement, canceller unit on the loop 1 echo at moving phases | at least 50 dB | 52.9 to 55.2 dB after single master steps, 54.9 dB after 40,000 step-free symbols (gear 3 at shift 7) | `make test-ec_step_taps` |
 | echo return loss enhancement, canceller unit on the DFE error with the loop 1 far end and reference noise | at least 50 dB | 50.8 dB after 64,000 symbols of data mode with settling on, 41.2 to 43.3 dB over the windows after master steps | `make test-ec_data_mode` |
-| mean sampling phase against the model's optimum, loop 1, 500,000 symbols, crystals 100 ppm apart | within 2/128 UI, RMS jitter at most 1/128 UI | master -5.88/128 UI (jitter 1.27), slave -5.38/128 UI (jitter 0.31) | `make model-link`, as above; `make link-targets` for the RTL run |
+| mean sampling phase against the model's optimum, loop 1, 500,000 symbols, crystals 100 ppm apart | within 2/128 UI, RMS jitter at most 1/128 UI | master -0.04/128 UI (jitter 0.92), slave +0.12/128 UI (jitter 0.31) | `make model-link`, as above; `make link-targets` for the RTL run |
 | Mueller and Mueller drift, same run with tracking on M&M (not gated) | | mean phase +29.2 and +27.9/128 UI, RMS jitter 1.11 and 6.19/128 UI | `make model-link MODEL_LINK_ARGS="... +cfg=CFG_SEQ.TRACK_MM_Z=1"` |
 | phase steps in data mode, 100,000 symbols | | master 6 net, slave -640 against -640 from the crystals | `make test-link_cold_start` |
 | RTL against the bit-exact model, one end against a model far end | symbol for symbol | see `doc/verification/replay.rst` | `make test-replay_slave test-replay_master` |
