@@ -883,7 +883,7 @@ The configuration path names the field of ``cfg_t`` that the register drives.
    * - CFG_EC_LEAK
      - 23:16
      - BOOST_COUNT
-     - 0xFF
+     - 0
      - symbols at the boost gear after a master phase step (``cfg.ec.step_boost_count``)
    * - CFG_EC_LEAK
      - 25:24
@@ -1068,7 +1068,7 @@ The configuration path names the field of ``cfg_t`` that the register drives.
    * - CFG_TLOOP
      - 15:8
      - MIN_STEP_INTERVAL
-     - 0x20
+     - 0x80
      - master minimum spacing of step requests in full duplex, 128 updates (``cfg.tloop.min_step_interval``)
    * - CFG_TLOOP
      - 30:16
@@ -1198,7 +1198,7 @@ The configuration path names the field of ``cfg_t`` that the register drives.
    * - CFG_EC_STEP
      - 4:0
      - LEARN_SHIFT
-     - 2
+     - 0
      - coefficient increments reach the step taps this far down (``cfg.ec.step_learn_shift``)
    * - CFG_EC_STEP
      - 12:8
@@ -1210,10 +1210,15 @@ The configuration path names the field of ``cfg_t`` that the register drives.
      - LEAK_INTERVAL
      - 0
      - symbols between step-tap leakage steps, 0 off (``cfg.ec.step_leak_interval``)
+   * - CFG_EC_STEP
+     - 31:24
+     - HOLD
+     - 0x40
+     - passes at one gear and error source before a learning window opens, in 256s (``cfg.ec.step_learn_hold``)
    * - CFG_EC_STEP_WINDOW
      - 15:0
      - VALUE
-     - 0
+     - 0x1000
      - receive symbols after a master step in which the step taps learn, 0 off (``cfg.ec.step_learn_window``)
    * - CFG_DITHER
      - 7:0

@@ -10,22 +10,23 @@ The model link (``make model-link``) runs the bit-exact models of both ends in t
 Failing checks
 --------------
 
-* ``test-link_cold_start`` fails on the master's targets alone. Both ends reach data mode at 143,445 (master) and 143,391 (slave) symbols and hold it for the whole window with no retrain, no wrong beat and no suspect beat (110,017 and 109,938 beats in order). Over 100,000 symbols the slave meets its targets (slicer SNR 33.63 dB against the model's 33.93 dB within 0.5 dB, echo return loss enhancement 50.5 dB), but the master gives 33.20 dB and 45.1 dB (``make test-link_cold_start`` on this branch after the merge of the regenerated beta table, not yet in ``.ci/run``).
+* ``test-link_cold_start`` fails on its targets alone. Both ends reach data mode at 143,950 (master) and 143,896 (slave) symbols and hold it for the whole window with no retrain, no wrong beat and no suspect beat (110,017 and 109,938 beats in order). Over 100,000 symbols the slicer SNR is 33.77 dB at the slave, within 0.5 dB of the model's 33.93 dB, but 32.89 dB at the master, and the echo return loss enhancement is 44.7 dB at the master and 49.8 dB at the slave against 50 dB (``make test-link_cold_start`` on the equalizer's rounded steps and FBF settling, not yet in ``.ci/run``).
 * ``test-link_ppm_plus`` fails on its targets alone. With the crystals at +50 and -50 ppm both ends reach data mode at about 144,100 symbols and hold it with no retrain and no suspect beat, at a slicer SNR of 32.74 and 33.08 dB and an echo return loss enhancement of 44.1 and 50.2 dB.
 * ``test-link_ppm_minus`` fails on its targets alone in the same way (data mode at about 144,250 symbols, 32.50 and 33.17 dB, 43.0 and 50.0 dB).
 * ``test-link_agc_step_master`` fails on the 3 dB drop of the far-end level. The monitor releases g from the burst freeze, and the master follows the 3 dB rise (PGA code 5 to 1, g 2.25 to 1.60 within about 1,500 symbols), but after the drop most PAM-4 decisions are wrong while the FBF still cancels the postcursors at the old scale, so the released g moves the wrong way and the master retrains with the burst cause (6) at about 179,000 symbols.
 * ``test-link_agc_step_slave`` fails in the same way at the slave.
-* ``test-ec_data_mode`` fails on all seven of its windows after a master step. With settling on, the canceller reaches 50.8 dB on the DFE error of loop 1 at the reference noise, but every master step restarts the settling, and the 4,096 symbols after each step at gear 3 give 41.2 to 43.3 dB.
+* ``test-ec_step_truth`` fails on its targets alone (the unit and the model agree on every residual). It fits the loop 1 echo at two neighbouring phases by least squares, which puts a step's change at -39.9 dB of the echo response, and compares the learned step taps with it. With the dither stage as the sequencer runs it (four steps from the switch to the DFE error) no step is learned, because all four fall inside the learning hold. With the dither after the hold the step taps reach 0.85 of the true change with an error of -10.5 dB of it after four steps (-11.9 dB after the third), against the -12 dB that 50 dB after a compensated step needs.
+* ``test-ec_data_mode`` fails on five of its seven windows after a master step. The canceller settles to 50.9 dB on the DFE error of loop 1 at the reference noise and keeps its settled shift across the steps, and the two steps back to the starting phase give 51.2 and 51.6 dB, but the five steps away from it give 39.6 to 45.4 dB. Its dither runs on the own residual without the far end, where a compensated step leaves errors below the coefficient LSB's rounding threshold, and with the hold only the last dither step learns, so the step taps enter data mode short of the true change, and at the settled shift each window adds little to them.
 * ``test-link_rate2_third_pam8`` (``make link-extended``, outside CI) fails. With seed 1 on loop1 at rate step 2, PAM-8 and every activation timer at a third of its reset value, both ends reach phase 3B (the slave by symbol 43,600 and the master by 49,600, its margin flag up), but the slave's echo-converged flag stays low, so it never sends its ready pattern, and its phase 3B times out (cause 3) at about 57,600 symbols, followed by the master on loss of signal (cause 4). The model link at the same timers reached data mode at 50,104 and 50,061 symbols. The two runs write the configuration at different symbols (the front end took rate step 2 at symbol 7 on the RTL and 1 in the model link), so they are not the same run, and the case was not replayed against the model. The CI runs use half of the timers.
+* On loop5 the RTL link and the model link are not equal (design before the equalizer's rounding change, seed 1, crystals +20 and -30 ppm, ``make test-link_pam16`` against ``make model-link MODEL_LINK_ARGS="+loop=loop5 +const=3 +traffic=50000"``). The RTL reaches data mode at 139,609 and 139,567 symbols, 15 symbols before the model link (139,624 and 139,582), and over the window the slave's SNR is 41.22 against 41.41 dB and the master's echo return loss enhancement 40.1 against 40.6 dB. The crossed pair on loop5 differs the same way (data mode 15 symbols earlier, slave SNR 41.05 against 41.65 dB). On loop1 the two give the same cycle count and figures. Status dumps every 1,000 symbols show the same PGA code, normalization and beta index at both ends through symbol 69,000 (crossed pair, ``LINK_ARGS=+trace=1000``), but the harness reads them over APB a few cycles apart from the model, so the first symbol that differs was not found, and no replay of one end on loop5 was run.
 * ``coverage`` fails on the test plan's cover points alone. Every unit is at 93.8% or more of its lines and branches (99.4% and 99.1% in all over 57 passing tests), but 40 of 119 bins stayed unreached before the cover runs at rate steps 2 to 5 joined CI. Those runs pass on the RTL and enter data mode in PAM-8, PAM-16, PAM-4 and PAM-4 at rate steps 2 to 5, which leaves 30 bins unreached: 26 bins of constellation by rate (the 8 of PAM-32, which no run holds, the 6 of rate steps 6 and 7, which ``make link-extended`` reaches, and 12 more that need a cold start each), the rate bins 6 and 7, the PAM-32 bin and the realign bin ``down`` (``o_realign_dir`` low), which no passing test reaches. This count adds the bins that ``make coverage-report`` showed over the four cover runs alone to the 79 of the last CI run, and ``make ci`` was not run with them.
 
 Missed targets
 --------------
 
-* Slicer SNR on reference loop 1 at 4 MBd: 33.20 dB at the master and 33.63 dB at the slave over 100,000 symbols of data, against the model's 33.93 dB within 0.5 dB (``make test-link_cold_start``; the model link gives 32.98 and 33.64 dB). Over 500,000 symbols with the crystals 100 ppm apart both ends meet it, at 33.58 and 33.71 dB (``make model-link MODEL_LINK_ARGS="+ppm_master=50 +ppm_slave=-50 +traffic=500000"``). The master misses it over the first 100,000 symbols of data. Before the merge of the regenerated beta table the model link with an ideal canceller gave 33.20 and 33.72 dB, so the master lost about 0.2 dB to residual echo and 0.5 dB more than the slave around its own phase steps. The equalizer alone is 0.28 dB below the model, nearly all of it from the sign-error steps of the FFE and g at gear 3 (``make dfe-channel``, Channel, noise and receiver models, section Equalizer against the model).
-* Echo return loss enhancement after activation: 45.1 dB at the master and 50.5 dB at the slave over 100,000 symbols (``make test-link_cold_start``), and 48.5 and 51.3 dB over 500,000 symbols as the canceller's data-mode settling proceeds (``make model-link``, same run as above). The master loses most at its own steps: a master step leaves about 38 dB, and the canceller settles again from gear 3 after each. Step-tap learning is off by reset, because the taps learned in the dither stage, now on the equalizer's error, still miss a step's real change (master 40.8 dB with learning against 43.9 dB without on the model link).
-* Mean sampling phase and jitter with all filters adapting and the crystals 100 ppm apart: -0.04/128 UI at the master and +0.12/128 UI at the slave from the model's MMSE-optimal phase over 500,000 symbols, within 2/128, with an RMS jitter of 0.92 and 0.31/128 UI, within 1/128 (``make model-link``, same run as above). Over the 100,000 symbols of ``make test-link_cold_start`` the master's RMS jitter is 1.23/128 UI. The equalizer's rounded steps and leakage moved its settled c[-1] at the tracking phase by about -41 Q2.14 LSB on loop 1 (``make dfe-channel``), and the beta table was not generated again for it. The RTL run of ``make link-targets`` was not repeated on this design, so the item stays until it is. The Mueller and Mueller drift of the same run with ``CFG_SEQ.TRACK_MM_Z`` (not gated) leaves the mean phase +29.2 and +27.9/128 UI from the optimum, with an RMS jitter of 1.11 and 6.19/128 UI.
-* Reference loops 2 to 4 at their own rates (model link, each rate's beta table and ``CFG_SEQ.MASTER_LOOP_GEAR`` at 1, 100,000 symbols of data): loops 2 and 4 now reach data mode in most first activations, but no loop meets its SNR target, and loop3 reaches no data mode. The rows give every run. Two runs at seed 1 differ only in the few cycles that the register write takes at the start, and they show how much the outcome on these loops depends on small differences. With the reset value 2 the first activation on loop2 timed out in phase 2 at seeds 1, 2 and 3, and loop4 at seed 2 reached data mode at 165,199 symbols. ``make link-loop3`` and ``link-loop4`` were not run on the RTL of this design.
+* Slicer SNR on reference loop 1 at 4 MBd: in the model link 33.18 dB at the master and 33.68 dB at the slave over 100,000 symbols of data, against the model's 33.93 dB within 0.5 dB (``make model-link``), and 33.47 and 33.69 dB over 500,000 symbols with the crystals 100 ppm apart (``make model-link MODEL_LINK_ARGS="+ppm_master=50 +ppm_slave=-50 +traffic=500000"``), which meet it. The master misses it over the first 100,000 symbols. With an ideal canceller the model link gives 33.20 and 33.72 dB, so with the step taps learning the master loses only 0.02 dB to residual echo over these 100,000 symbols, and its first 30,000 symbols of data (31.7 to 32.9 dB) hold it below the slave while the settling and the step taps converge. The equalizer alone is 0.28 dB below the model, nearly all of it from the sign-error steps of the FFE and g at gear 3 (``make dfe-channel``, Channel, noise and receiver models, section Equalizer against the model).
+* Echo return loss enhancement after activation: 47.3 dB at the master and 49.7 dB at the slave over 100,000 symbols on the model link of loop 1 (``make model-link``, against 43.9 and 50.2 dB before the step taps learned by reset, and 47.8 and 49.8 dB in ``make test-link_cold_start`` before the equalizer's change to symmetric rounding), and 49.3 and 51.1 dB over 500,000 symbols with the crystals 100 ppm apart (against 47.9 and 51.1 dB). The master's figure rises from 44.6 dB in the first 10,000 symbols of data mode to 48.9 to 49.7 dB after 50,000, for two reasons. The settling takes gear 3 from shift 8 to 12 over the first 61,000 symbols of data mode, and the dither stage learns nothing at the reset settings (its four steps fall inside the canceller's learning hold), so the master's first step in data mode goes uncompensated, and the step taps then converge over its next few steps (what the coefficients still move after a step falls from -44 to -54 dB of their energy over four steps).
+* Reference loops 2 to 4 at their own rates (model link, each rate's beta table and ``CFG_SEQ.MASTER_LOOP_GEAR`` at 1, 100,000 symbols of data): loops 2 and 4 now reach data mode in most first activations, but no loop meets its SNR target, and loop3 reaches no data mode. The rows give every run. Two runs at seed 1 differ only in the few cycles that the register write takes at the start, and they show how much the outcome on these loops depends on small differences. With the reset value 2 the first activation on loop2 timed out in phase 2 at seeds 1, 2 and 3, and loop4 at seed 2 reached data mode at 165,199 symbols, after which the master retrained on its margin at 169,571 as before this change. The RTL run of ``make link-loop2``, which writes the gear as software would, reached data mode in its first activation at 173,892 (master) and 173,837 symbols (slave), and the master retrained on its margin (cause 5) about 4,500 symbols later, the slave following on loss of signal. ``make link-loop3`` and ``link-loop4`` were not run on the RTL of this design.
 
   .. list-table::
      :header-rows: 1
@@ -79,18 +80,19 @@ Missed targets
   Before this change loop4 reached data mode at 147,761 symbols and the master retrained on its margin at 199,258, at 23.96 dB against the model's 28.89 dB and 15.15 steps early. Its loop started at gear 2 on an equalizer that had adapted for 12,000 symbols at an unlocked phase, and it ended its travel 15 steps from the optimum. From gear 1 it ended about 9 steps early and held data mode at seed 1, but the SNR of both ends stays 1.7 to 3 dB under the model on loops 2 and 4, and at seed 2 the slave's margin retrained the link soon after data mode.
 
 * Data constellations past PAM-4 with the equalizer's rounded steps and FBF settling (model link, ``+const=N`` with the constellation code N, 2 for PAM-8, 3 for PAM-16 and 4 for PAM-32). PAM-16 on loop5 holds data mode with no suspect beat and no margin dip at 43.09 and 42.95 dB against the model's 44.65 dB, with echo return loss enhancement 40.7 and 40.8 dB. With the ideal canceller it gives 43.49 and 43.20 dB, so about 1.3 dB of the gap is the equalizer's own and 0.3 dB the canceller's. In the ideal-canceller run neither more FBF settling (up to 5, 43.38 and 43.25 dB) nor a slower g at gear 3 (shift 11, 43.25 and 43.29 dB) gains anything, and a settled FFE gained up to 0.35 dB in an earlier trial but disturbs the master's loop (Channel, noise and receiver models, section Equalizer against the model). PAM-32 on loop5 holds data mode with no retrain at 43.31 and 43.29 dB, but that is within 1 dB of the PAM-32 margin threshold (42.4 dB), so the margin flag falls 259 and 239 times and a quarter of the beats arrive marked suspect. PAM-8 on loop 1 retrains on the master's margin 4,013 symbols after data mode at seed 1 and holds at seed 3 with 146 margin dips at the master (31.93 and 33.85 dB). In both the master enters PAM-8 at 27 to 29 dB, below the PAM-8 threshold of 30.2 dB, while its canceller is still settling, and the same run with settling off or leakage shift 16 retrains in the same way. These runs were taken before the merge of the regenerated beta table, and ``make link-extended`` was not run on the RTL with this change.
-* Data constellations past PAM-4 before the equalizer's change (``make link-extended`` and the model link at the same settings, Link testbench, section Data constellations). Every constellation reaches data mode straight and crossed, but PAM-32 does not hold it on loop5 either way: straight, the slave retrains on its margin (cause 5) at 149,033 symbols, 6,800 symbols into data mode, and crossed, the master does so at 170,368 with 16,470 of 17,744 beats marked suspect. The block reaches about 41.2 dB on loop5 against the model's 44.65 dB and the PAM-32 threshold near 42 dB. PAM-16 on loop5 holds, at 41.10 and 41.41 dB (crossed 41.23 and 41.65 dB), with echo return loss enhancement near 40 dB and 155 suspect beats at the slave. ``test-link_pam8`` fails on the RTL (seed 1, loop1, data mode at 149,980 and 149,926 symbols): in the 10,000 symbols of data before its window only 1,219 beats from the slave arrive unmarked, because the master's margin flag falls at every dip after its own phase steps (its SNR is 1 to 3 dB above the PAM-8 threshold near 30 dB), and 10,676 beats are marked suspect in all. No beat is wrong, and the model link gives the same cycle count and figures.
-* The CI run took 1,975 and 2,006 s for ``make ci`` in two runs on this 8-core machine against the half hour it aims at, with other work on the machine (``.ci/run``). The longest chain is the link build followed by the cold start and the cases forked from it (Continuous integration notes).
-* Whole block synthesis (``make synth``): 188,182 cells, and the synthesis tool's layout estimate meets the 10.42 ns clock with only 0.04 ns to spare. By ideal clocks before repair the worst slack is -2.92 ns, on the first stage of the canceller's adder tree, followed by the front end near -2.28 ns.
+* Data constellations past PAM-4 (model link on this design at the settings of ``make link-extended``, Link testbench, section Data constellations). Every constellation reaches data mode straight and crossed, and PAM-8 on loop1 and PAM-16 on loop5 hold it with no suspect beat, but PAM-32 on loop5 does not: straight, the master retrains on its margin (cause 5) at 147,230 symbols, 4,100 symbols into data mode, and crossed it holds data mode with 6,827 and 5,985 of 20,000 beats marked suspect. The block reaches about 43 dB on loop5 against the model's 44.65 dB and the PAM-32 threshold near 42 dB. On the RTL before the equalizer's rounding change, ``test-link_pam8`` failed (seed 1, loop1, data mode at 149,980 and 149,926 symbols): in the 10,000 symbols of data before its window only 1,219 beats from the slave arrived unmarked, because the master's margin flag fell at every dip after its own phase steps, and 10,676 beats were marked suspect in all, none wrong. ``test-link_pam16`` and ``test-link_crossed_pam16`` passed there. The extended tests were not run on the RTL of this design.
+* The CI run took 1,975 and 2,006 s for ``make ci`` in two runs on this 8-core machine against the half hour it aims at, with other work on the machine (``.ci/run``). Those runs predate the margin fork, the compiler cache, the unoptimized start-up code of the link harness and the earlier start of the replay tests, which are estimated to save about 1,900 of its 12,781 processor seconds, while the four cover runs added since take about 1,700. A run with the savings was stopped unfinished at a load of 31 to 40 (Continuous integration notes, section Wall time), so no figure for this design has been measured.
+* Whole block synthesis (``make synth``): 194,078 cells, and the synthesis tool's layout estimate meets the 10.42 ns clock with only 0.03 ns to spare, on a path inside the timing error detector. By ideal clocks before repair the worst slack is -2.96 ns, on the first stage of the canceller's adder tree, followed by the front end near -2.41 ns.
 
 Design weaknesses
 -----------------
 
-* The step taps are built and tested on the canceller's own testbench, but their learning is off by reset (see the echo item above), so a master step in data mode is not compensated. On a loop where the echo is far above the far-end signal an uncompensated step can start a decision-error burst (design review R53).
-* The canceller carries no bits below the coefficient LSB that the product uses, so an error below 2^(mu - 1) line LSB moves no coefficient. At the settled shift 12 that is 2,048 line LSB, and on the long loops, where the DFE error lies about 60 dB below the echo, already gear 3 stops (R42).
+* The step taps learn only after the canceller has spent 16,384 passes at one gear and error source, and the dither stage switches to the DFE error at gear 3 when its first step is sent, so with four dither steps 4,160 symbols apart (the timing loop's reset values) no dither step learns. A master step in data mode is then uncompensated until the first one has been learned, and on a loop where the echo is far above the far-end signal such a step can start a decision-error burst (design review R53). Eight dither steps with phase 3A's limit at 34,000 symbols learn before data mode (master 45.3 dB in the first 10,000 symbols of data mode on the model link, cold start 174,700 symbols), but those settings belong to the timing loop and the sequencer and were not changed.
+* Step taps learn only on logical taps 0 to 15. On loop 1 at 4 MBd the rest hold 28 to 30 dB less of a step's change, but a loop whose echo spreads further would leave more of the change uncompensated.
+* The canceller carries no bits below the coefficient LSB that the product uses, so an error below 2^(mu - 1) line LSB moves no coefficient. At the settled shift 12 that is 2,048 line LSB, and on the long loops, where the DFE error lies about 60 dB below the echo, already gear 3 stops (R42). The same limit stops step tap learning on a clean own residual: at shift 8 the windows after the second and fourth dither steps on the loop 1 echo without a far end moved no step tap, because a compensated step leaves an error below 128 line LSB. On loop 1 the DFE error (about 1,200 line LSB RMS) dithers the rounding, so no fraction bits were added in this round.
 * Leakage rounded toward zero at shift 18 reaches only the largest taps and no step tap (R46).
 * The slave's flywheel in phase 2 runs on the frequency estimate held at the handover. The handover waits for the estimate to hold within 4 ppm over 2,048 symbols, which stops only an unfinished pull-in, and at gear 2 the M&M integrator wanders by about +-1.5 ppm, so the flywheel can drift up to 8 steps over a 41,000-symbol phase 2 (R23, R32). A lower-noise estimate is not built.
-* The master's loop is proportional only, so the slave's flywheel error leaves it offset by that error over its gain, 2 steps at 1.5 ppm against a dead band of 1.5 steps (R24). The slave's integrator runs again at gear 3 from 3A and takes about 50,000 symbols to settle, which moves both received phases by about one step early in data mode.
+* The master's loop is proportional only, so the slave's flywheel error leaves it offset by that error over its gain, 2 steps at 1.5 ppm against a dead band of 1.5 steps (R24). The slave's integrator runs again at gear 3 from 3A and takes about 50,000 symbols to settle, which moves the master's received phase about two steps later. The master's loop is off through 3A, and c[-1] still lags its phase 2 travel, so it enters data mode 3 to 4 steps early and steps later about 4 times in its first 80,000 symbols, which leaves about 3 dB less echo return loss enhancement in each 50,000 symbols with a step (model link). After that it steps about once in 100,000 symbols between the two step values either side of the detector's zero. A wider dead band, a longer step interval or a lower gear 3 gain does not cut these steps without missing the jitter target (Timing loop, section Starting values).
 * The master's equalizer and loop stay frozen through 3A while the slave pulls back its flywheel drift (R55), and a burst in a learning window of the dither stage passes clipped errors into the step taps (R56).
 * The gain release is decision-directed. A level drop that leaves most decisions wrong (3 dB in PAM-4 on loop 1) is not followed, a step of 0.4 to 1.5 dB raises no burst and so no release while the margin can stay low, and past PAM-4 the release is off, so a level step there retrains at the burst limit (R36 to R38). A decision-free estimate of the gain error is not built. A pure level step also moves the attenuation estimate with g, so the beta index can move although the optimal phase did not change (R40). The burst limit is now 4,000 decisions, so a real burst that does not end retrains later than before.
 * An AGC index move in tracking ramps beta with the slave's integrator running, which overshoots by about a quarter step (R27). A decision-error burst during a beta ramp lets the proportional path move the phase without feedback (R29).
@@ -118,4 +120,6 @@ Not built or not run
 
 * No layout of the whole block, no equivalence check of the whole block, no LVS and no full sign-off DRC (see the physical design notes). The monitor's layout was taken with one snapshot macro, and it now has two. The canceller and the equalizer were not laid out again after this round's changes.
 * The cover runs at rate steps 6 and 7 (``make link-extended``) were checked on the model link alone and not run on the RTL.
-* ``make link-targets`` and ``make link-loops`` were not run on the RTL of this design. Of ``make link-extended`` only ``link_pam8`` ran to its end on the RTL.
+* The netlist replay (``make gate-replay``) and the gate-level reset passed on the netlist of commit 6a31068, and were not run on the netlist with the equalizer's symmetric rounding, the master's loop gear and the slave's margin age rule.
+* ``make link-loops`` was not run on the RTL of this design, and ``make link-extended`` only on the design before the equalizer's rounding change (``link_pam8``, ``link_pam16`` and ``link_crossed_pam16``).
+* ``make link-targets`` was not run to its end on this design. The model link meets the phase targets with the regenerated beta table (master +0.36/128 UI with an RMS jitter of 0.85/128 UI, slave +0.53/128 UI with 0.30/128 UI, ``make model-link MODEL_LINK_ARGS="+ppm_master=50 +ppm_slave=-50 +traffic=500000"``), and the RTL run of ``link_track``, on the design before the equalizer's symmetric rounding and with the step interval at 4,096 updates, gave mean phases close to the model link's over the first two 50,000-symbol blocks of its window (master -1.48 and +0.31/128 UI, slave +0.32 and +0.52/128 UI, against -1.52 and +0.32, +0.38 and +0.53/128 UI in a model link with every beta entry at 3,955). The Mueller and Mueller drift of the same model link with ``CFG_SEQ.TRACK_MM_Z`` (not gated) leaves the mean phase +29.2 and +27.9/128 UI from the optimum, with an RMS jitter of 1.11 and 6.19/128 UI.
