@@ -32,7 +32,7 @@ The specification is in `doc/spec/` (one section a unit, every word length, roun
 Both ends train from cold start to data mode over the loop model in about 144,000 symbols and hold it.
 In `make test-link_cold_start` the link stays in data mode for the whole 110,000-symbol window with no retrain, no wrong beat and no suspect beat at either port, and it holds data mode the same way with the crystals 100 ppm apart.
 Resets of either end, hard and soft, receive backpressure, an impulse burst, a margin retrain, a rate change, the crossed pair and PAM-4 traffic pass at the top level.
-The slicer SNR at the master (1.0 dB short over the first 100,000 symbols of data), the echo return loss enhancement at the master (44 dB against 50) and the phase target are still missed, a 3 dB drop of the far-end level retrains the link, reference loops 2 and 4 at their own rates reach data mode in most model link runs but miss their SNR targets, and loop 3 reaches no data mode.
+The slicer SNR at the master (1.0 dB short over the first 100,000 symbols of data), the echo return loss enhancement at the master (44 dB against 50) and the phase target are still missed, a 3 dB step of the far-end level no longer retrains the link on the model link but leaves the stepped end's SNR low for tens of thousands of symbols, reference loops 2 and 4 at their own rates reach data mode in most model link runs but miss their SNR targets, and loop 3 reaches no data mode.
 These failures and every missed target are listed in `doc/known_issues.rst`, and the run prints them as known.
 
 ## Measured results
@@ -52,8 +52,8 @@ These failures and every missed target are listed in `doc/known_issues.rst`, and
 | Mueller and Mueller drift, same run with tracking on M&M (not gated) | | mean phase +29.2 and +27.9/128 UI, RMS jitter 1.11 and 6.19/128 UI | `make model-link MODEL_LINK_ARGS="... +cfg=CFG_SEQ.TRACK_MM_Z=1"` |
 | phase steps in data mode, 100,000 symbols | | master 6 net, slave -640 against -640 from the crystals | `make test-link_cold_start` |
 | RTL against the bit-exact model, one end against a model far end | symbol for symbol | see `doc/verification/replay.rst` | `make test-replay_slave test-replay_master` |
-| synthesized netlist against the bit-exact model, slave end | equal at every port | equal at every cycle from cold start through data mode (symbol 142,979) and 3,065 received beats, 25,174,223 checks, on the netlist before the equalizer's symmetric rounding and the master's loop gear | `make gate-replay` |
-| whole block synthesis, slow corner | 96 MHz | 194,078 cells; the layout estimate meets the clock with 0.03 ns to spare (worst slack -2.96 ns by ideal clocks before repair, on the first stage of the canceller's adder tree) | `make synth` |
+| synthesized netlist against the bit-exact model, slave end | equal at every port | equal at every cycle from cold start through data mode (symbol 142,060) and 3,065 received beats, 25,016,701 checks, on the netlist before step-tap learning was turned on by reset | `make gate-replay` |
+| whole block synthesis, slow corner | 96 MHz | 194,319 cells; the layout estimate meets the clock with 0.10 ns to spare (worst slack -2.58 ns by ideal clocks before repair, on the first stage of the canceller's adder tree) | `make synth` |
 | unit layouts, slow and fast corners | no negative slack, no DRC | every unit met before this round (see `doc/physical.rst`); the canceller and the equalizer were not laid out again | `make pnr UNIT=...` |
 | register file line and branch coverage, register tests alone | 90% | 100% of 241 lines and 53 branches | `make coverage-report` after the `regs_*` tests |
 | line and branch coverage, every unit, 57 passing tests | 90% | 93.8% or more a unit, 99.4% and 99.1% in all; 79 of 119 cover point bins | `make coverage-report` |
