@@ -10,7 +10,7 @@ The model link (``make model-link``) runs the bit-exact models of both ends in t
 Failing checks
 --------------
 
-* ``test-link_cold_start`` fails on its targets alone. Both ends reach data mode at 143,950 (master) and 143,896 (slave) symbols and hold it for the whole window with no retrain, no wrong beat and no suspect beat (110,017 and 109,938 beats in order). Over 100,000 symbols the slicer SNR is 33.77 dB at the slave, within 0.5 dB of the model's 33.93 dB, but 32.89 dB at the master, and the echo return loss enhancement is 44.7 dB at the master and 49.8 dB at the slave against 50 dB (``make test-link_cold_start`` on the equalizer's rounded steps and FBF settling, not yet in ``.ci/run``).
+* ``test-link_cold_start`` fails on the master's targets alone. Both ends reach data mode at 143,445 (master) and 143,391 (slave) symbols and hold it for the whole window with no retrain, no wrong beat and no suspect beat (110,017 and 109,938 beats in order). Over 100,000 symbols the slave meets its targets (slicer SNR 33.67 dB against the model's 33.93 dB within 0.5 dB, echo return loss enhancement 50.4 dB), but the master gives 33.12 dB and 46.5 dB (``make test-link_cold_start`` on the equalizer's rounded steps and FBF settling with the step taps learning by reset, not yet in ``.ci/run``).
 * ``test-link_ppm_plus`` fails on its targets alone. With the crystals at +50 and -50 ppm both ends reach data mode at about 144,100 symbols and hold it with no retrain and no suspect beat, at a slicer SNR of 32.74 and 33.08 dB and an echo return loss enhancement of 44.1 and 50.2 dB.
 * ``test-link_ppm_minus`` fails on its targets alone in the same way (data mode at about 144,250 symbols, 32.50 and 33.17 dB, 43.0 and 50.0 dB).
 * ``test-link_agc_step_master`` and ``test-link_agc_step_slave`` fail on the beats of the stepped end alone. With the gain steering neither end retrains across the 3 dB rise and drop any more, and no beat arrives wrong without the suspect mark, but the stepped end marks 6,138 (master) and 6,368 (slave) of its received beats suspect, so only 17,639 and 16,224 (master) and 17,077 and 16,552 (slave) beats of the two 20,000-symbol halves arrive in order, and its slicer SNR over the 40,000 symbols is 29.02 dB (master) and 28.41 dB (slave). Before the steering the master retrained with the burst cause at about 179,000 symbols. These RTL runs were made on the design before the last merge of main (one cold start forking both cases). On the model link of the merged design (``make model-link MODEL_LINK_ARGS="+level_step=master"``, and ``slave``) neither end retrains either, the stepped end loses SNR in the blocks of the steps (master 24.2 and 22.5 dB, slave 23.4 and 25.0 dB, in blocks of 10,000 symbols) and is back near 33 dB two to three blocks later. In the slave case the master, whose level did not step, also fell to 25.0 dB for a block (30.70 dB over the window), which is either a trigger of its steering on the estimate's noise or a level change from its own residual echo.
