@@ -4,7 +4,7 @@ Design review
 The plan was reviewed before design work by reading it against the requirements and working concrete cases through it.
 Each row gives the failing case that the review found, its severity, the fix now in the design, and the test or run that covers it.
 A later review of the plan added the cases marked L.
-The change that moved the handover into receive-alone acquisition and added the canceller's step taps was reviewed in the same way (R18 to R22), and so were the change that holds the loop integrator during the receive-alone travel and in a master (R23 to R31), the handover on a steady frequency estimate (R32 to R35), the gain release in long bursts (R36 to R41) the canceller's data-mode settling and leakage (R42 to R48), and the idle AGC's overload descent, the finer FBF coefficients and the dither stage on the equalizer's error (R49 to R56).
+The change that moved the handover into receive-alone acquisition and added the canceller's step taps was reviewed in the same way (R18 to R22), and so were the change that holds the loop integrator during the receive-alone travel and in a master (R23 to R31), the handover on a steady frequency estimate (R32 to R35), the gain release in long bursts (R36 to R41), the canceller's data-mode settling and leakage (R42 to R48), the idle AGC's overload descent, the finer FBF coefficients and the dither stage on the equalizer's error (R49 to R56), the decision-free gain steering (R57 to R63), the equalizer's rounding and FBF settling (R64 to R66), the master's loop gear and the slave's margin age (R67 to R74), and the step taps' learning hold (R75 to R83).
 "Open" in the last column means that no test covers the case yet, and the known-issues list names it.
 
 .. list-table::
@@ -319,12 +319,12 @@ The change that moved the handover into receive-alone acquisition and added the 
    * - R53
      - With step-tap learning off at reset each master step is uncompensated. On the plan's 40 dB loop the step's residual lands about 9 dB below the far end, which can start a burst that freezes the canceller and retrains the link. The dither stage still costs about 16,600 symbols of 3A.
      - high
-     - Not changed. On loop 1 learning on the equalizer error still does not beat zero taps (master 40.8 dB against 43.9 dB), so learning stays off by reset and the step taps remain an open item.
-     - model link with and without ``CFG_EC_STEP_WINDOW``, open (known issues)
+     - Learning is on by reset. A learning window opens only after the canceller has spent ``CFG_EC_STEP.HOLD`` passes at one gear and error source, and only logical taps 0 to 15 learn. The reset dither falls inside that hold, so the master's first step in data mode is still uncompensated (R78).
+     - ``ec_step_truth``, ``ec_data_mode``, model link; the long loop is open (known issues)
    * - R54
      - The echo return loss enhancement is below 50 dB at the master with either setting, and learning that loses to zero taps shows that adapting on the equalizer's error alone does not make the taps right.
      - high
-     - Not fixed.
+     - With learning on the master reaches 47.0 dB in the cold start (44.2 dB before). The target is still missed.
      - ``link_cold_start`` (target check), open (known issues)
    * - R55
      - The master's equalizer and loop stay frozen through 3A while the slave pulls back its flywheel drift and restarts its integrator, so the equalizer error that the step taps learn from carries the slave's phase movement.
@@ -336,3 +336,138 @@ The change that moved the handover into receive-alone acquisition and added the 
      - medium
      - Not built. The canceller's error clip bounds each update.
      - open (known issues)
+   * - R57
+     - An impulse 10 to 30 dB above the far end for 100 symbols enters the residual power that steers g, so a decision-free steer pulls g down 4 to 14 dB and prolongs the burst, and PAM-32 stays off long enough to retrain.
+     - high
+     - Each square entering the averages is limited to four times the coarse average. No burst hold is built and no impulse run was made with steering on.
+     - ``tlm_agc``; the impulse case with steering is open (known issues)
+   * - R58
+     - Past PAM-4 the steer stops inside windows wider than the PAM-16 and PAM-32 margins (g left 0.25 to 0.37 dB off after a 3 dB step), and the decision-directed release, which would finish the job, runs in PAM-4 alone.
+     - high
+     - Not built. After a steer g returns to its sign-error update, and no run past PAM-4 was made with steering.
+     - open (known issues)
+   * - R59
+     - The steer windows sit inside the noise of the power measure, so a link without a level change can start steers, and the reference is taken before the canceller has settled.
+     - medium
+     - The windows were widened to 32 and 16 units (1.5 and 0.75 dB), about 5 to 6 sigma of what the model link showed on loop 1, and the reference is taken 8,192 residuals into phase 4. No long run on loop 4.
+     - ``tlm_agc``, model link on loop 1; loop 4 is open
+   * - R60
+     - Residual echo after an uncompensated master step raises the residual power on a loop with the far end far below the echo, so the steer lowers g although the level did not change.
+     - medium
+     - Not built. The step taps now learn by reset, which lowers the residual a step leaves.
+     - open (known issues)
+   * - R61
+     - The precision of log2 in the measure was unstated, and a coarse table makes the measure jump by more than the stop band.
+     - medium
+     - A 64-entry table with its interpolation is specified, and the RTL equals the model bit for bit. Its error bound is not stated.
+     - ``tlm_agc``
+   * - R62
+     - A g held away from its LMS value makes the FFE re-solve and moves c[-1], so the sampling phase moves by 2 to 3 steps.
+     - medium
+     - The FFE and FBF hold while g is steered. The phase shift was not measured.
+     - ``dfe_random``, ``dfe_controls`` (steer requests against the model)
+   * - R63
+     - Details unstated: the form of the averages, saturation of the steered g, writes to the settings while armed, soft reset, and the beta index frozen in data mode.
+     - low
+     - The gain control specification states the average form, when the settings are sampled and what a reset clears. The frozen beta index is listed as a weakness.
+     - ``tlm_agc``, ``regs_map``
+   * - R64
+     - Settling the FFE to slower steps in data mode slows c[-1]'s response to the phase, which adds a pole to the timing loop. By the reviewer's linear model the slave's PI loop loses its phase margin when the FFE's time constant reaches twice the loop's.
+     - high
+     - The FFE and g stay out of the settling, and only the FBF settles. With the FFE settled the master fell to 31.7 to 32.5 dB and its jitter rose to 1.85/128 UI on the model link.
+     - model link on loop 1 and over 500,000 symbols at +-50 ppm, no retrain; 0.5 MBd not run
+   * - R65
+     - Leakage at the settled shift with floor rounding does nothing to positive taps and pulls negative taps away from zero, so the taps could drift.
+     - medium
+     - Leakage truncates toward zero, does not rise with the settle shift, and its reset shift is 18. Taps below 1/16 (c) and 1/8 (b) of a level per level still never leak, which the known-issues list names.
+     - ``dfe_controls``, ``dfe_random`` (RTL against the model), leakage rows of ``make dfe-channel``
+   * - R66
+     - Details unstated: the gain release step's wording, the extra bit of the rounding sum, a settle time of zero, and whether steered passes count as settling.
+     - low
+     - The equalizer specification states the release step, the width of the rounding sum and a settle time of zero. Steered passes advance the settle count while the FBF is held, the same in the model and the RTL.
+     - ``dfe_random``, ``dfe_controls``
+   * - R67
+     - The master's start phase in phase 2 is set by the loop length, not by the seed or the crystals, because the slave transmits loop-timed. One UI of round trip is about 50 m of cable at 2 MBd, so each loop run tests one start phase. With the master's loop from gear 1, a one-sided M&M output on a closed eye can walk about 1.2 UI before the handover, against 0.2 to 0.35 UI from gear 2.
+     - high
+     - The reset value of ``CFG_SEQ.MASTER_LOOP_GEAR`` stays 2, which keeps loop 1 as it was, and software writes 1 at 2 MBd and below. No sweep of the start phase was run, because the model link has no added channel delay, and the retry that moves the start phase after a phase-2 timeout is not built.
+     - model link on loops 1, 2 and 4 at both settings (Channel notes), ``make link-loop2``; the start-phase sweep is open (known issues)
+   * - R68
+     - The margin-age rule still passes a margin that rose on the silent line within the fall time of the averaged residual power (about 1,180 symbols for a far end 20 dB above the level), or one followed by an impulse that restarts the loss-of-signal count.
+     - medium
+     - The sequencer specification states both windows. An in-band end-of-phase-1 pattern is not built, and the cause of the margin rising on the silent line is not traced.
+     - ``tlm_seq``, ``seq_tb`` (margin just before the master goes silent); the fall-time and impulse cases are open (known issues)
+   * - R69
+     - A master reset or retrain while the slave is in phase 1 looks to the slave like the end of phase 1, so the slave enters phase 2 and sends while the master starts again, which can cost 140,000 symbols of the 300,000 budget.
+     - medium
+     - Not changed. The case predates the margin-age rule.
+     - open (known issues)
+   * - R70
+     - ``CFG_SEQ.MASTER_LOOP_GEAR`` values 0 and 3 were undefined, and 3 would start the loop after the handover.
+     - medium
+     - 3 acts as 2, and 0 starts the loop with the stage. No assertion checks that the loop starts before the handover.
+     - ``seq_tb`` (random values 0 to 3 against the model)
+   * - R71
+     - A real margin first reached in the master's last symbols before silence counts less than the loss-of-signal time, because the margin flag trails the received signal by about 26 ticks more than the residual power.
+     - low
+     - The sequencer specification states that such a margin is refused. The latencies are not stated.
+     - open
+   * - R72
+     - A single tick of the margin flag early in the slave's ADAPT stage starts the count and passes at loss of signal.
+     - low
+     - Not changed. The slave's flag flickers near its threshold on loop 2, so a continuous run would block normal exits.
+     - open (known issues)
+   * - R73
+     - The margin count saturates at 65,535, so a larger loss-of-signal time could never be met.
+     - low
+     - No fault. ``CFG_LOS.TIME`` is 16 bits.
+     - reviewed against the register map
+   * - R74
+     - What a retrain or soft reset does to the master's phase state (NCO, step count, realign count, the canceller's pairing offset) is not stated, and a walk of one UI an attempt uses up the realign range.
+     - low
+     - Not changed.
+     - open
+   * - R75
+     - Master steps of alternating sign closer than about 8,000 symbols book the previous step's remainder to the next step, so the step taps diverge (reviewer's model, learning at the gear's shift while the coefficients settle).
+     - high
+     - The faster learning that the case assumes was not built. The master's data-mode steps are spaced at least 16,384 updates apart by reset. In the bit-exact model 60 alternating steps 4,160 and 8,192 symbols apart improved the step taps' error from -11.9 to -17.4 and -18.0 dB of the true change.
+     - side run of the canceller model (not committed); ``ec_step_truth``, ``ec_data_mode``
+   * - R76
+     - Learning stops improving at about -48 dB of the echo response, while 50 dB right after a step needs about -57 dB.
+     - high
+     - Only logical taps 0 to 15 learn, which holds all but 28 to 30 dB of a step's change on loop 1 and lowers the noise the taps take in. A gear of their own for the step taps is not built, and the target after a step is still missed.
+     - ``ec_step_truth`` (fails on its targets), ``ec_data_mode`` (fails on five of seven windows), open (known issues)
+   * - R77
+     - A compensating pass that keeps the settled shift has no fallback for step taps that are wrong or unlearned: with zero taps a step leaves 39.8 dB for 90,000 passes, and on the longest loop an uncompensated step can start a burst.
+     - high
+     - A learned flag: until the step taps have learned, a step restarts the settling as before. A cap on the settle shift is not built, and no long-loop run was made.
+     - ``ec_data_mode``, ``ec_random``; the long loop is open (known issues)
+   * - R78
+     - The learning hold of 16,384 passes after the change of error source covers the whole dither stage (four steps 4,160 symbols apart), so no dither step learns and the master's first step in data mode goes uncompensated.
+     - high
+     - Confirmed. Eight dither steps with phase 3A's limit at 34,000 symbols learned before data mode but gave a lower master figure on the merged model link (45.8 against 46.6 dB) and a cold start 30,600 symbols longer, so the reset values stay and the case is listed.
+     - ``ec_step_truth`` (fails on its targets), open (known issues)
+   * - R79
+     - Learning from a bad error: during gain steering after a level step the equalizer error is far above its settled level, and one window can add noise as large as a step's change.
+     - medium
+     - Learning happens only on passes that update the coefficients, so a burst freeze stops it. Gating during gain steering is not built.
+     - ``ec_controls``; steering is open
+   * - R80
+     - A step during a snapshot hold or a burst was undefined.
+     - medium
+     - The canceller specification states it: the compensation applies on holding passes and is deferred under a snapshot hold.
+     - ``ec_controls``, ``ec_random``
+   * - R81
+     - What a retrain, soft reset or rate change does to the step taps, the settle shift, the window and the hold count was unstated.
+     - medium
+     - A clearing pass clears all of them and the learned flag.
+     - ``ec_reset``, ``ec_random``
+   * - R82
+     - Step-tap leakage is counted in time, so minutes between steps can leak the taps away, and rounding toward zero leaks only the large taps.
+     - low
+     - Not changed. The step taps' leak stays off by reset.
+     - open
+   * - R83
+     - The arithmetic of the learning increment, its rounding, the step taps' width and the order of compensation and realign were unstated.
+     - low
+     - The faster learning was not built, so the increment keeps its earlier form. Rounding and the order with the realign are in the canceller specification.
+     - ``ec_step_taps`` (realign steps), ``replay_master``
