@@ -1376,18 +1376,22 @@ class PhaseRun {
   std::bernoulli_distribution bit_{0.5};
 };
 
+// The loop model's loop 1 echo at 4 MBd, or a failed check if the +channel folder lacks it.
+bool load_loop1_echo(EcBench& bench, PhaseEcho& echo) {
+  std::string error;
+  if (!bench.options().channel.empty() && echo.load(bench.options().channel + "/loop1_rate0_echo.f64", error))
+    return true;
+  bench.checks.expect(false, "loop model echo pulse: " + (error.empty() ? "no +channel folder" : error));
+  return false;
+}
+
 // Step taps on the loop model's echo at moving phases: converge, learn by the master's dither,
 // then single steps both ways, a step with a realign and a step after a long quiet spell. Every
 // step after the dither must leave the residual within 3 dB of its level before the step, with
 // the echo return loss enhancement at the target.
 void ec_step_taps(EcBench& bench) {
   PhaseEcho echo;
-  std::string error;
-  if (bench.options().channel.empty() ||
-      !echo.load(bench.options().channel + "/loop1_rate0_echo.f64", error)) {
-    bench.checks.expect(false, "loop model echo pulse: " + (error.empty() ? "no +channel folder" : error));
-    return;
-  }
+  if (!load_loop1_echo(bench, echo)) return;
   const int window = kStepLearnWindow;
   // Gear 3 at shift 7, because the reset shift of 8 rounds this echo's residual errors to no
   // step at all near 49 dB.
@@ -1499,12 +1503,7 @@ void full_duplex_settings(EcBench& bench) {
 // every window after a step. The dither runs before the far end joins, unlike phase 3A.
 void ec_data_mode(EcBench& bench) {
   PhaseEcho echo;
-  std::string error;
-  if (bench.options().channel.empty() ||
-      !echo.load(bench.options().channel + "/loop1_rate0_echo.f64", error)) {
-    bench.checks.expect(false, "loop model echo pulse: " + (error.empty() ? "no +channel folder" : error));
-    return;
-  }
+  if (!load_loop1_echo(bench, echo)) return;
   const int window = kStepLearnWindowReset;
   full_duplex_settings(bench);
 
@@ -1591,12 +1590,7 @@ void ec_data_mode(EcBench& bench) {
 // step needs.
 void ec_step_truth(EcBench& bench) {
   PhaseEcho echo;
-  std::string error;
-  if (bench.options().channel.empty() ||
-      !echo.load(bench.options().channel + "/loop1_rate0_echo.f64", error)) {
-    bench.checks.expect(false, "loop model echo pulse: " + (error.empty() ? "no +channel folder" : error));
-    return;
-  }
+  if (!load_loop1_echo(bench, echo)) return;
   int64_t offset = 0, offset_next = 0;
   std::vector<double> response = fit_response(echo, 0, offset);
   std::vector<double> next = fit_response(echo, 1, offset_next);
