@@ -5,27 +5,28 @@ This is the one list of what fails, misses a target or is not built.
 A line that names a check in double back-quotes (for example ``test-link_cold_start``) lets that check fail without failing the run, and the run prints it as known.
 Every other failure fails the run.
 The figures below are from ``.ci/run`` on a fresh clone unless the line names another target.
-The model link (``make model-link``) runs the bit-exact models of both ends in the link testbench's order of events, and its figures agreed with the RTL link test to within 0.03 dB and 0.5 dB of echo return loss enhancement where both were run on this design.
+The model link (``make model-link``) runs the bit-exact models of both ends in the link testbench's order of events, and on loop 1 its figures agreed with the RTL link test to within 0.03 dB and 0.5 dB of echo return loss enhancement where both were run. On loop5 and on the crossed pair the two are not equal (see below).
 
 Failing checks
 --------------
 
-* ``test-link_cold_start`` fails on the master's targets alone. Both ends reach data mode at 143,445 (master) and 143,391 (slave) symbols and hold it for the whole window with no retrain, no wrong beat and no suspect beat (110,017 and 109,938 beats in order). Over 100,000 symbols the slave meets its targets (slicer SNR 33.67 dB against the model's 33.93 dB within 0.5 dB, echo return loss enhancement 50.4 dB), but the master gives 33.12 dB and 46.5 dB (``make test-link_cold_start`` on the equalizer's rounded steps and FBF settling with the step taps learning by reset, not yet in ``.ci/run``).
-* ``test-link_ppm_plus`` fails on its targets alone. With the crystals at +50 and -50 ppm both ends reach data mode at about 144,100 symbols and hold it with no retrain and no suspect beat, at a slicer SNR of 32.74 and 33.08 dB and an echo return loss enhancement of 44.1 and 50.2 dB.
-* ``test-link_ppm_minus`` fails on its targets alone in the same way (data mode at about 144,250 symbols, 32.50 and 33.17 dB, 43.0 and 50.0 dB).
-* ``test-link_agc_step_master`` and ``test-link_agc_step_slave`` fail on the beats of the stepped end alone. With the gain steering neither end retrains across the 3 dB rise and drop any more, and no beat arrives wrong without the suspect mark, but the stepped end marks 6,138 (master) and 6,368 (slave) of its received beats suspect, so only 17,639 and 16,224 (master) and 17,077 and 16,552 (slave) beats of the two 20,000-symbol halves arrive in order, and its slicer SNR over the 40,000 symbols is 29.02 dB (master) and 28.41 dB (slave). Before the steering the master retrained with the burst cause at about 179,000 symbols. These RTL runs were made on the design before the last merge of main (one cold start forking both cases). On the model link of the merged design (``make model-link MODEL_LINK_ARGS="+level_step=master"``, and ``slave``) neither end retrains either, the stepped end loses SNR in the blocks of the steps (master 24.2 and 22.5 dB, slave 23.4 and 25.0 dB, in blocks of 10,000 symbols) and is back near 33 dB two to three blocks later. In the slave case the master, whose level did not step, also fell to 25.0 dB for a block (30.70 dB over the window), which is either a trigger of its steering on the estimate's noise or a level change from its own residual echo.
-* ``test-ec_step_truth`` fails on its targets alone (the unit and the model agree on every residual). It fits the loop 1 echo at two neighbouring phases by least squares, which puts a step's change at -39.9 dB of the echo response, and compares the learned step taps with it. With the dither stage as the sequencer runs it (four steps from the switch to the DFE error) no step is learned, because all four fall inside the learning hold. With the dither after the hold the step taps reach 0.85 of the true change with an error of -10.5 dB of it after four steps (-11.9 dB after the third), against the -12 dB that 50 dB after a compensated step needs.
+* ``test-link_cold_start`` fails on the master's targets alone. Both ends reach data mode at 143,149 (master) and 143,095 (slave) symbols and hold it for the whole window with no retrain, no wrong beat and no suspect beat (110,016 and 109,938 beats in order). Over 100,000 symbols the slave meets its targets (slicer SNR 33.63 dB against the model's 33.93 dB within 0.5 dB, echo return loss enhancement 50.7 dB), but the master gives 33.31 dB and 47.6 dB.
+* ``test-link_ppm_plus`` fails on its targets alone. With the crystals at +50 and -50 ppm both ends reach data mode at 143,315 and 143,254 symbols and hold it with no retrain and no suspect beat, at a slicer SNR of 33.07 (master) and 33.60 dB (slave) and an echo return loss enhancement of 46.5 and 49.7 dB.
+* ``test-link_ppm_minus`` fails on its targets alone in the same way (data mode at 143,448 and 143,416 symbols, 33.02 and 33.60 dB, 48.0 and 49.7 dB).
+* ``test-link_agc_step_master`` fails on the beats of the stepped end alone. With the gain steering neither end retrains across the 3 dB rise and drop of the far-end level, and no beat arrives wrong without the suspect mark, but the master marks 4,555 of its received beats suspect, so only 17,092 beats of one 20,000-symbol half arrive in order, and its slicer SNR over the 40,000 symbols is 22.67 dB. Before the steering the master retrained with the burst cause at about 179,000 symbols. On the model link (``make model-link MODEL_LINK_ARGS="+level_step=master"``, and ``slave``) neither end retrains either, and the stepped end loses SNR in the blocks of the steps (22 to 25 dB in blocks of 10,000 symbols) and is back near 33 dB two to three blocks later. In the slave case the master, whose level did not step, also fell to 25.0 dB for a block, which is either a trigger of its steering on the estimate's noise or a level change from its own residual echo.
+* ``test-link_agc_step_slave`` fails in the same way at the slave: 5,126 beats marked suspect, 17,330 and 17,543 beats of the two halves in order, slicer SNR 20.85 dB over the window.
+* ``test-ec_step_truth`` (``make test-ec_step_truth``, outside CI) fails on its targets alone (the unit and the model agree on every residual). It fits the loop 1 echo at two neighbouring phases by least squares, which puts a step's change at -39.9 dB of the echo response, and compares the learned step taps with it. With the dither stage as the sequencer runs it (four steps from the switch to the DFE error) no step is learned, because all four fall inside the learning hold. With the dither after the hold the step taps reach 0.85 of the true change with an error of -10.5 dB of it after four steps (-11.9 dB after the third), against the -12 dB that 50 dB after a compensated step needs.
 * ``test-ec_data_mode`` fails on five of its seven windows after a master step. The canceller settles to 50.9 dB on the DFE error of loop 1 at the reference noise and keeps its settled shift across the steps, and the two steps back to the starting phase give 51.2 and 51.6 dB, but the five steps away from it give 39.6 to 45.4 dB. Its dither runs on the own residual without the far end, where a compensated step leaves errors below the coefficient LSB's rounding threshold, and with the hold only the last dither step learns, so the step taps enter data mode short of the true change, and at the settled shift each window adds little to them.
 * ``test-link_rate2_third_pam8`` (``make link-extended``, outside CI) fails. With seed 1 on loop1 at rate step 2, PAM-8 and every activation timer at a third of its reset value, both ends reach phase 3B (the slave by symbol 43,600 and the master by 49,600, its margin flag up), but the slave's echo-converged flag stays low, so it never sends its ready pattern, and its phase 3B times out (cause 3) at about 57,600 symbols, followed by the master on loss of signal (cause 4). The model link at the same timers reached data mode at 50,104 and 50,061 symbols. The two runs write the configuration at different symbols (the front end took rate step 2 at symbol 7 on the RTL and 1 in the model link), so they are not the same run, and the case was not replayed against the model. The CI runs use half of the timers.
 * ``test-link_crossed_pam8`` (``make link-extended``, outside CI) fails on the RTL of this design (seed 1, loop1, crossed pair, PAM-8). Both ends reach data mode at 143,392 and 143,330 symbols with ``STATUS.RX_INVERT`` set, but in the 10,000 symbols of data before the window only 6,973 beats from the slave arrive unmarked at the master (2,973 marked suspect, none wrong), against at least 8,800. Over the window the slicer SNR is 32.52 and 33.74 dB and the echo return loss enhancement 44.5 and 48.6 dB. The model link at the same settings reaches data mode at 143,430 and 143,376 symbols, 38 and 46 symbols later, with 32.71 and 33.75 dB and 45.2 and 48.4 dB, so the RTL and the model link are not equal on this run either.
 * On loop5 the RTL link and the model link are not equal (design before the equalizer's rounding change, seed 1, crystals +20 and -30 ppm, ``make test-link_pam16`` against ``make model-link MODEL_LINK_ARGS="+loop=loop5 +const=3 +traffic=50000"``). The RTL reaches data mode at 139,609 and 139,567 symbols, 15 symbols before the model link (139,624 and 139,582), and over the window the slave's SNR is 41.22 against 41.41 dB and the master's echo return loss enhancement 40.1 against 40.6 dB. The crossed pair on loop5 differs the same way (data mode 15 symbols earlier, slave SNR 41.05 against 41.65 dB). On loop1 the two give the same cycle count and figures. Status dumps every 1,000 symbols show the same PGA code, normalization and beta index at both ends through symbol 69,000 (crossed pair, ``LINK_ARGS=+trace=1000``), but the harness reads them over APB a few cycles apart from the model, so the first symbol that differs was not found, and no replay of one end on loop5 was run.
-* ``coverage`` fails on the test plan's cover points alone. Every unit is at 93.8% or more of its lines and branches (99.4% and 99.1% in all over 57 passing tests), but 40 of 119 bins stayed unreached before the cover runs at rate steps 2 to 5 joined CI. Those runs pass on the RTL and enter data mode in PAM-8, PAM-16, PAM-4 and PAM-4 at rate steps 2 to 5, which leaves 30 bins unreached: 26 bins of constellation by rate (the 8 of PAM-32, which no run holds, the 6 of rate steps 6 and 7, which ``make link-extended`` reaches, and 12 more that need a cold start each), the rate bins 6 and 7, the PAM-32 bin and the realign bin ``down`` (``o_realign_dir`` low), which no passing test reaches. This count adds the bins that ``make coverage-report`` showed over the four cover runs alone to the 79 of the last CI run, and ``make ci`` was not run with them.
+* ``coverage`` fails on the test plan's cover points alone. Every unit is at 93.8% or more of its lines and branches (99.4% and 99.1% in all over 61 passing tests), and 89 of 119 bins are reached. The cover runs at rate steps 2 to 5 enter data mode in PAM-8, PAM-16, PAM-4 and PAM-4. The 30 bins left are 26 bins of constellation by rate (the 8 of PAM-32, which no run holds, the 6 of rate steps 6 and 7, which ``make link-extended`` reaches, and 12 more that need a cold start each), the rate bins 6 and 7, the PAM-32 bin and the realign bin ``down`` (``o_realign_dir`` low), which no passing test reaches.
 
 Missed targets
 --------------
 
-* Slicer SNR on reference loop 1 at 4 MBd: in the model link 33.18 dB at the master and 33.68 dB at the slave over 100,000 symbols of data, against the model's 33.93 dB within 0.5 dB (``make model-link``), and 33.47 and 33.69 dB over 500,000 symbols with the crystals 100 ppm apart (``make model-link MODEL_LINK_ARGS="+ppm_master=50 +ppm_slave=-50 +traffic=500000"``), which meet it. The master misses it over the first 100,000 symbols. With an ideal canceller the model link gives 33.20 and 33.72 dB, so with the step taps learning the master loses only 0.02 dB to residual echo over these 100,000 symbols, and its first 30,000 symbols of data (31.7 to 32.9 dB) hold it below the slave while the settling and the step taps converge. The equalizer alone is 0.28 dB below the model, nearly all of it from the sign-error steps of the FFE and g at gear 3 (``make dfe-channel``, Channel, noise and receiver models, section Equalizer against the model).
-* Echo return loss enhancement after activation: 46.6 dB at the master and 49.8 dB at the slave over 100,000 symbols on the model link of loop 1 (``make model-link``, against 43.9 and 50.2 dB before the step taps learned by reset, and 47.0 and just under 50.0 dB in ``make test-link_cold_start``), and 48.8 and 51.8 dB over 500,000 symbols with the crystals 100 ppm apart (against 47.9 and 51.1 dB). The master's figure stays at 46.0 to 47.4 dB after 50,000 symbols of data mode, for two reasons. The settling takes gear 3 from shift 8 to 12 over the first 61,000 symbols of data mode, and the dither stage learns nothing at the reset settings (its four steps fall inside the canceller's learning hold), so the master's first step in data mode goes uncompensated, and the step taps then converge over its next few steps (what the coefficients still move after a step falls from -44 to -54 dB of their energy over four steps).
+* Slicer SNR on reference loop 1 at 4 MBd: 33.31 dB at the master and 33.63 dB at the slave over 100,000 symbols of data, against the model's 33.93 dB within 0.5 dB (``make test-link_cold_start``), so the master misses it by 0.12 dB, and 33.07 and 33.02 dB at the master with the crystals 100 ppm apart (``make test-link_ppm_plus``, ``test-link_ppm_minus``). Over 500,000 symbols with the crystals 100 ppm apart the model link gives 33.55 and 33.67 dB, which meet it (``make model-link MODEL_LINK_ARGS="+ppm_master=50 +ppm_slave=-50 +traffic=500000"``). With an ideal canceller the model link gives 33.20 and 33.72 dB over 100,000 symbols, and the master's first 30,000 symbols of data (31.7 to 32.9 dB) hold it below the slave while the canceller's settling and the step taps converge. The equalizer alone is 0.28 dB below the model, nearly all of it from the sign-error steps of the FFE and g at gear 3 (``make dfe-channel``, Channel, noise and receiver models, section Equalizer against the model). The link tests average the SNR readings as error power, which gives up to 0.1 dB less than the mean of the readings in dB that the figures before this round used.
+* Echo return loss enhancement after activation: 47.6 dB at the master over 100,000 symbols (``make test-link_cold_start``, the slave 50.7 dB), 46.5 and 48.0 dB at the master and 49.7 dB at the slave with the crystals 100 ppm apart (``make test-link_ppm_plus``, ``test-link_ppm_minus``), and 48.8 and 51.8 dB over 500,000 symbols on the model link with the crystals 100 ppm apart. The master's figure stays near 46 to 47.5 dB after 50,000 symbols of data mode, for two reasons. The settling takes gear 3 from shift 8 to 12 over the first 61,000 symbols of data mode, and the dither stage learns nothing at the reset settings (its four steps fall inside the canceller's learning hold), so the master's first step in data mode goes uncompensated, and the step taps then converge over its next few steps (what the coefficients still move after a step falls from -44 to -54 dB of their energy over four steps). Eight dither steps with phase 3A's limit at 34,000 symbols learn before data mode, but gave the master 45.8 dB against 46.6 dB on the model link and a cold start 30,600 symbols longer, so the reset values stay.
 * Reference loops 2 to 4 at their own rates (model link, each rate's beta table and ``CFG_SEQ.MASTER_LOOP_GEAR`` at 1, 100,000 symbols of data): loops 2 and 4 now reach data mode in most first activations, but no loop meets its SNR target, and loop3 reaches no data mode. The rows give every run. Two runs at seed 1 differ only in the few cycles that the register write takes at the start, and they show how much the outcome on these loops depends on small differences. With the reset value 2 the first activation on loop2 timed out in phase 2 at seeds 1, 2 and 3, and loop4 at seed 2 reached data mode at 165,199 symbols, after which the master retrained on its margin at 169,571 as before this change. The RTL run of ``make link-loop2``, which writes the gear as software would, reached data mode in its first activation at 173,892 (master) and 173,837 symbols (slave), and the master retrained on its margin (cause 5) about 4,500 symbols later, the slave following on loss of signal. ``make link-loop3`` and ``link-loop4`` were not run on the RTL of this design.
 
   .. list-table::
@@ -83,8 +84,8 @@ Missed targets
 
 * Data constellations past PAM-4 with the equalizer's rounded steps and FBF settling (model link, ``+const=N`` with the constellation code N, 2 for PAM-8, 3 for PAM-16 and 4 for PAM-32). PAM-16 on loop5 holds data mode with no suspect beat and no margin dip at 43.09 and 42.95 dB against the model's 44.65 dB, with echo return loss enhancement 40.7 and 40.8 dB. With the ideal canceller it gives 43.49 and 43.20 dB, so about 1.3 dB of the gap is the equalizer's own and 0.3 dB the canceller's. In the ideal-canceller run neither more FBF settling (up to 5, 43.38 and 43.25 dB) nor a slower g at gear 3 (shift 11, 43.25 and 43.29 dB) gains anything, and a settled FFE gained up to 0.35 dB in an earlier trial but disturbs the master's loop (Channel, noise and receiver models, section Equalizer against the model). PAM-32 on loop5 holds data mode with no retrain at 43.31 and 43.29 dB, but that is within 1 dB of the PAM-32 margin threshold (42.4 dB), so the margin flag falls 259 and 239 times and a quarter of the beats arrive marked suspect. PAM-8 on loop 1 retrains on the master's margin 4,013 symbols after data mode at seed 1 and holds at seed 3 with 146 margin dips at the master (31.93 and 33.85 dB). In both the master enters PAM-8 at 27 to 29 dB, below the PAM-8 threshold of 30.2 dB, while its canceller is still settling, and the same run with settling off or leakage shift 16 retrains in the same way. These runs were taken before the merge of the regenerated beta table, and ``make link-extended`` was not run on the RTL with this change.
 * Data constellations past PAM-4 (model link on this design at the settings of ``make link-extended``, Link testbench, section Data constellations). Every constellation reaches data mode straight and crossed, and PAM-8 on loop1 and PAM-16 on loop5 hold it with no suspect beat, but PAM-32 on loop5 does not: straight, the master retrains on its margin (cause 5) at 147,230 symbols, 4,100 symbols into data mode, and crossed it holds data mode with 6,827 and 5,985 of 20,000 beats marked suspect. The block reaches about 43 dB on loop5 against the model's 44.65 dB and the PAM-32 threshold near 42 dB. On the RTL before the equalizer's rounding change, ``test-link_pam8`` failed (seed 1, loop1, data mode at 149,980 and 149,926 symbols): in the 10,000 symbols of data before its window only 1,219 beats from the slave arrived unmarked, because the master's margin flag fell at every dip after its own phase steps, and 10,676 beats were marked suspect in all, none wrong. ``test-link_pam16`` and ``test-link_crossed_pam16`` passed there. The extended tests were not run on the RTL of this design.
-* The CI run took 1,975 and 2,006 s for ``make ci`` in two runs on this 8-core machine against the half hour it aims at, with other work on the machine (``.ci/run``). Those runs predate the margin fork, the compiler cache, the unoptimized start-up code of the link harness and the earlier start of the replay tests, which are estimated to save about 1,900 of its 12,781 processor seconds, while the four cover runs added since take about 1,700. A run with the savings was stopped unfinished at a load of 31 to 40 (Continuous integration notes, section Wall time), so no figure for this design has been measured.
-* Whole block synthesis (``make synth``): 194,319 cells, and the synthesis tool's layout estimate meets the 10.42 ns clock with only 0.10 ns to spare, on a path inside the FFE (0.03 ns on the RTL before step-tap learning was turned on, in the timing error detector). By ideal clocks before repair the worst slack is -2.58 ns, on the first stage of the canceller's adder tree.
+* ``make ci`` took 1,938 s on a fresh clone of this design on this 8-core machine (``.ci/run``), against the half hour it aims at, with 12,280 processor seconds in the checks. The longest chain is the link build followed by the cold start (1,168 s) and the cases forked from it, of which the rate change ended last (Continuous integration notes).
+* Whole block synthesis (``make synth``): 194,319 cells on the RTL before the gain steering was merged, and the synthesis tool's layout estimate meets the 10.42 ns clock with only 0.10 ns to spare, on a path inside the FFE (0.03 ns on the RTL before step-tap learning was turned on, in the timing error detector). By ideal clocks before repair the worst slack is -2.58 ns, on the first stage of the canceller's adder tree.
 
 Design weaknesses
 -----------------
@@ -113,7 +114,8 @@ Design weaknesses
 * Nothing compensates a slave's own steps. The loop model puts their echo error at about -52 dB on average at 100 ppm (R47).
 * A transmit opening whose marker the far end does not find opens no receive direction there, so its beats are lost until both ends retrain on their phase timers. The beats that one end sends after the far end's receive direction has closed are lost, and after the far end goes quiet the receiving end delivers beats decoded from the silent line without the suspect mark until its monitor sees the silence.
 * The check that two ready ends both switch (formal ``seq_pair``) is bounded to 48 cycles with a stand-in detector, and it assumes that no detector reports the ready word or the marker before phase 3B unless the far end sends it.
-* ``gdf_seq.sv`` is about 850 lines, past the size at which the house style splits a module.
+* ``gdf_seq.sv`` is 893 lines, past the size at which the house style splits a module.
+* The slave's ADC clips 2,446 samples over the cold start on loop 1 (``make test-link_cold_start``), and the model link shows about the same count. When in the activation they fall was not traced.
 * Loop5 overloads the slave's ADC below 3 MBd. At 0.5 MBd the slave's PGA reaches code 0 and its slicer SNR stays near 20 dB in phase 1 (model link, ``+loop=loop5 +rate=7``), so a short loop at a low rate cannot carry the larger constellations.
 * At rate step 6 on loop1 the master's equalizer opens the eye slowly in its receive-alone stage (slicer SNR 16.5 dB 40,000 symbols into phase 2 with the timers at half), so the stage needs most of the reset ``p2_limit`` at that rate.
 

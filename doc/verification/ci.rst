@@ -70,18 +70,13 @@ Wall time
 ---------
 
 The target is 1,800 s for ``make ci`` on an 8-core machine.
-The last complete run, on a fresh clone before the margin fork, the compiler cache, the unoptimized start-up code and the earlier replay tests, took 1,975 s (2,006 s in a second run) with other work on the machine (load 8 to 15 on 8 cores).
-Its checks ran 6.3 at once on average and used 12,781 processor seconds in all: 5,320 in the link tests, 3,134 in the mutants, 1,967 in the other unit tests with their builds, 1,202 in the replay tests and 1,151 in the proofs.
-The longest chain was the link harness build, then ``link_cold_start`` (1,373 s from its start, 2,933 processor seconds with its forked cases) and the cases forked from it, of which the rate change ended last (1,284 s from the fork).
-The run ended with ``replay_retrain``, which started only 1,428 s in and ran 573 s, and with the coverage report after it.
-The run before the converged start gave 2,520 s.
+The last run, on a fresh clone with the margin fork, the compiler cache, the unoptimized start-up code, the earlier replay tests and the four cover runs at rate steps 2 to 5, took 1,938 s with little other work on the machine.
+Its checks ran 6.2 at once on average and used 12,280 processor seconds.
+The longest chain was the link harness build, then ``link_cold_start`` (1,168 s from its start, 3,295 processor seconds with its forked cases) and the cases forked from it, of which the rate change ended last (1,015 s from the fork).
+The cover runs ended within that chain (``link_rate5_pam4`` took 822 s).
+The run before these changes took 1,975 and 2,006 s with other work on the machine and used 12,781 processor seconds, and the run before the converged start gave 2,520 s.
 
-A run of ``.ci/run`` on a fresh clone with this round's changes did not finish.
-The machine carried a load of 31 to 40, and the kernel shares the processors out by session first, so the whole run got about one session's share: its cold start simulation used 9% of a core while a cold start in another session used 72%.
-After 34 minutes the cold start had reached symbol 5,000 and ``seq_cover_slave`` had run into its 1,800 s limit, so we stopped it.
-This round therefore has no measured wall time, and the known issues keep the miss.
-
-We measured the changes one at a time instead, in processor seconds.
+We also measured the changes one at a time, in processor seconds.
 
 .. list-table::
    :header-rows: 1

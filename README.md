@@ -29,36 +29,36 @@ The specification is in `doc/spec/` (one section a unit, every word length, roun
 
 ## Status
 
-Both ends train from cold start to data mode over the loop model in about 144,000 symbols and hold it.
+Both ends train from cold start to data mode over the loop model in about 143,000 symbols and hold it.
 In `make test-link_cold_start` the link stays in data mode for the whole 110,000-symbol window with no retrain, no wrong beat and no suspect beat at either port, and it holds data mode the same way with the crystals 100 ppm apart.
 Resets of either end, hard and soft, receive backpressure, an impulse burst, a margin retrain, a rate change, the crossed pair and PAM-4 traffic pass at the top level.
-The slicer SNR at the master (1.0 dB short over the first 100,000 symbols of data), the echo return loss enhancement at the master (44 dB against 50) and the phase target are still missed, a 3 dB step of the far-end level no longer retrains the link on the model link but leaves the stepped end's SNR low for tens of thousands of symbols, reference loops 2 and 4 at their own rates reach data mode in most model link runs but miss their SNR targets, and loop 3 reaches no data mode.
+The slave meets its slicer SNR and echo targets on loop 1. The master's slicer SNR (0.12 dB short over the first 100,000 symbols of data) and echo return loss enhancement (47.6 dB against 50) are still missed, a 3 dB step of the far-end level no longer retrains the link but leaves the stepped end's SNR low for about 20,000 symbols with its beats marked suspect, reference loops 2 and 4 at their own rates reach data mode in most model link runs but miss their SNR targets, and loop 3 reaches no data mode.
 These failures and every missed target are listed in `doc/known_issues.rst`, and the run prints them as known.
 
 ## Measured results
 
 | figure | target | measured | make target |
 |---|---|---|---|
-| cold start to data mode, reference loop 1, 4 MBd | at most 300,000 symbols | 143,950 (master) and 143,896 (slave) symbols, PAM-4 | `make test-link_cold_start` |
-| data after data mode, 110,000 symbols both ways | error free | 110,017 and 109,938 beats in order, none wrong, none marked suspect, no retrain | `make test-link_cold_start` |
-| slicer SNR in data mode, loop 1, 100,000 symbols | within 0.5 dB of the model (33.93 dB) | master 32.89 dB, slave 33.77 dB | `make test-link_cold_start` |
-| slicer SNR, loop 1, 500,000 symbols, crystals 100 ppm apart | within 0.5 dB of the model (33.93 dB) | master 33.47 dB, slave 33.69 dB | `make model-link MODEL_LINK_ARGS="+ppm_master=50 +ppm_slave=-50 +traffic=500000"` |
+| cold start to data mode, reference loop 1, 4 MBd | at most 300,000 symbols | 143,149 (master) and 143,095 (slave) symbols, PAM-4 | `make test-link_cold_start` |
+| data after data mode, 110,000 symbols both ways | error free | 110,016 and 109,938 beats in order, none wrong, none marked suspect, no retrain | `make test-link_cold_start` |
+| slicer SNR in data mode, loop 1, 100,000 symbols | within 0.5 dB of the model (33.93 dB) | master 33.31 dB, slave 33.63 dB | `make test-link_cold_start` |
+| slicer SNR, loop 1, 500,000 symbols, crystals 100 ppm apart | within 0.5 dB of the model (33.93 dB) | master 33.55 dB, slave 33.67 dB | `make model-link MODEL_LINK_ARGS="+ppm_master=50 +ppm_slave=-50 +traffic=500000"` |
 | equalizer alone on the receiver model's loop 1 | within 0.5 dB of the model (34.01 dB at that phase) | 33.73 dB | `make dfe-channel DFE_CHANNEL_ARGS="--symbols 1000000 -- window=200000"` |
-| echo return loss enhancement in the link, loop 1, 100,000 symbols | at least 50 dB | master 44.7 dB, slave 49.8 dB | `make test-link_cold_start` |
-| echo return loss enhancement, loop 1, 500,000 symbols, crystals 100 ppm apart | at least 50 dB | master 47.7 dB, slave 51.3 dB | `make model-link`, as above |
-| echo return loss enhancement, canceller unit on the loop 1 echo at moving phases | at least 50 dB | 52.9 to 55.2 dB after single master steps, 54.9 dB after 40,000 step-free symbols (gear 3 at shift 7) | `make test-ec_step_taps` |
-| echo return loss enhancement, canceller unit on the DFE error with the loop 1 far end and reference noise | at least 50 dB | 50.8 dB after 64,000 symbols of data mode with settling on, 41.2 to 43.3 dB over the windows after master steps | `make test-ec_data_mode` |
+| echo return loss enhancement in the link, loop 1, 100,000 symbols | at least 50 dB | master 47.6 dB, slave 50.7 dB | `make test-link_cold_start` |
+| echo return loss enhancement, loop 1, 500,000 symbols, crystals 100 ppm apart | at least 50 dB | master 48.8 dB, slave 51.8 dB | `make model-link`, as above |
+| echo return loss enhancement, canceller unit on the loop 1 echo at moving phases | at least 50 dB | 54.0 to 57.0 dB after single master steps | `make test-ec_step_taps` |
+| echo return loss enhancement, canceller unit on the DFE error with the loop 1 far end and reference noise | at least 50 dB | 50.9 dB settled, 51.2 and 51.6 dB after the steps back to the starting phase, 39.6 to 45.4 dB after the five steps away from it | `make test-ec_data_mode` |
 | mean sampling phase against the model's optimum, loop 1, 500,000 symbols, crystals 100 ppm apart | within 2/128 UI, RMS jitter at most 1/128 UI | master +0.18/128 UI (jitter 0.79), slave +0.39/128 UI (jitter 0.30) | `make model-link`, as above; `make link-targets` for the RTL run |
 | Mueller and Mueller drift, same run with tracking on M&M (not gated) | | mean phase +29.2 and +27.9/128 UI, RMS jitter 1.11 and 6.19/128 UI | `make model-link MODEL_LINK_ARGS="... +cfg=CFG_SEQ.TRACK_MM_Z=1"` |
-| phase steps in data mode, 100,000 symbols | | master 6 net, slave -640 against -640 from the crystals | `make test-link_cold_start` |
+| phase steps in data mode, 100,000 symbols, crystals 100 ppm apart | | master 4 in the first 100,000 symbols and 6 in 500,000, slave following the crystals | `make model-link`, as above |
 | RTL against the bit-exact model, one end against a model far end | symbol for symbol | see `doc/verification/replay.rst` | `make test-replay_slave test-replay_master` |
 | synthesized netlist against the bit-exact model, slave end | equal at every port | equal at every cycle from cold start through data mode (symbol 142,060) and 3,065 received beats, 25,016,701 checks, on the netlist before step-tap learning was turned on by reset | `make gate-replay` |
-| whole block synthesis, slow corner | 96 MHz | 194,319 cells; the layout estimate meets the clock with 0.10 ns to spare (worst slack -2.58 ns by ideal clocks before repair, on the first stage of the canceller's adder tree) | `make synth` |
+| whole block synthesis, slow corner | 96 MHz | 194,319 cells; the layout estimate meets the clock with 0.10 ns to spare (worst slack -2.58 ns by ideal clocks before repair, on the first stage of the canceller's adder tree), on the RTL before the gain steering | `make synth` |
 | unit layouts, slow and fast corners | no negative slack, no DRC | every unit met before this round (see `doc/physical.rst`); the canceller and the equalizer were not laid out again | `make pnr UNIT=...` |
 | register file line and branch coverage, register tests alone | 90% | 100% of 241 lines and 53 branches | `make coverage-report` after the `regs_*` tests |
-| line and branch coverage, every unit, 57 passing tests | 90% | 93.8% or more a unit, 99.4% and 99.1% in all; 79 of 119 cover point bins | `make coverage-report` |
+| line and branch coverage, every unit, 61 passing tests | 90% | 93.8% or more a unit, 99.4% and 99.1% in all; 89 of 119 cover point bins | `make coverage-report` |
 | model link throughput, both ends | | 142,000 to 221,000 cycles a second, a cold start in about a minute | `make model-link` |
-| CI run on this 8-core machine, fresh clone | half an hour | 1,975 and 2,006 s for `make ci` before this round's scheduling and build changes (99 checks pass, 8 failing checks are known issues); a run with them did not finish at a load of 31 to 40, and the changes are estimated to save about 1,900 of 12,781 processor seconds | `.ci/run` |
+| CI run on this 8-core machine, fresh clone | half an hour | 1,938 s for `make ci` (104 checks pass; 6 failing checks are known issues, and the slave's level step test failed unlisted because its known-issues line named it second) | `.ci/run` |
 
 The schedule and timing of the CI run are in `doc/verification/ci.rst`. The layout, equivalence and gate-level figures are in `doc/physical.rst`, the proofs and coverage in `doc/verification/formal.rst`, the register tests in `doc/verification/registers.rst`, the mutant table in `doc/verification/mutants.rst`, and the loop model and the double-precision bounds in `doc/verification/channel.rst`.
 
@@ -75,10 +75,10 @@ It runs lint, elaboration, every unit and link test, the formal proofs, the cove
 | `make formal` | SymbiYosys proofs of the sequencer, the phase-step handshake and the streams |
 | `make link-targets` | the 500,000-symbol tracking run and its Mueller and Mueller twin, outside CI |
 | `make link-speed` | cycles a second of the link harness with and without coverage |
-| `make link-extended` | the link with PAM-8, PAM-16 and PAM-32, straight and on a crossed pair, outside CI |
+| `make link-extended` | the link with PAM-8, PAM-16 and PAM-32, straight and on a crossed pair, the cover runs at rate steps 6 and 7 and the rate step 2 run on a third of the timers, outside CI |
 | `make model-link` | both ends as bit-exact models through the loop model, about a minute a cold start, with register overrides, crystals, loop, rate and constellation as plusargs (see `doc/verification/replay.rst`) |
 | `make dfe-channel` | the bit-exact equalizer alone on the receiver model's sampled loop 1 against the MMSE solution at the same phase |
-| `make link-loops` | cold start and data on reference loops 2 to 4, each at its own rate with its beta table, outside CI (about an hour) |
+| `make link-loops` | cold start and data on the four reference loops, each at its own rate with its beta table, outside CI (about an hour) |
 | `make coverage` | line and branch coverage of the passing tests, by unit, against 90%, and the bins of the test plan's cover points |
 | `make mutants` | the one-line fault table of `dv/mutants/`, each fault on a copy of the RTL against its catching test |
 | `make synth`, `make synth-unit UNIT=gdf_ec` | synthesis at the slow corner |
