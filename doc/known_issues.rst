@@ -84,7 +84,7 @@ Missed targets
 
 * Data constellations past PAM-4 with the equalizer's rounded steps and FBF settling (model link, ``+const=N`` with the constellation code N, 2 for PAM-8, 3 for PAM-16 and 4 for PAM-32). PAM-16 on loop5 holds data mode with no suspect beat and no margin dip at 43.09 and 42.95 dB against the model's 44.65 dB, with echo return loss enhancement 40.7 and 40.8 dB. With the ideal canceller it gives 43.49 and 43.20 dB, so about 1.3 dB of the gap is the equalizer's own and 0.3 dB the canceller's. In the ideal-canceller run neither more FBF settling (up to 5, 43.38 and 43.25 dB) nor a slower g at gear 3 (shift 11, 43.25 and 43.29 dB) gains anything, and a settled FFE gained up to 0.35 dB in an earlier trial but disturbs the master's loop (Channel, noise and receiver models, section Equalizer against the model). PAM-32 on loop5 holds data mode with no retrain at 43.31 and 43.29 dB, but that is within 1 dB of the PAM-32 margin threshold (42.4 dB), so the margin flag falls 259 and 239 times and a quarter of the beats arrive marked suspect. PAM-8 on loop 1 retrains on the master's margin 4,013 symbols after data mode at seed 1 and holds at seed 3 with 146 margin dips at the master (31.93 and 33.85 dB). In both the master enters PAM-8 at 27 to 29 dB, below the PAM-8 threshold of 30.2 dB, while its canceller is still settling, and the same run with settling off or leakage shift 16 retrains in the same way. These runs were taken before the merge of the regenerated beta table, and ``make link-extended`` was not run on the RTL with this change.
 * Data constellations past PAM-4 (model link on this design at the settings of ``make link-extended``, Link testbench, section Data constellations). Every constellation reaches data mode straight and crossed, and PAM-8 on loop1 and PAM-16 on loop5 hold it with no suspect beat, but PAM-32 on loop5 does not: straight, the master retrains on its margin (cause 5) at 147,230 symbols, 4,100 symbols into data mode, and crossed it holds data mode with 6,827 and 5,985 of 20,000 beats marked suspect. The block reaches about 43 dB on loop5 against the model's 44.65 dB and the PAM-32 threshold near 42 dB. On the RTL before the equalizer's rounding change, ``test-link_pam8`` failed (seed 1, loop1, data mode at 149,980 and 149,926 symbols): in the 10,000 symbols of data before its window only 1,219 beats from the slave arrived unmarked, because the master's margin flag fell at every dip after its own phase steps, and 10,676 beats were marked suspect in all, none wrong. ``test-link_pam16`` and ``test-link_crossed_pam16`` passed there. The extended tests were not run on the RTL of this design.
-* ``make ci`` took 1,938 s on a fresh clone of this design on this 8-core machine (``.ci/run``), against the half hour it aims at, with 12,280 processor seconds in the checks. The longest chain is the link build followed by the cold start (1,168 s) and the cases forked from it, of which the rate change ended last (Continuous integration notes).
+* ``make ci`` took 1,955 and 1,938 s in two runs on fresh clones of this design on this 8-core machine (``.ci/run``), against the half hour it aims at, with about 12,300 to 12,450 processor seconds in the checks. The longest chain is the link build followed by the cold start (1,168 s) and the cases forked from it, of which the rate change ended last (Continuous integration notes).
 * Whole block synthesis (``make synth``): 194,319 cells on the RTL before the gain steering was merged, and the synthesis tool's layout estimate meets the 10.42 ns clock with only 0.10 ns to spare, on a path inside the FFE (0.03 ns on the RTL before step-tap learning was turned on, in the timing error detector). By ideal clocks before repair the worst slack is -2.58 ns, on the first stage of the canceller's adder tree.
 
 Design weaknesses

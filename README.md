@@ -58,7 +58,7 @@ These failures and every missed target are listed in `doc/known_issues.rst`, and
 | register file line and branch coverage, register tests alone | 90% | 100% of 241 lines and 53 branches | `make coverage-report` after the `regs_*` tests |
 | line and branch coverage, every unit, 61 passing tests | 90% | 93.8% or more a unit, 99.4% and 99.1% in all; 89 of 119 cover point bins | `make coverage-report` |
 | model link throughput, both ends | | 142,000 to 221,000 cycles a second, a cold start in about a minute | `make model-link` |
-| CI run on this 8-core machine, fresh clone | half an hour | 1,938 s for `make ci` (104 checks pass; 6 failing checks are known issues, and the slave's level step test failed unlisted because its known-issues line named it second) | `.ci/run` |
+| CI run on this 8-core machine, fresh clone | half an hour | 1,955 s for `make ci` (104 checks pass, 0 fail, and 7 failing checks are known issues; 1,938 s in an earlier run on the same design) | `.ci/run` |
 
 The schedule and timing of the CI run are in `doc/verification/ci.rst`. The layout, equivalence and gate-level figures are in `doc/physical.rst`, the proofs and coverage in `doc/verification/formal.rst`, the register tests in `doc/verification/registers.rst`, the mutant table in `doc/verification/mutants.rst`, and the loop model and the double-precision bounds in `doc/verification/channel.rst`.
 
