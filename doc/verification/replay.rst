@@ -99,6 +99,7 @@ Its trainings time out in phase 2 or phase 3B and retrain, the same in the desig
 ``replay_master`` is therefore bounded (``REPLAY_SYMBOLS_replay_master``), which keeps it to cold start, phases 1, 2 and 3A and the start of phase 3B.
 ``REPLAY_FULL=1`` runs it into data mode, with a larger watchdog.
 Seeds are fixed (``REPLAY_SEED``, default 1), assertions are on, and the watchdog is ``+max_cycles`` (``REPLAY_CYCLES``).
+``REPLAY_ARGS`` passes ``+loop=loopN`` for another reference loop at 4 MBd and ``+const=N`` for a data constellation code, which both ends take with their role and an apply before training.
 ``make test-replay_slave`` runs one test; each takes about 100 seconds of simulation on an idle machine.
 The harness also builds with the project simulator's Verilator-compatible front end (``SIM`` in the Makefile), which counts no coverage and runs about half as fast, and a ``replay_reset`` run of 10,000 symbols matched there as well.
 

@@ -56,6 +56,7 @@ struct Options {
   uint64_t data_symbols = 3000;  // after data mode
   uint64_t snapshot_symbols = 8192;
   uint64_t trace_symbols = 10000;
+  int data_const = -1;  // data constellation code at both ends, the reset value when negative
 };
 
 // BENCH
@@ -172,14 +173,22 @@ Replay::Replay(const Options& options, int argc, char** argv) : options_(options
   afe_[1].reset(
       new FrontEnd(master_ ? -30.0 : 20.0, 0.37 / kClockHz, options.seed * 2 + 2, options.seed * 7919 + 104729, noise));
 
-  // Both ends start from the reset defaults and set only their role.
+  // Both ends start from the reset defaults and set only their role, and the data constellation
+  // where +const gives one, which an apply makes active before training.
   uint32_t common = GDF_CFG_COMMON_RESET;
   common = (common & ~GDF_CFG_COMMON_MASTER_MASK) | ((master_ ? 1u : 0u) << GDF_CFG_COMMON_MASTER_SHIFT);
-  apb_.push_back({true, GDF_CFG_COMMON_OFFSET, common, nullptr});
-  RegShadow far_shadow;
   uint32_t far_common = (GDF_CFG_COMMON_RESET & ~GDF_CFG_COMMON_MASTER_MASK) |
                         ((master_ ? 0u : 1u) << GDF_CFG_COMMON_MASTER_SHIFT);
+  if (options.data_const >= 0) {
+    const uint32_t code = static_cast<uint32_t>(options.data_const) << GDF_CFG_COMMON_DATA_CONST_SHIFT;
+    common = (common & ~GDF_CFG_COMMON_DATA_CONST_MASK) | (code & GDF_CFG_COMMON_DATA_CONST_MASK);
+    far_common = (far_common & ~GDF_CFG_COMMON_DATA_CONST_MASK) | (code & GDF_CFG_COMMON_DATA_CONST_MASK);
+  }
+  apb_.push_back({true, GDF_CFG_COMMON_OFFSET, common, nullptr});
+  if (options.data_const >= 0) apb_.push_back({true, GDF_CTRL_OFFSET, GDF_CTRL_APPLY_MASK, nullptr});
+  RegShadow far_shadow;
   far_shadow.write(GDF_CFG_COMMON_OFFSET, far_common);
+  if (options.data_const >= 0) far_shadow.write(GDF_CTRL_OFFSET, GDF_CTRL_APPLY_MASK);
   far_in_.cfg = far_shadow.cfg();
   far_in_.reset = true;
   far_in_.hard_reset = true;
@@ -687,6 +696,7 @@ Options parse(int argc, char** argv) {
     if (plusarg(argv[i], "data_symbols", value)) options.data_symbols = std::stoull(value);
     if (plusarg(argv[i], "snapshot_symbols", value)) options.snapshot_symbols = std::stoull(value);
     if (plusarg(argv[i], "trace_symbols", value)) options.trace_symbols = std::stoull(value);
+    if (plusarg(argv[i], "const", value)) options.data_const = std::stoi(value);
   }
   return options;
 }
