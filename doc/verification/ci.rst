@@ -34,10 +34,11 @@ Verilator's threads do not pay for the link harness (see the throughput section 
 Converged start
 ---------------
 
-Eleven of the fifteen link tests begin where both ends first reach data mode from cold start on reference loop 1, with the same crystals, seed and register settings.
-Their state at that cycle is the same for all eleven, so the run of ``link_cold_start`` forks one process a case at that cycle, and each case then runs from the state of both ends, the loop model and the harness that its own cold start would have reached.
+Twenty of the twenty-eight link tests of CI begin where both ends first reach data mode from cold start on reference loop 1, with the same crystals, seed and register settings.
+Their state at that cycle is the same for all twenty, so the run of ``link_cold_start`` forks one process a case at that cycle, and each case then runs from the state of both ends, the loop model and the harness that its own cold start would have reached.
 The activation (about 153,000 symbols, 7.3 million clock cycles of both ends) is thus simulated once instead of twelve times.
-The cases are the four reset tests, receive backpressure, rate change, impulse burst, PAM-4, the two AGC steps and the margin retrain.
+The cases are the four reset tests, receive backpressure, rate change, impulse burst, PAM-4, the two AGC steps, the margin retrain, the seven silent-line cases, the small AGC step and the long impulse.
+The six silent-line cases of a reset or a cut end once both ends have left data mode, and each took 7 to 14 processor seconds after the fork.
 The cold start, the crystal offset tests and the crossed pair run from reset as before, because their set-up differs or, for the cold start, because its activation is under test.
 
 * A forked case first checks that ``o_link_up`` is high at both ends, and it keeps every check of its cold start, so its check count and verdict are those of the test run alone.
@@ -181,7 +182,7 @@ The largest file of the harness build, the simulator's start-up code, took 70 pr
 Weaknesses
 ----------
 
-* The forked cases run as one make job, so during the link tests the machine carries up to eleven more simulations than make counts. The total work is lower, but the other checks then get a smaller share of the cores.
+* The forked cases run as one make job, so during the link tests the machine carries up to twenty more simulations than make counts. The total work is lower, but the other checks then get a smaller share of the cores.
 * The longest chain is the link harness build, the activation and the master's soft reset, which fails and runs to its 300,000-symbol budget. Only a faster harness or a passing soft reset shortens it.
 * Tests and proofs have wall-clock limits, so a loaded machine fails checks that would pass. Their cycle watchdogs and proof depths bound them already.
 * The other harnesses that are built inside a make (echo canceller, equalizer, registers and replay) still leave their compile jobs to the job server.

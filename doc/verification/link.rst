@@ -100,6 +100,10 @@ It follows the rule of the stream specification for the beats of a session: a tr
   An all-ones beat may also be idle, which the far transmitter sends when its FIFO runs empty, so a run of all-ones beats matches as long as it is at least as long as the all-ones beats that were sent there.
 * Once the sending end has closed its transmit direction (its ``o_link_up`` fell or it was reset), the first beat that does not match starts the beats decoded from the silent line.
   They are counted and not checked until the next opening, because the receiving end gives a beat for every decision until it closes too.
+* The silent-line tests hold the stricter rule that every unmarked beat is the next beat sent.
+  There every unmarked beat from the silent line, idle values included, counts as a beat that was not sent, and the symbol of the first and the last such beat is printed against the moment the sender fell silent.
+  All-ones beats received just before the first wrong beat stay counted as idle, because the scoreboard cannot tell them from sent idle beats.
+  Beats still waiting for an alignment when the test ends are matched against what the sender has left, and any that match nothing count as not sent.
 * Beats marked suspect (``tuser[0]``) may be wrong, so they are left unchecked.
   Each of them stands for one sent symbol, so the next unmarked beat may skip at most as many sent beats as there were suspect beats.
 * A wrong unmarked beat is counted, and the stream realigns after it so that the test goes on to its later checks.
@@ -201,6 +205,20 @@ Every test starts with an ID read whose access phase falls in the first cycle af
      - the far-end signal at that end steps 3 dB up for 20,000 symbols of data and back down for 20,000 more, the PGA code moves down after the step, and neither end retrains or passes a wrong unmarked beat
    * - link_margin
      - in data mode the slave's ``CFG_MON1.MARGIN_MSE`` is set to half its slicer MSE, so its margin flag drops, the slave leaves data mode no earlier than ``CFG_MARGIN_TIME`` symbols later with ``STATUS.CAUSE`` 5 (margin) and ``IRQ_STATUS.RETRAIN`` set, the threshold is restored, the master leaves data mode, and both return to data mode within 300,000 symbols with data passing in a second session
+   * - link_agc_step_small
+     - as link_agc_step_master with a step of 0.5 dB, below the gain steering's fine window, where the PGA code need not move
+   * - link_agc_step_master_pam16
+     - as link_agc_step_master in PAM-16 on the short loop, from a cold start of its own, outside CI
+   * - link_impulse_long
+     - as link_impulse_burst with a burst of ten reference lengths (1,000 symbols), past the monitor's gain release at 500 decisions and short of its burst limit, 10,000 symbols into data mode so that the gain steering has its reference, and the link must recover without a retrain
+   * - link_silent_reset_hard_master, link_silent_reset_hard_slave, link_silent_reset_soft_master, link_silent_reset_soft_slave
+     - after 3,000 symbols of data the named end is reset, hard or soft, and the run goes on until both ends have left data mode and 1,000 more symbols have passed, and in both directions every unmarked beat is the next beat sent
+   * - link_silent_cut_master, link_silent_cut_slave
+     - the same with the named end's transmit signal cut from the line (``line_cut``), so the far end hears only its own echo and noise while the named end goes on sending
+   * - link_silent_marker_burst
+     - a software retrain of the master, then an impulse burst at the slave's input that starts 70 symbols before the master's transmit port opens, so its 100 symbols cover the master's switch marker and gap. The run goes on until the slave has retrained, and the master has left data mode, or until both ends carry data, and in both directions every unmarked beat from the burst on is the next beat sent
+   * - link_reset_phase1_slave, link_reset_phase1_master
+     - a cold start in which the slave is hard reset 5,000 symbols into the master's phase 1, or the master 40,000 symbols into it while the slave adapts, and both ends reach data mode within 300,000 symbols of that reset, outside CI
    * - link_ppm_plus, link_ppm_minus
      - as link_cold_start with the crystals at +50 and -50 ppm, and the other way round
    * - link_rate2_pam8, link_rate3_pam16, link_rate4_pam4, link_rate5_pam4, link_rate6_pam8, link_rate7_pam16, link_rate2_third_pam8
@@ -378,10 +396,11 @@ On loop 5 the RTL reached data mode 15 symbols before the model link at both end
 Running
 -------
 
-``make test-link_cold_start`` builds the harness and the model files under ``build/test/link`` and runs one test, and ``make test`` runs every link test but the PAM-8, PAM-16 and PAM-32 tests, straight and crossed, and the cover runs at rate steps 6 and 7 and on a third of the timers, which ``make link-extended`` runs outside CI because each is a long cold start of its own.
+``make test-link_cold_start`` builds the harness and the model files under ``build/test/link`` and runs one test, and ``make test`` runs every link test but the PAM-8, PAM-16 and PAM-32 tests, straight and crossed, the cover runs at rate steps 6 and 7 and on a third of the timers, the 3 dB level step in PAM-16 and the two resets in the master's phase 1, which ``make link-extended`` runs outside CI because each is a long cold start of its own.
 The loop model files cover every rate step, which the cover runs need, and take about 40 processor seconds more than the two rate steps they held before.
-Ten of the tests start from the state in which both ends first reach data mode from cold start, which the run of ``link_cold_start`` hands to each of them by forking a process at that cycle (see the CI notes).
-A test of those ten run alone forks from a cold start of its own.
+Twenty of the tests start from the state in which both ends first reach data mode from cold start, which the run of ``link_cold_start`` hands to each of them by forking a process at that cycle (see the CI notes).
+A test of those twenty run alone forks from a cold start of its own.
+The marker case runs a copy of its own process ahead from the master's phase 3B to find the cycle in which the master's transmit port opens, and then places the burst before it.
 ``SIM`` picks the simulator as for every test (see ``tools/``).
 ``make link-fast-build`` builds the fast harness under ``build/test/link-fast-tN``, where N is ``LINK_THREADS`` (default 1), and ``make link-targets`` and ``make link-speed`` use it.
 The binary takes these plusargs besides the simulator's own.
@@ -425,6 +444,8 @@ The binary takes these plusargs besides the simulator's own.
      - with ``+test=link_cold_start``, fork each named test at the cycle in which both ends first reach data mode, into ``DIR/NAME``
    * - ``+branch_only=1``
      - end once the forked tests have ended, without the cold start's own traffic
+   * - ``+branches_serial=1``
+     - fork each named test only after the one before has ended, so that the tests take one processor between them
    * - ``+snapshot=N``
      - a coefficient snapshot of both ends at symbol N, printed as the EC's energy and largest tap with its first taps, the FFE's last taps, the first FBF taps and g
 

@@ -64,7 +64,7 @@ void Scoreboard::received(uint8_t data, uint8_t user, uint64_t cycle) {
   }
   if (user & 0x1) ++suspect_;
   if (in_silence_) {
-    ++silent_;
+    count_silent(data, user);
     return;
   }
   recent_.push_back({data, user});
@@ -225,7 +225,7 @@ bool Scoreboard::try_align() {
   }
   if (sender_closed_ && data_at.size() >= kAlignBeats) {
     in_silence_ = true;
-    silent_ += buffer_.size();
+    for (auto& beat : buffer_) count_silent(beat.first, beat.second);
     buffer_.clear();
     return false;
   }
@@ -240,6 +240,45 @@ bool Scoreboard::try_align() {
     fail(text.str());
   }
   return false;
+}
+
+// Once the line is silent every beat is decoded from it, so an unmarked one was never sent, idle
+// values included.
+void Scoreboard::count_silent(uint8_t data, uint8_t user) {
+  ++silent_;
+  if (!strict_silence || (user & 0x1)) return;
+  if (unsent_ == 0) {
+    first_unsent_cycle_ = cycle_;
+    std::ostringstream text;
+    text << "unmarked beat 0x" << std::hex << unsigned(data & mask) << std::dec
+         << " decoded from the silent line at cycle " << cycle_;
+    first_unsent = text.str();
+  }
+  ++unsent_;
+  last_unsent_cycle_ = cycle_;
+}
+
+// At the end of a strict test, beats still waiting for an alignment after the sender closed are
+// matched against what the sender has left, and any that match nothing count as never sent.
+void Scoreboard::close_check() {
+  if (!strict_silence || !sender_closed_ || aligned_ || in_silence_ || buffer_.empty()) return;
+  size_t limit = std::min(expected_.size(), limit_);
+  for (size_t skip = 0; skip <= limit; ++skip) {
+    size_t pos = skip;
+    bool good = true;
+    for (auto& beat : buffer_) {
+      if (beat.first == mask) continue;
+      while (pos < expected_.size() && expected_[pos] == mask) ++pos;
+      if (pos >= expected_.size() || expected_[pos] != beat.first) {
+        good = false;
+        break;
+      }
+      ++pos;
+    }
+    if (good) return;
+  }
+  for (auto& beat : buffer_) count_silent(beat.first, beat.second);
+  buffer_.clear();
 }
 
 void Scoreboard::error(const std::string& message, uint64_t beats) {
@@ -259,7 +298,7 @@ bool Scoreboard::check(uint8_t data, uint8_t user) {
   // beats decoded from the silent line, which the receiving end gives until it closes too.
   if (!good && sender_closed_) {
     in_silence_ = true;
-    ++silent_;
+    count_silent(data, user);
     return true;
   }
   if (!good && tolerate_drops) {
@@ -456,7 +495,8 @@ double Bench::received(int index, double t, double& echo) {
   End& far = *ends[1 - index];
   double sign = settings.crossed ? -own.far_gain : own.far_gain;
   echo = own.dac.convolve(echo_pulse(own.rate), t, 1.0);
-  return far.dac.convolve(far_pulse(far.rate), t, sign) + echo + own.noise.next();
+  double signal = far.line_cut ? 0.0 : far.dac.convolve(far_pulse(far.rate), t, sign);
+  return signal + echo + own.noise.next();
 }
 
 void Bench::step() {

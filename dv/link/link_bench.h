@@ -59,9 +59,11 @@ class Scoreboard {
   bool failed = false;
   std::string failure;
   std::string first_error;  // the first wrong beat, which fails the test at its end
+  std::string first_unsent;  // the first unmarked beat from the silent line under strict_silence
 
   bool tolerate_drops = false;    // realign after a beat dropped for overflow
   bool tolerate_suspect = true;   // leave beats marked suspect unchecked and realign after them
+  bool strict_silence = false;    // count unmarked beats decoded from the silent line as beats never sent
 
   void sent(uint8_t data) {
     expected_.push_back(data & mask);
@@ -71,6 +73,7 @@ class Scoreboard {
   void sender_reset();
   void sender_closed() { sender_closed_ = true; }
   void receiver_closed();
+  void close_check();
 
   uint64_t matched() const { return matched_; }
   uint64_t idles() const { return idles_; }
@@ -87,6 +90,9 @@ class Scoreboard {
   uint64_t lost_at_reset() const { return lost_at_reset_; }
   uint64_t silent() const { return silent_; }
   uint64_t opening_skip() const { return opening_skip_; }
+  uint64_t unsent() const { return unsent_; }
+  uint64_t first_unsent_cycle() const { return first_unsent_cycle_; }
+  uint64_t last_unsent_cycle() const { return last_unsent_cycle_; }
   bool aligned() const { return aligned_; }
 
   // Beats the end of a session can lose besides those the sender accepted after the receiving end
@@ -106,6 +112,9 @@ class Scoreboard {
   bool sender_closed_ = false;   // the sender's transmit direction closed in this session
   bool in_silence_ = false;      // beats decoded from the silent line after that closing
   uint64_t silent_ = 0;
+  uint64_t unsent_ = 0;            // unmarked beats from the silent line, counted under strict_silence
+  uint64_t first_unsent_cycle_ = 0;
+  uint64_t last_unsent_cycle_ = 0;
   uint64_t closed_at_ = 0;       // accepted count when the receiving end closed
   size_t limit_ = 0;             // skip allowed by the alignment in progress
   uint64_t lost_at_reset_ = 0;
@@ -138,6 +147,7 @@ class Scoreboard {
   void consume(size_t beats);
   void settle_ones();
   bool try_align();
+  void count_silent(uint8_t data, uint8_t user);
   bool check(uint8_t data, uint8_t user);
   void fail(const std::string& message);
   void error(const std::string& message, uint64_t beats);
@@ -231,6 +241,7 @@ class End {
   Measure measure;
   gdf_tlm::Cfg front_cfg;  // receive front end fields of the configuration
   double far_gain = 1.0;   // scales the far-end signal at this end's input
+  bool line_cut = false;   // this end's transmit signal never reaches the far end
 
  private:
   friend class Bench;

@@ -66,6 +66,7 @@ struct Options {
   std::vector<std::string> branches;  // cases forked from the cold start at data mode
   std::string out_dir;                // test build folder, which holds one folder a case
   bool branch_only = false;           // end once the forked cases have ended
+  bool branches_serial = false;       // fork each case only after the one before has ended
 };
 
 bool plusarg(const char* arg, const char* name, std::string& value) {
@@ -115,6 +116,7 @@ Options parse(int argc, char** argv) {
     }
     if (plusarg(argv[i], "out", value)) options.out_dir = value;
     if (plusarg(argv[i], "branch_only", value)) options.branch_only = value != "0";
+    if (plusarg(argv[i], "branches_serial", value)) options.branches_serial = value != "0";
   }
   return options;
 }
@@ -878,10 +880,12 @@ bool link_crossed_pair(LinkTest& test) {
 }
 
 // One impulse burst at the slave's input in data mode must end in recovery or retrain, and every
-// beat it corrupts must carry the suspect mark.
-bool link_impulse_burst(LinkTest& test) {
+// beat it corrupts must carry the suspect mark. The long case lasts ten reference impulses, past the
+// monitor's gain release and short of its burst limit, so it must recover without a retrain. It
+// comes after the gain steering has taken its reference, 8,192 residuals into data mode.
+bool impulse_case(LinkTest& test, uint64_t lengths, uint64_t settle) {
   Bench& bench = test.bench;
-  if (!test.bring_up() || !test.traffic(3000)) return false;
+  if (!test.bring_up() || !test.traffic(settle)) return false;
   bench.write(1, regs::kIrqStatusAddr, 0xffffffffu);
   double snr_before = 0.25 * regs::kSnr.get(bench.read(1, regs::kSnr.addr));
   Scoreboard& board = bench.board[0];
@@ -889,7 +893,7 @@ bool link_impulse_burst(LinkTest& test) {
   uint64_t skipped_before = board.skipped();
   uint64_t falls_before = bench.ends[1]->stats.link_up_falls;
 
-  uint64_t length = bench.impulse_length(1);
+  uint64_t length = bench.impulse_length(1) * lengths;
   test.checks.expect(length > 0, "impulse model gives a burst length, " + std::to_string(length) + " ADC samples");
   bench.ends[1]->noise.start_burst(length);
   if (!bench.run_cycles(0, 2000ull * static_cast<uint64_t>(test.clocks(0)))) return false;
@@ -915,17 +919,21 @@ bool link_impulse_burst(LinkTest& test) {
                      "no more beats lost than were marked suspect");
   test.checks.expect((irq & GDF_IRQ_STATUS_BURST_START_MASK) != 0, "IRQ_STATUS.BURST_START set");
   test.checks.expect(snr_after >= snr_before - 1.0, "slicer SNR back within 1 dB, so nothing diverged");
+  if (lengths > 1) test.checks.expect(!retrained, "a burst shorter than the burst limit ends without a retrain");
   test.report(false);
   test.report_streams();
   return true;
 }
 
+bool link_impulse_burst(LinkTest& test) { return impulse_case(test, 1, 3000); }
+bool link_impulse_long(LinkTest& test) { return impulse_case(test, 10, kSettleSymbols); }
+
 // The far-end signal at one end steps 3 dB up and, 20,000 symbols later, back down in data mode.
 // The AGC must follow with single code steps, and neither end may retrain or pass an unmarked error.
-bool agc_step(LinkTest& test, int index) {
+bool agc_step(LinkTest& test, int index, double step_db = 3.0) {
   Bench& bench = test.bench;
   if (!test.bring_up() || !test.traffic(kSettleSymbols)) return false;
-  constexpr double kStep = 1.4125;  // 3 dB
+  const double kStep = std::pow(10.0, step_db / 20.0);
   uint32_t before = regs::kPgaCode.get(bench.read(index, regs::kPgaCode.addr));
   test.start_measure();
   bench.ends[index]->far_gain = kStep;
@@ -935,9 +943,10 @@ bool agc_step(LinkTest& test, int index) {
   if (!test.traffic(20000)) return false;
   test.stop_measure();
   uint32_t after = regs::kPgaCode.get(bench.read(index, regs::kPgaCode.addr));
-  std::printf("result: %s PGA code %u before the step, %u after 3 dB up, %u after it returned\n",
-              test.name(index).c_str(), before, up, after);
-  test.checks.expect(up < before, test.name(index) + ": the AGC lowers its code for the louder far end");
+  std::printf("result: %s PGA code %u before the step, %u after %.1f dB up, %u after it returned\n",
+              test.name(index).c_str(), before, up, step_db, after);
+  if (step_db >= kPgaStepDb)
+    test.checks.expect(up < before, test.name(index) + ": the AGC lowers its code for the louder far end");
   for (int i = 0; i < 2; ++i)
     test.checks.expect(bench.ends[i]->stats.link_up_falls == 0, test.name(i) + ": no retrain across the AGC steps");
   test.check_session(1);
@@ -948,6 +957,7 @@ bool agc_step(LinkTest& test, int index) {
 
 bool link_agc_step_master(LinkTest& test) { return agc_step(test, 0); }
 bool link_agc_step_slave(LinkTest& test) { return agc_step(test, 1); }
+bool link_agc_step_small(LinkTest& test) { return agc_step(test, 0, 0.5); }
 
 // Sets the slave's margin threshold below its slicer MSE in data mode, so that its margin flag
 // drops. The slave must retrain with the margin cause once CFG_MARGIN_TIME has run out, and both
@@ -1011,6 +1021,301 @@ bool link_margin(LinkTest& test) {
   test.report_streams();
   return true;
 }
+
+// SILENT LINE
+// Once an end's transmit direction closes, the far end may deliver beats from the silent line only
+// with the suspect mark, so every unmarked beat must be the next one sent. The cases stop once both
+// ends have left data mode and their delay lines and FIFOs have drained.
+constexpr uint64_t kSilenceSymbols = 20000;  // silence to the far end leaving data mode
+constexpr uint64_t kDrainSymbols = 1000;     // delay line, receive FIFO and sink after a closing
+constexpr uint64_t kStatusSymbols = 100;     // status poll of the marker case
+
+enum class Silence { kHardReset, kSoftReset, kCut };
+
+// Where each direction's sender fell silent, in cycles of its receiving end.
+struct SilenceLog {
+  bool silent[2] = {false, false};
+  uint64_t at[2] = {0, 0};
+  bool closed[2] = {false, false};  // the receiving end left data mode
+  uint64_t closed_at[2] = {0, 0};
+};
+
+int64_t symbols_after(LinkTest& test, int receiver, uint64_t cycle, uint64_t start) {
+  return (static_cast<int64_t>(cycle) - static_cast<int64_t>(start)) / test.clocks(receiver);
+}
+
+// The figures of one direction after its sender fell silent, and the rule.
+void report_silence(LinkTest& test, int sender, const SilenceLog& log, uint64_t silent_before = 0) {
+  Scoreboard& board = test.bench.board[sender];
+  board.close_check();
+  int receiver = 1 - sender;
+  std::ostringstream text;
+  text << "result: " << board.name << ": ";
+  if (!log.silent[sender]) {
+    text << "the sender did not close, ";
+  } else if (board.unsent() > 0) {
+    text << board.unsent() << " unmarked beats that were not sent, the first "
+         << symbols_after(test, receiver, board.first_unsent_cycle(), log.at[sender]) << " and the last "
+         << symbols_after(test, receiver, board.last_unsent_cycle(), log.at[sender])
+         << " symbols after the silence, ";
+  } else {
+    text << "no unmarked beat that was not sent, ";
+  }
+  text << board.silent() - silent_before << " beats from the silent line";
+  if (log.silent[sender] && log.closed[receiver] && log.closed_at[receiver] >= log.at[sender])
+    text << ", " << test.name(receiver) << " left data mode "
+         << symbols_after(test, receiver, log.closed_at[receiver], log.at[sender]) << " symbols after the silence";
+  std::printf("%s\n", text.str().c_str());
+  test.checks.expect(board.unsent() == 0, board.name + ": " + std::to_string(board.unsent()) +
+                                              " unmarked beats that were not sent" +
+                                              (board.unsent() > 0 ? ", first " + board.first_unsent : ""));
+}
+
+// Runs until both ends have left data mode, noting when each did, then drains.
+bool wait_both_closed(LinkTest& test, SilenceLog& log, const uint64_t falls[2]) {
+  Bench& bench = test.bench;
+  auto note = [&] {
+    for (int i = 0; i < 2; ++i) {
+      if (log.closed[i] || bench.ends[i]->stats.link_up_falls == falls[i]) continue;
+      log.closed[i] = true;
+      log.closed_at[i] = bench.ends[i]->cycle;
+      // its own transmit direction closed with it
+      if (!log.silent[i]) {
+        log.silent[i] = true;
+        log.at[i] = bench.ends[1 - i]->cycle;
+      }
+    }
+    return log.closed[0] && log.closed[1];
+  };
+  bench.run_until(note, 0, kSilenceSymbols * static_cast<uint64_t>(test.clocks(0)), "both ends leaving data mode");
+  for (int i = 0; i < 2; ++i)
+    test.checks.expect(log.closed[i], test.name(i) + ": leaves data mode within " + std::to_string(kSilenceSymbols) +
+                                          " symbols of the silence");
+  return !bench.failed() && bench.run_cycles(0, kDrainSymbols * static_cast<uint64_t>(test.clocks(0)));
+}
+
+bool silent_line(LinkTest& test, int far, Silence silence) {
+  Bench& bench = test.bench;
+  if (!test.bring_up() || !test.traffic(3000)) return false;
+  const int near = 1 - far;
+  for (Scoreboard& board : bench.board) board.strict_silence = true;
+  uint64_t falls[2] = {bench.ends[0]->stats.link_up_falls, bench.ends[1]->stats.link_up_falls};
+  SilenceLog log;
+
+  bench.run_cycles(0, 137);
+  if (silence == Silence::kHardReset) {
+    bench.run_until([&] { return bench.ends[far]->apb.idle(); }, far, 1000, "idle register bus");
+    log.at[far] = bench.ends[near]->cycle;
+    bench.hard_reset(far, 24);
+    test.leave_reset({far});
+    test.configure(far, far == 0);
+  } else if (silence == Silence::kSoftReset) {
+    bench.soft_reset(far);
+    log.at[far] = bench.ends[near]->cycle;
+  } else {
+    // The beats the sender accepts from here on are lost, as after a closing of the receiving end.
+    bench.ends[far]->line_cut = true;
+    bench.board[far].sender_closed();
+    bench.board[far].receiver_closed();
+    log.at[far] = bench.ends[near]->cycle;
+  }
+  log.silent[far] = true;
+
+  if (!wait_both_closed(test, log, falls)) return false;
+  for (int i = 0; i < 2; ++i) report_silence(test, i, log);
+  test.report_streams();
+  return true;
+}
+
+bool link_silent_reset_hard_master(LinkTest& test) { return silent_line(test, 0, Silence::kHardReset); }
+bool link_silent_reset_hard_slave(LinkTest& test) { return silent_line(test, 1, Silence::kHardReset); }
+bool link_silent_reset_soft_master(LinkTest& test) { return silent_line(test, 0, Silence::kSoftReset); }
+bool link_silent_reset_soft_slave(LinkTest& test) { return silent_line(test, 1, Silence::kSoftReset); }
+bool link_silent_cut_master(LinkTest& test) { return silent_line(test, 0, Silence::kCut); }
+bool link_silent_cut_slave(LinkTest& test) { return silent_line(test, 1, Silence::kCut); }
+
+// Runs a copy of this process until the sender's transmit port first takes a beat and returns the
+// receiving end's cycle at that point, or 0 if the port stayed closed within the budget.
+uint64_t scout_opening(LinkTest& test, int sender, uint64_t budget_cycles) {
+  int fds[2];
+  if (pipe(fds) != 0) return 0;
+  std::fflush(stdout);
+  std::fflush(stderr);
+  pid_t pid = fork();
+  if (pid < 0) {
+    close(fds[0]);
+    close(fds[1]);
+    return 0;
+  }
+  Bench& bench = test.bench;
+  if (pid == 0) {
+    close(fds[0]);
+    int null = open("/dev/null", O_WRONLY);
+    if (null >= 0) {
+      dup2(null, 1);
+      dup2(null, 2);
+    }
+    uint64_t found = 0;
+    bench.run_until(
+        [&] {
+          if (bench.ends[sender]->top->o_tx_tready) found = bench.ends[1 - sender]->cycle;
+          return found != 0;
+        },
+        sender, budget_cycles, "transmit opening");
+    ssize_t written = write(fds[1], &found, sizeof(found));
+    _exit(written == sizeof(found) ? 0 : 1);
+  }
+  close(fds[1]);
+  uint64_t found = 0;
+  if (read(fds[0], &found, sizeof(found)) != sizeof(found)) found = 0;
+  close(fds[0]);
+  int status = 0;
+  waitpid(pid, &status, 0);
+  return found;
+}
+
+// A software retrain at the master, then an impulse burst at the slave's input over the master's
+// switch marker of the next activation. The burst starts 70 symbols before the master's transmit
+// port opens, so its 100 symbols at 4 MBd cover the marker's 32 symbols and the gap behind them.
+// The rule is checked on both directions from the burst until the slave has either opened its
+// receive port and carried data or retrained, and the master has followed.
+bool link_silent_marker_burst(LinkTest& test) {
+  Bench& bench = test.bench;
+  const int sender = 0;
+  const int receiver = 1;
+  if (!test.bring_up() || !test.traffic(3000)) return false;
+  uint64_t falls[2] = {bench.ends[0]->stats.link_up_falls, bench.ends[1]->stats.link_up_falls};
+  SilenceLog closing;
+  bench.write(sender, regs::kCtrlAddr, GDF_CTRL_RETRAIN_MASK);
+  if (!wait_both_closed(test, closing, falls)) return false;
+
+  // Master in phase 3B
+  constexpr uint32_t kPhase3b = 4;
+  const uint64_t poll = kStatusSymbols * static_cast<uint64_t>(test.clocks(0));
+  const uint64_t start = bench.ends[0]->cycle;
+  const uint64_t budget = kColdStartSymbols * static_cast<uint64_t>(test.clocks(0));
+  while (regs::kPhase.get(bench.read(sender, regs::kPhase.addr)) != kPhase3b) {
+    if (bench.ends[0]->cycle - start > budget) {
+      test.checks.expect(false, "master reaches phase 3B within 300,000 symbols of the retrain");
+      return false;
+    }
+    if (!bench.run_cycles(0, poll)) return false;
+  }
+  std::printf("master in phase 3B %llu symbols after the retrain\n",
+              static_cast<unsigned long long>((bench.ends[0]->cycle - start) / test.clocks(0)));
+
+  uint64_t limit = GDF_CFG_P3B_LIMIT_RESET * static_cast<uint64_t>(test.clocks(sender));
+  uint64_t opening = scout_opening(test, sender, limit);
+  const uint64_t clocks = static_cast<uint64_t>(test.clocks(receiver));
+  const uint64_t lead = 70 * clocks;
+  bool hit = opening > lead && opening - lead > bench.ends[receiver]->cycle;
+  test.checks.expect(hit, "master's transmit port opens in phase 3B more than 70 symbols after its entry");
+  if (!hit) return false;
+
+  // Burst over the marker
+  for (Scoreboard& board : bench.board) board.strict_silence = true;
+  uint64_t sessions[2] = {bench.board[0].sessions(), bench.board[1].sessions()};
+  uint64_t silent_before[2] = {bench.board[0].silent(), bench.board[1].silent()};
+  uint64_t length = bench.impulse_length(receiver);
+  test.checks.expect(length >= 4 * 90, "impulse model gives a burst of " + std::to_string(length) +
+                                           " ADC samples, at least the 90 symbols from the lead to the gap's end");
+  bench.run_until([&] { return bench.ends[receiver]->cycle >= opening - lead; }, receiver,
+                  opening - lead - bench.ends[receiver]->cycle + 2 * clocks, "start of the burst");
+  bench.ends[receiver]->noise.start_burst(length);
+  uint64_t burst_at = bench.ends[0]->cycle;
+
+  // Until the slave carries data or leaves phase 3B
+  SilenceLog log;
+  bool retrained = false;
+  bool opened = false;
+  uint64_t end_budget = (GDF_CFG_P3B_LIMIT_RESET + kSilenceSymbols) * static_cast<uint64_t>(test.clocks(0));
+  while (bench.ends[0]->cycle - burst_at < end_budget) {
+    if (!bench.run_cycles(0, poll)) return false;
+    opened = bench.board[sender].sessions() > sessions[sender];
+    if (bench.link_up(0) && bench.link_up(1)) break;
+    if (regs::kPhase.get(bench.read(receiver, regs::kPhase.addr)) < kPhase3b) {
+      retrained = true;
+      log.silent[receiver] = true;
+      log.at[receiver] = bench.ends[sender]->cycle;
+      break;
+    }
+  }
+  std::printf("result: the slave %s the master's marker under the burst, %s\n", opened ? "found" : "did not find",
+              retrained ? "and retrained"
+                        : (bench.link_up(0) && bench.link_up(1) ? "and both ends are in data mode"
+                                                                : "and neither retrained nor reached data mode"));
+  test.checks.expect(retrained || (bench.link_up(0) && bench.link_up(1)),
+                     "the slave retrains or both ends reach data mode within phase 3B's limit");
+  if (retrained && bench.link_up(sender)) {
+    bench.run_until([&] { return !bench.link_up(sender); }, sender,
+                    kSilenceSymbols * static_cast<uint64_t>(test.clocks(sender)), "master leaving data mode");
+    log.closed[sender] = !bench.link_up(sender);
+    log.closed_at[sender] = bench.ends[sender]->cycle;
+    test.checks.expect(log.closed[sender], "master leaves data mode within 20,000 symbols of the slave's retrain");
+    log.silent[sender] = true;
+    log.at[sender] = bench.ends[receiver]->cycle;
+  }
+  if (retrained && !bench.run_cycles(0, kDrainSymbols * static_cast<uint64_t>(test.clocks(0)))) return false;
+  if (!retrained && bench.link_up(0) && bench.link_up(1) && !test.traffic(2000)) return false;
+  for (int i = 0; i < 2; ++i) report_silence(test, i, log, silent_before[i]);
+  test.report_streams();
+  return true;
+}
+
+// RESETS IN THE MASTER'S PHASE 1
+// A hard reset of one end while the master sends phase 1. The slave is reset early in that phase,
+// and the master once the slave adapts on it. Both ends must reach data mode within the cold start
+// budget of 300,000 symbols counted from that reset.
+constexpr uint64_t kSlaveResetSymbols = 5000;    // into the master's phase 1
+constexpr uint64_t kMasterResetSymbols = 40000;  // into the master's phase 1, the slave in ADAPT
+
+bool reset_in_phase1(LinkTest& test, int index, uint64_t into_phase) {
+  Bench& bench = test.bench;
+  test.leave_reset({0, 1});
+  test.configure(0, true);
+  test.configure(1, false);
+  test.set_width();
+
+  // Into the master's phase 1
+  constexpr uint32_t kPhase1 = 1;
+  const uint64_t poll = kStatusSymbols * static_cast<uint64_t>(test.clocks(0));
+  const uint64_t budget = kColdStartSymbols * static_cast<uint64_t>(test.clocks(0));
+  while (regs::kPhase.get(bench.read(0, regs::kPhase.addr)) != kPhase1) {
+    if (bench.ends[0]->cycle > budget) {
+      test.checks.expect(false, "master reaches phase 1");
+      return false;
+    }
+    if (!bench.run_cycles(0, poll)) return false;
+  }
+  if (!bench.run_cycles(0, into_phase * static_cast<uint64_t>(test.clocks(0)))) return false;
+  uint32_t status = bench.read(1 - index, regs::kPhase.addr);
+  std::printf("result: %s reset %llu symbols into the master's phase 1, %s in phase %s\n", test.name(index).c_str(),
+              static_cast<unsigned long long>(into_phase), test.name(1 - index).c_str(),
+              regs::phase_name(regs::kPhase.get(status)));
+
+  bench.run_until([&] { return bench.ends[index]->apb.idle(); }, index, 1000, "idle register bus");
+  uint64_t reset_cycle = bench.ends[0]->cycle;
+  bench.hard_reset(index, 24);
+  test.leave_reset({index});
+  test.configure(index, index == 0);
+
+  bool up = test.wait_link_up(kColdStartSymbols, bench.ends[0]->rate);
+  uint64_t symbols = (bench.ends[0]->cycle - reset_cycle) / static_cast<uint64_t>(test.clocks(0));
+  std::printf("result: %s at both ends %llu symbols after the reset, requirement at most 300,000\n",
+              up ? "data mode" : "no data mode", static_cast<unsigned long long>(symbols));
+  test.checks.expect(up, "both ends reach data mode within 300,000 symbols of the reset");
+  if (!up || !test.traffic(2000)) return false;
+  test.start_measure();
+  if (!test.traffic(5000)) return false;
+  test.stop_measure();
+  test.check_session(1);
+  test.report(false);
+  test.report_streams();
+  return true;
+}
+
+bool link_reset_phase1_slave(LinkTest& test) { return reset_in_phase1(test, 1, kSlaveResetSymbols); }
+bool link_reset_phase1_master(LinkTest& test) { return reset_in_phase1(test, 0, kMasterResetSymbols); }
 
 // Crystals 100 ppm apart; the main program sets the signs.
 bool link_ppm(LinkTest& test) { return link_cold_start(test); }
@@ -1121,13 +1426,22 @@ const char* const kConvergedCases[] = {
     "link_reset_hard_master", "link_reset_hard_slave", "link_reset_soft_master", "link_reset_soft_slave",
     "link_rx_backpressure",   "link_rate_change",      "link_impulse_burst",     "link_pam4",
     "link_agc_step_master",   "link_agc_step_slave",    "link_margin",
+    "link_agc_step_small",           "link_impulse_long",
+    "link_silent_reset_hard_master", "link_silent_reset_hard_slave", "link_silent_reset_soft_master",
+    "link_silent_reset_soft_slave",  "link_silent_cut_master",       "link_silent_cut_slave",
+    "link_silent_marker_burst",
 };
 
 struct Branch {
   std::string name;
   std::function<bool(LinkTest&)> run;
   pid_t pid = -1;
+  int code = -1;  // exit code, once waited for
 };
+
+int exit_code(int status) {
+  return WIFEXITED(status) ? WEXITSTATUS(status) : 128 + (WIFSIGNALED(status) ? WTERMSIG(status) : 0);
+}
 
 void write_text(const std::string& path, const std::string& text) {
   std::ofstream out(path, std::ios::trunc);
@@ -1162,6 +1476,8 @@ void fork_branches(LinkTest& test, Options& options, std::vector<Branch>& branch
     }
     if (pid > 0) {
       branch.pid = pid;
+      int status = 0;
+      if (options.branches_serial && waitpid(pid, &status, 0) == pid) branch.code = exit_code(status);
       continue;
     }
 
@@ -1192,10 +1508,11 @@ void wait_branches(const Options& options, std::vector<Branch>& branches) {
     if (branch.pid < 0) {
       write_text(dir + "/sim.log", "FAIL: " + branch.name +
                                        " did not start, because the cold start did not reach data mode at both ends\n");
+    } else if (branch.code >= 0) {
+      code = branch.code;
     } else {
       int status = 0;
-      if (waitpid(branch.pid, &status, 0) == branch.pid)
-        code = WIFEXITED(status) ? WEXITSTATUS(status) : 128 + (WIFSIGNALED(status) ? WTERMSIG(status) : 0);
+      if (waitpid(branch.pid, &status, 0) == branch.pid) code = exit_code(status);
     }
     write_text(dir + "/exit", std::to_string(code) + "\n");
   }
@@ -1212,8 +1529,10 @@ int main(int argc, char** argv) {
   bench_settings.seed = options.seed;
   bench_settings.white_noise = options.noise;
   bench_settings.xtalk_noise = options.noise;
-  bench_settings.impulse_noise = options.impulse || options.test == "link_impulse_burst";
-  bench_settings.impulse_schedule = options.test != "link_impulse_burst";
+  bool burst_case = options.test == "link_impulse_burst" || options.test == "link_impulse_long" ||
+                    options.test == "link_silent_marker_burst";
+  bench_settings.impulse_noise = options.impulse || burst_case;
+  bench_settings.impulse_schedule = !burst_case;
   // The impulse case needs the burst model loaded without its schedule. This draws no noise sample until a
   // burst starts, so the other cases run as they would without it.
   if (!options.branches.empty()) {
@@ -1268,7 +1587,19 @@ int main(int argc, char** argv) {
       {"link_pam32", link_constellation},
       {"link_agc_step_master", link_agc_step_master},
       {"link_agc_step_slave", link_agc_step_slave},
+      {"link_agc_step_small", link_agc_step_small},
+      {"link_agc_step_master_pam16", link_agc_step_master},
+      {"link_impulse_long", link_impulse_long},
+      {"link_reset_phase1_slave", link_reset_phase1_slave},
+      {"link_reset_phase1_master", link_reset_phase1_master},
       {"link_margin", link_margin},
+      {"link_silent_reset_hard_master", link_silent_reset_hard_master},
+      {"link_silent_reset_hard_slave", link_silent_reset_hard_slave},
+      {"link_silent_reset_soft_master", link_silent_reset_soft_master},
+      {"link_silent_reset_soft_slave", link_silent_reset_soft_slave},
+      {"link_silent_cut_master", link_silent_cut_master},
+      {"link_silent_cut_slave", link_silent_cut_slave},
+      {"link_silent_marker_burst", link_silent_marker_burst},
       {"link_rate2_pam8", link_rate_cover},
       {"link_rate2_third_pam8", link_rate_cover},
       {"link_rate3_pam16", link_rate_cover},
