@@ -1388,8 +1388,9 @@ bool load_loop1_echo(EcBench& bench, PhaseEcho& echo) {
 // Step taps on the loop model's echo at moving phases: converge, learn by the master's dither,
 // then single steps both ways, a step with a realign and a step after a long quiet spell. Every
 // step after the dither must leave the residual within 3 dB of its level before the step, with
-// the echo return loss enhancement at the target.
-void ec_step_taps(EcBench& bench) {
+// the echo return loss enhancement at the target. The burst case takes the two steps after the
+// dither in a burst freeze and in a snapshot hold instead.
+void step_tap_case(EcBench& bench, bool burst) {
   PhaseEcho echo;
   if (!load_loop1_echo(bench, echo)) return;
   const int window = kStepLearnWindow;
@@ -1446,6 +1447,32 @@ void ec_step_taps(EcBench& bench) {
     measure("dither step " + std::to_string(i + 1), at, false);
   }
 
+  // A holding pass still compensates, and a snapshot hold defers the compensation to the first pass
+  // after it, so neither step may leave the residual higher than the steps in the clear.
+  if (burst) {
+    bench.freeze = true;
+    size_t at = run.step(true);
+    measure("step later in a burst freeze", at, false);
+    bench.checks.expect(bench.residual_power(at, at + window) <=
+                            2.0 * bench.residual_power(at - window, at),
+                        "step later in a burst freeze: residual within 3 dB of the window before");
+    bench.freeze = false;
+    run.run(window);
+
+    const size_t compensated = bench.compensations();
+    bench.snap_hold = true;
+    at = run.step(false);
+    run.run(64);
+    bench.checks.expect(bench.compensations() == compensated, "no compensating pass in a snapshot hold");
+    bench.snap_hold = false;
+    measure("step earlier in a snapshot hold, 64 symbols", at, false);
+    bench.checks.expect(bench.compensations() > compensated, "the held step compensated after the hold");
+    bench.checks.expect(bench.residual_power(at + 80, at + window) <=
+                            2.0 * bench.residual_power(at - window, at),
+                        "step earlier after the hold: residual within 3 dB of the window before");
+    return;
+  }
+
   // Single steps both ways
   const bool singles[] = {true, true, false, false, false, true};
   for (bool later : singles) {
@@ -1473,6 +1500,9 @@ void ec_step_taps(EcBench& bench) {
   bench.snapshot_all();
   bench.snap_hold = false;
 }
+
+void ec_step_taps(EcBench& bench) { step_tap_case(bench, false); }
+void ec_step_burst(EcBench& bench) { step_tap_case(bench, true); }
 
 // Register reset values of the canceller, a DFE error scale of 2^-4 and phase 1.
 void full_duplex_settings(EcBench& bench) {
@@ -1784,7 +1814,7 @@ int main(int argc, char** argv) {
       {"ec_realign", ec_realign},   {"ec_error_source", ec_error_source},
       {"ec_impulse", ec_impulse},   {"ec_controls", ec_controls}, {"ec_reset", ec_reset},
       {"ec_random", ec_random},     {"ec_bounds", ec_bounds},   {"ec_step_taps", ec_step_taps},
-      {"ec_data_mode", ec_data_mode}, {"ec_step_truth", ec_step_truth},
+      {"ec_data_mode", ec_data_mode}, {"ec_step_truth", ec_step_truth}, {"ec_step_burst", ec_step_burst},
   };
   auto found = tests.find(options.test);
   if (found == tests.end()) {
