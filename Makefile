@@ -88,7 +88,7 @@ timed-%:
 # the replay tests on their own build of the block, and the proofs that take minutes. The coverage report waits
 # for every test.
 CI_FIRST  := result-link_cold_start result-link_ppm_plus result-link_ppm_minus result-link_crossed_pair
-CI_FIRST  += result-replay_retrain result-replay_slave result-replay_master
+CI_FIRST  += result-replay_retrain result-replay_slave result-replay_master result-replay_master_loop5
 CI_FIRST  += formal-seq_pair formal-seq_cover_slave
 CI_CHECKS := lint elab $(addprefix test-,$(TESTS)) $(addprefix formal-,$(FORMAL_PROOFS))
 CI_CHECKS += $(addprefix mutant-,$(MUTANT_ALL)) coverage

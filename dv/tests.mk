@@ -100,6 +100,7 @@ TESTS += replay_master
 TESTS += replay_slave
 TESTS += replay_retrain
 TESTS += replay_reset
+TESTS += replay_master_loop5
 include dv/replay/replay.mk
 
 TESTS += regs_reset

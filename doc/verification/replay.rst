@@ -93,6 +93,8 @@ Tests
      - as ``replay_slave``, then a software retrain (``CTRL.RETRAIN``) and on until data mode returns
    * - ``replay_reset``
      - the design as slave for 60,000 received symbols, with a soft reset (``CTRL.SOFT_RESET``) at symbol 30,000 and a hard reset of 16 cycles at symbol 45,000, whose role write has its access phase in the first cycle after reset
+   * - ``replay_master_loop5``
+     - the design as master on loop5 in PAM-16 for 145,000 received symbols, through the switch to data mode. The slave sends its ready pattern from symbol 122,841, long before the master enters phase 3B, so the master's marker follows from the ready count alone
 
 With this loop, seed and far-end model the master does not reach data mode in a few hundred thousand symbols.
 Its trainings time out in phase 2 or phase 3B and retrain, the same in the design and in the twin, so a run of the master into data mode would take far longer than a test should.
@@ -100,6 +102,8 @@ Its trainings time out in phase 2 or phase 3B and retrain, the same in the desig
 ``REPLAY_FULL=1`` runs it into data mode, with a larger watchdog.
 Seeds are fixed (``REPLAY_SEED``, default 1), assertions are on, and the watchdog is ``+max_cycles`` (``REPLAY_CYCLES``).
 ``REPLAY_ARGS`` passes ``+loop=loopN`` for another reference loop at 4 MBd and ``+const=N`` for a data constellation code, which both ends take with their role and an apply before training.
+With ``+status_from=N`` the harness reads ``STATUS`` and ``MSE`` back to back from received symbol N on and compares the margin, echo-converged and loss-of-signal flags and the MSE with the twin's monitor, allowing the register file up to three cycles.
+The log gives the twin's phase changes, the symbol at which the twin first counts the far end as ready, and every change of the pattern the far end sends.
 ``make test-replay_slave`` runs one test; each takes about 100 seconds of simulation on an idle machine.
 The harness also builds with the project simulator's Verilator-compatible front end (``SIM`` in the Makefile), which counts no coverage and runs about half as fast, and a ``replay_reset`` run of 10,000 symbols matched there as well.
 
@@ -139,6 +143,12 @@ The rows of ``replay_slave`` and ``replay_master`` are from ``make test-replay_s
      - 453 s
 
 The simulation times were taken on a machine loaded by the rest of the run.
+
+On loop5 in PAM-16 at seed 1 the slave replays into data mode at symbol 139,623 with 67,842,135 checks (``make test-replay_slave REPLAY_ARGS="+loop=loop5 +const=3"``, 332 s), but the master does not (``make test-replay_master_loop5``).
+The twin enters phase 3B at symbol 139,317 and counts the slave as ready from symbol 139,364, 47 symbols later, once the ready word has run 32 bits again after the phase change clears the detector.
+At symbol 139,574 (cycle 3,349,791) the design sends its marker (``tx_pattern`` 3) while the twin still sends the ready pattern (1) at a ready count of 210 of the 256 of ``CFG_READY_COUNT``.
+Reads of ``STATUS`` and ``MSE`` from symbol 135,000 to the failure (30,486 reads) agreed with the twin, so the own flags agree and the difference lies in the far-end ready count of gdf_seq.
+The design's marker comes 257 symbols after the entry to phase 3B, as if the ready word that was present in phase 3A still counted after the phase change.
 
 The equalizer's data-mode settling reaches its last level only after 28,672 settling passes, past the 3,000 data decisions of ``replay_slave``.
 ``make test-replay_slave REPLAY_ARGS=+data_symbols=40000`` ran 40,128 decisions in data mode (183,154 received symbols) and passed with 87,136,956 checks, and ``make test-replay_master`` passed with 61,763,048 checks on the same design, which stops before data mode.

@@ -57,6 +57,7 @@ struct Options {
   uint64_t snapshot_symbols = 8192;
   uint64_t trace_symbols = 10000;
   int data_const = -1;  // data constellation code at both ends, the reset value when negative
+  uint64_t status_from = 0;  // received symbol from which STATUS and MSE are read back-to-back, 0 for never
 };
 
 // BENCH
@@ -126,6 +127,10 @@ class Replay {
   bool last_design_req_ = false;
   std::string failure_;
   std::deque<std::string> history_;  // recent model events, printed with a failure
+  std::deque<gdf_tlm::MonOut> monitor_history_;  // the twin's monitor over the last cycles
+  uint64_t status_reads_ = 0;
+  bool model_far_ready_ = false;  // the twin's sequencer counts the far end as ready
+  int far_pattern_ = -1;          // pattern the far end sends
 
   void note(const std::string& event);
   double received(int index, double t);
@@ -135,6 +140,7 @@ class Replay {
   void compare_symbols(const gdf_tlm::InstanceOut& out);
   void apb_drive();
   void schedule_snapshot();
+  void read_status();
   void record_coefficients();
   template <typename T>
   void expect(const char* what, T seen, T expected);
@@ -146,7 +152,7 @@ Replay::Replay(const Options& options, int argc, char** argv) : options_(options
   context_.fatalOnError(false);
   context_.commandArgs(argc, argv);
   top_.reset(new Vgdf_top{&context_, "dut"});
-  master_ = options.test == "replay_master";
+  master_ = options.test.rfind("replay_master", 0) == 0;
   retrain_ = options.test == "replay_retrain";
   reset_test_ = options.test == "replay_reset";
   if (reset_test_) {
@@ -328,7 +334,9 @@ void Replay::compare_symbols(const gdf_tlm::InstanceOut& out) {
          << seen.tx_src << " pattern " << seen.tx_pattern << ", model phase " << out.mode.phase << " ted_sel "
          << out.mode.ted_sel << " tloop gear " << out.mode.tloop_gear << " dfe gear " << out.mode.dfe_gear
          << " ec gear " << out.mode.ec_gear << " tx_src " << out.mode.tx_src << " pattern " << out.mode.tx_pattern
-         << std::hex << " (packed design 0x" << net.gdf_top__DOT__mode << ", model 0x" << mode << ")";
+         << std::hex << " (packed design 0x" << net.gdf_top__DOT__mode << ", model 0x" << mode << ")" << std::dec
+         << "; model sequencer: far end ready " << twin_.seq().far_ready() << ", ready count "
+         << twin_.seq().ready_count() << ", far marker seen " << twin_.seq().far_marker_seen();
     fail(text.str());
   }
   expect("timing error valid", static_cast<int>(net.gdf_top__DOT__te_valid), static_cast<int>(out.te_valid));
@@ -405,6 +413,38 @@ void Replay::apb_drive() {
   top.i_pprot = 0;
 }
 
+// The monitor's flags in STATUS and the MSE register against the twin's monitor. The register file
+// may show a value up to three cycles after the monitor, so any of the last four cycles matches.
+void Replay::read_status() {
+  apb_.push_back({false, GDF_STATUS_OFFSET, 0, [this](uint32_t word) {
+                    ++status_reads_;
+                    const bool margin = (word & GDF_STATUS_MARGIN_OK_MASK) != 0;
+                    const bool echo = (word & GDF_STATUS_ECHO_CONV_MASK) != 0;
+                    const bool los = (word & GDF_STATUS_LOS_MASK) != 0;
+                    std::ostringstream seen;
+                    for (const gdf_tlm::MonOut& m : monitor_history_) {
+                      if (m.margin_ok == margin && m.echo_conv == echo && m.los == los) return;
+                      seen << " " << m.margin_ok << m.echo_conv << m.los;
+                    }
+                    std::ostringstream text;
+                    text << "STATUS margin, echo converged and loss of signal: design " << margin << echo << los
+                         << ", model over the last cycles" << seen.str();
+                    fail(text.str());
+                  }});
+  apb_.push_back({false, GDF_MSE_OFFSET, 0, [this](uint32_t word) {
+                    ++status_reads_;
+                    const int mse = static_cast<int>((word & GDF_MSE_MSE_MASK) >> GDF_MSE_MSE_SHIFT);
+                    std::ostringstream seen;
+                    for (const gdf_tlm::MonOut& m : monitor_history_) {
+                      if (m.mse == mse) return;
+                      seen << " " << m.mse;
+                    }
+                    std::ostringstream text;
+                    text << "MSE: design " << mse << ", model over the last cycles" << seen.str();
+                    fail(text.str());
+                  }});
+}
+
 void Replay::edge_design() {
   Vgdf_top& top = *top_;
   FrontEnd& afe = *afe_[0];
@@ -412,6 +452,8 @@ void Replay::edge_design() {
 
   // TWIN, with the inputs the design has in this cycle
   gdf_tlm::InstanceOut out = twin_.clock(twin_in_);
+  monitor_history_.push_back(out.monitor);
+  if (monitor_history_.size() > 4) monitor_history_.pop_front();
 #ifndef REPLAY_PORTS_ONLY
   expect("datapath reset", static_cast<int>(!top.i_rst_n || !top_->rootp->gdf_top__DOT__dp_rst_n),
          static_cast<int>(twin_in_.reset));
@@ -427,8 +469,11 @@ void Replay::edge_design() {
       last_dec_idx_ = out.decision.idx;
       if (out.data_mode) ++data_symbols_;
     }
-    if (out.mode.phase != last_phase_)
+    if (out.mode.phase != last_phase_) {
       note("phase " + std::to_string(out.mode.phase) + ", master " + std::to_string(out.mode.master));
+      std::printf("symbol %llu, cycle %llu: the twin enters phase code %d\n", static_cast<unsigned long long>(symbols_),
+                  static_cast<unsigned long long>(afe.cycle), out.mode.phase);
+    }
     last_phase_ = out.mode.phase;
     if (out.te_valid) {
       std::ostringstream text;
@@ -447,6 +492,12 @@ void Replay::edge_design() {
     last_req_ = out.phase_req;
     last_design_req_ = top_->o_phase_req;
     if (out.monitor.snap_hold) record_coefficients();
+    if (twin_.seq().far_ready() != model_far_ready_) {
+      model_far_ready_ = twin_.seq().far_ready();
+      std::printf("symbol %llu, cycle %llu: the twin %s the far end as ready\n",
+                  static_cast<unsigned long long>(symbols_), static_cast<unsigned long long>(afe.cycle),
+                  model_far_ready_ ? "counts" : "no longer counts");
+    }
     if (data_mode_ && !out.data_mode) {
       ++data_mode_exits_;
       link_up_symbol_ = -1;
@@ -577,6 +628,10 @@ void Replay::edge_far() {
   ports.loop_timed = out.mode.loop_timed != 0;
   afe.take(ports, far_in_.reset);
   if (!far_in_.reset && far_in_.tx_tvalid && out.tx_tready) far_has_beat_ = false;
+  if (out.mode.tx_src == 2 && out.mode.tx_pattern != far_pattern_) {
+    far_pattern_ = out.mode.tx_pattern;
+    std::printf("symbol %llu: the far end sends pattern %d\n", static_cast<unsigned long long>(symbols_), far_pattern_);
+  }
   ++afe.cycle;
 
   gdf_tlm::InstanceIn in;
@@ -649,6 +704,9 @@ int Replay::run() {
         schedule_snapshot();
       }
     }
+    if (options_.status_from > 0 && symbols_ >= options_.status_from && snap_ == Snap::kIdle && apb_.empty() &&
+        final_snapshot_ == 0)
+      read_status();
     if (options_.trace_symbols > 0 && symbols_ >= next_trace) {
       next_trace += options_.trace_symbols;
       std::printf("symbol %llu: phase code %d, %llu decisions, %llu phase steps, %llu snapshots, %llu checks\n",
@@ -665,6 +723,9 @@ int Replay::run() {
               static_cast<unsigned long long>(decisions_), static_cast<unsigned long long>(data_symbols_),
               static_cast<unsigned long long>(dac_words_), static_cast<unsigned long long>(phase_steps_),
               static_cast<unsigned long long>(rx_beats_), static_cast<unsigned long long>(snapshots_), seconds);
+  if (options_.status_from > 0)
+    std::printf("%llu reads of STATUS and MSE compared from symbol %llu\n",
+                static_cast<unsigned long long>(status_reads_), static_cast<unsigned long long>(options_.status_from));
   if (!failed() && options_.max_symbols == 0 && link_up_symbol_ < 0) fail("data mode not reached");
   if (!failed() && snapshots_ == 0) fail("no coefficient snapshot was compared");
   if (!failed() && options_.max_symbols == 0 && retrain_ && data_mode_exits_ == 0) fail("the retrain never left data mode");
@@ -697,6 +758,7 @@ Options parse(int argc, char** argv) {
     if (plusarg(argv[i], "snapshot_symbols", value)) options.snapshot_symbols = std::stoull(value);
     if (plusarg(argv[i], "trace_symbols", value)) options.trace_symbols = std::stoull(value);
     if (plusarg(argv[i], "const", value)) options.data_const = std::stoi(value);
+    if (plusarg(argv[i], "status_from", value)) options.status_from = std::stoull(value);
   }
   return options;
 }
@@ -706,7 +768,7 @@ Options parse(int argc, char** argv) {
 int main(int argc, char** argv) {
   replay::Options options = replay::parse(argc, argv);
   if (options.test != "replay_master" && options.test != "replay_slave" && options.test != "replay_retrain" &&
-      options.test != "replay_reset") {
+      options.test != "replay_reset" && options.test != "replay_master_loop5") {
     std::printf("FAIL: unknown test %s\n", options.test.c_str());
     return 2;
   }

@@ -3,7 +3,7 @@
 # the design's own inputs and compared every cycle. Every test runs the same
 # binary and reads the loop and noise model files that the link tests use.
 
-REPLAY_TESTS := replay_master replay_slave replay_retrain replay_reset
+REPLAY_TESTS := replay_master replay_slave replay_retrain replay_reset replay_master_loop5
 
 REPLAY_DIR      = $(TEST_BUILD)/replay
 REPLAY_MODEL    = $(REPLAY_DIR)/model
@@ -22,6 +22,11 @@ REPLAY_SYMBOLS_replay_master  ?= 130000
 REPLAY_SYMBOLS_replay_slave   ?= 0
 REPLAY_SYMBOLS_replay_retrain ?= 0
 REPLAY_SYMBOLS_replay_reset   ?= 60000
+
+# The master on loop5 in PAM-16, where the far end is ready long before the master enters phase 3B, through
+# the switch to data mode.
+REPLAY_SYMBOLS_replay_master_loop5 ?= 145000
+REPLAY_TEST_ARGS_replay_master_loop5 = +loop=loop5 +const=3
 ifeq ($(REPLAY_FULL),1)
 REPLAY_SYMBOLS_replay_master  = 0
 REPLAY_CYCLES  = 24000000
@@ -66,7 +71,7 @@ test-$(1): build-$(1)
 	@sh dv/common/run_test.sh $(1) $(TEST_BUILD)/$(1) $(REPLAY_TIMEOUT) $(REPLAY_DIR)/obj/sim \
 	  +verilator+rand+reset+2 +verilator+seed+$(REPLAY_SEED) \
 	  +verilator+coverage+file+$(TEST_BUILD)/$(1)/coverage.dat +max_cycles=$(REPLAY_CYCLES) \
-	  +test=$(1) +seed=$(REPLAY_SEED) +channel=$(REPLAY_MODEL) +package=$(RTL_DIR)/pkg/gdf_pkg.sv +max_symbols=$(REPLAY_SYMBOLS_$(1)) $(REPLAY_ARGS)
+	  +test=$(1) +seed=$(REPLAY_SEED) +channel=$(REPLAY_MODEL) +package=$(RTL_DIR)/pkg/gdf_pkg.sv +max_symbols=$(REPLAY_SYMBOLS_$(1)) $(REPLAY_TEST_ARGS_$(1)) $(REPLAY_ARGS)
 endef
 
 $(foreach test,$(REPLAY_TESTS),$(eval $(call replay_test,$(test))))

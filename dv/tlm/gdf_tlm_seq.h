@@ -40,6 +40,9 @@ class SeqModel {
   void reset();
   SeqOut clock(const SeqIn& in, const Cfg& cfg);
   int phase() const { return phase_; }
+  bool far_ready() const { return far_ready_; }
+  int ready_count() const { return ready_count_; }
+  bool far_marker_seen() const { return marker_seen_; }
 
   enum Stage { kWait = 0, kAcquire, kLatch, kAdapt };
   enum Cause { kCauseNone = 0, kCauseSoftware, kCauseApply, kCauseTimeout, kCauseLos, kCauseMargin,
