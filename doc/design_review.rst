@@ -30,7 +30,7 @@ The change that moved the handover into receive-alone acquisition and added the 
      - Each master step moves the echo sampling phase by 1/128 UI, about -37 dB of the echo. Dither between two steps caps the echo return loss enhancement near 43 dB.
      - high
      - Master dead band and minimum step interval, canceller gear raised for a set count after each master step, step rate bound stated in the timing loop specification.
-     - open: echo return loss enhancement at the master is about 22 dB (known issues)
+     - ``link_cold_start`` (echo target at both ends, missed at the master with 47.6 dB, known issues)
    * - R4
      - A UI wrap that only moves the history index makes every converged coefficient multiply the neighbouring symbol, and the residual jumps to the full echo.
      - high
@@ -55,12 +55,12 @@ The change that moved the handover into receive-alone acquisition and added the 
      - In full duplex the ADC power is mostly echo, so an attenuation estimate from PGA code and ADC power tracks hybrid balance and moves beta wrongly.
      - medium
      - The attenuation estimate uses the far-end signal only: receive-alone power, and the exponent of g in full duplex.
-     - ``tlm_agc`` (attenuation from g in full duplex). The AGC step in tracking at the top level is open
+     - ``tlm_agc`` (attenuation from g in full duplex), ``link_agc_step_master`` and ``link_agc_step_slave`` (AGC step in tracking, fail on the stepped end's suspect beats, known issues)
    * - R9
      - Mueller and Mueller on z loses its restoring force as the FFE and FBF adapt, so the phase drifts during acquisition.
      - medium
      - Mueller and Mueller works on the FFE's cursor-position input with the decisions. A mode field selects z to measure the drift.
-     - ``tlm_ted`` (Mueller and Mueller on the cursor-position input). The printed drift on z is open
+     - ``tlm_ted`` (Mueller and Mueller on the cursor-position input), ``link_track_mm`` (``make link-targets``, the drift on z printed and not gated)
    * - R10
      - An impulse saturates the equalizer error, and the canceller's update moves all 240 taps by many normal steps before the burst detector reacts.
      - medium
@@ -120,7 +120,7 @@ The change that moved the handover into receive-alone acquisition and added the 
      - With x referred to the line, timing and equalizer loop gains scale with the loop loss, so registers set for one cable may not train another.
      - medium
      - The equalizer input is normalized by a power-of-two shift chosen from the receive-alone power and held until retrain. The canceller error and the attenuation estimate take the shift into account.
-     - ``dfe_norm``, ``tlm_agc``. Training on other reference loops is open
+     - ``dfe_norm``, ``tlm_agc``, ``make link-loops`` and the model link on loops 2 to 4 (SNR targets missed, no data mode on loop 3, known issues)
    * - L4
      - A constellation apply with beats queued in the transmit FIFO maps them at the new width, so user bits are lost or invented without a flag.
      - medium
@@ -140,7 +140,7 @@ The change that moved the handover into receive-alone acquisition and added the 
      - Both ends hand over to the equalizer detector in phase 3B and travel from the M&M lock to their tracking point in full duplex. Every master step on the way costs echo cancellation, and the slave's travel also moves the phase of the master's received signal.
      - high
      - Each end hands over, finishes the beta ramp and settles in its own receive-alone stage (slave phase 1, master phase 2), and keeps the equalizer detector from then on. The master dithers its phase at the end of 3A to learn its step taps.
-     - ``tlm_seq``, ``tlm_ted``, ``tlm_tloop``. Cold start on the link is open (known issues)
+     - ``tlm_seq``, ``tlm_ted``, ``tlm_tloop``, ``link_cold_start`` (both ends in data mode on loop 1 at about 143,100 symbols)
    * - R18
      - The master becomes ready long after the slave, so it sends its marker at once. The slave then sees only the marker and data, never the ready pattern for its count, so it never sends its own marker and phase 3B times out on every attempt.
      - high
@@ -175,7 +175,7 @@ The change that moved the handover into receive-alone acquisition and added the 
      - The master's proportional-only loop ends its travel offset by the slave's flywheel error divided by the loop gain, about 4 steps at 16 ppm.
      - medium
      - Bounded, not removed. The offset is the slave's flywheel error over the master's proportional gain of about 2^-13.4 a symbol, 2 steps at 1.5 ppm, against a dead band of 1.5 steps. The master's integrator stays held at zero.
-     - open (known issues)
+     - ``link_track`` (``make link-targets``, mean phase of each end within 2/128 UI of the optimum)
    * - R25
      - A settle condition on the band of c[-1] + beta with the integrator held can never be met when a standing error of 1 to 2 ppm remains, and activation repeats for ever.
      - medium
@@ -190,7 +190,7 @@ The change that moved the handover into receive-alone acquisition and added the 
      - An AGC index move in tracking ramps beta with the slave's integrator running, which overshoots by about a quarter step and decays over about 8,000 symbols.
      - low
      - Not built. The ramp runs at one C LSB a symbol, and the overshoot is within the master's dead band.
-     - open (known issues), ``link_agc_step_master``, ``link_agc_step_slave``
+     - none: not built, and the quarter-step overshoot stays inside the master's dead band, so no phase step or port shows it (known issues)
    * - R28
      - A retrain or reset during the slave's held travel leaves the integrator held if the hold is a latch.
      - low
@@ -200,7 +200,7 @@ The change that moved the handover into receive-alone acquisition and added the 
      - A decision-error burst during a beta ramp freezes c[-1] while beta keeps ramping, so the proportional path moves the phase without feedback, about 1.3 steps over 2,000 symbols.
      - low
      - Not built.
-     - open (known issues)
+     - open: not built, and no test places a burst inside a beta ramp (known issues)
    * - R30
      - The beta index comes from log2 of g, which changes with the sampling phase during the travel, so the index can move and restart the ramp.
      - low
@@ -215,7 +215,7 @@ The change that moved the handover into receive-alone acquisition and added the 
      - The handover's frequency gate (0.1 ppm over 4,096 symbols in the first draft) is tighter than the M&M estimate's own wander, whose correlation time is about five windows, so the gate is almost never met, the limit becomes the normal path and the flywheel budget of phase 2 does not hold.
      - medium
      - The gate is 4 ppm over 2,048 symbols, which stops only an unfinished pull-in. The wander of about +-1.5 ppm at gear 2 stays, so the flywheel can drift up to 8 steps in phase 2. A lower-noise estimate (a window mean loaded at the handover) is not built.
-     - ``tlm_seq`` (band, limit and hold rules), ``link_ppm_plus`` and ``link_ppm_minus``, open for the lower-noise estimate (known issues)
+     - ``tlm_seq`` (band, limit and hold rules), ``link_ppm_plus`` and ``link_ppm_minus``. The lower-noise estimate is not built, so it has no test (known issues)
    * - R33
      - With the gate unmet, a handover at a limit of 28,000 symbols lets the beta ramp (up to 7,500 symbols) run past the start of gear 3 at 32,000, where c[-1] lags the phase.
      - medium
@@ -225,7 +225,7 @@ The change that moved the handover into receive-alone acquisition and added the 
      - A later handover shrinks the slave's slack inside the master's ``p1_time``, so a slave reset early in the master's phase 1 no longer settles in time.
      - low
      - The limit moved by 2,000 symbols, not 8,000, and the budget rule in the sequencer specification includes the limit.
-     - open (no link test of a slave reset inside the master's phase 1)
+     - ``link_reset_phase1_slave`` (``make link-extended``, the slave reset 5,000 symbols into the master's phase 1)
    * - R35
      - Rounding an odd ``CFG_DITHER.STEPS`` down to even turns a setting of 1 into no dither, so the step taps learn nothing.
      - low
@@ -240,17 +240,17 @@ The change that moved the handover into receive-alone acquisition and added the 
      - In PAM-8 to PAM-32 a 3 dB level step makes most decisions wrong at the old gain, and a decision-directed release locks g at a wrong value.
      - medium
      - The release acts only up to PAM-4. The gain steering of R36 does not look at decisions and acts in every constellation.
-     - ``tlm_mon`` (release against the model for random constellations), open for a link case past PAM-4 (known issues)
+     - ``tlm_mon`` (release against the model for random constellations), ``link_agc_step_master_pam16`` (``make link-extended``)
    * - R38
      - Level steps of about 0.4 to 1.5 dB raise no burst, so no release, while the margin flag is low for tens of thousands of symbols.
      - medium
      - The fine watch of the gain steering takes steps from 0.75 dB up. Smaller steps stay with the sign-error update of g.
-     - ``tlm_agc`` (1.2 and 0.9 dB steps), open below 0.75 dB and for a link case (known issues)
+     - ``tlm_agc`` (1.2 and 0.9 dB steps), ``link_agc_step_small`` (0.5 dB step at the master in data mode, fails with a margin retrain after the step back, known issues)
    * - R39
      - An impulse that lasts past the release point drives a released g to a false equilibrium, so a burst that would have recovered now retrains.
      - medium
      - A released g ignores decisions beyond the outer level plus half a spacing.
-     - ``dfe_controls``, ``dfe_random``, ``link_impulse_burst``; no long-impulse link case (open)
+     - ``dfe_controls``, ``dfe_random``, ``link_impulse_burst``, ``link_impulse_long`` (an impulse of 1,000 symbols, past the release point, must end without a retrain)
    * - R40
      - A pure level step moves the attenuation estimate from log2 g past the index hysteresis, so beta is re-indexed although the optimal phase is unchanged.
      - low
@@ -265,12 +265,12 @@ The change that moved the handover into receive-alone acquisition and added the 
      - At a settled canceller shift of 12 and above most updates round to zero, because the coefficients carry no bits below the LSB that the product uses, so the settling cannot reach its stated time constant.
      - high
      - Not built. On loop 1 the equalizer error keeps the updates moving (50.8 dB on the canceller's own testbench), but on long loops the error is far below the dead zone.
-     - ``ec_data_mode``, open for the long loops (known issues)
+     - ``ec_data_mode``, model link on loop 4 (46.8 and 54.5 dB, known issues). No unit case on a long loop, because the canceller's testbench carries the loop 1 echo alone
    * - R43
      - The step taps learn from increments of the canceller adapting on its own residual in the dither stage, which carries the slave's signal above the echo, so they hold mostly gradient noise.
      - high
      - The dither stage adapts on the equalizer's error. Learning is still off at reset, because in link runs the taps learned this way did not beat zero taps.
-     - model link (``make model-link``, with and without ``CFG_EC_STEP_WINDOW``), open (known issues)
+     - ``ec_step_truth`` (learned step taps against the least-squares change, fails on its targets), model link (known issues)
    * - R44
      - Data-mode settling slows the canceller's correction of what the step taps miss by a factor of 7 to 10.
      - medium
@@ -280,82 +280,82 @@ The change that moved the handover into receive-alone acquisition and added the 
      - A step that takes effect on a pass whose update is held or discarded could lose its compensation.
      - medium
      - The compensation is merged into every pass but a clear pass, deferred only by a snapshot hold, and the realign is applied before it.
-     - ``ec_random``; no directed case of a step in a burst (open)
+     - ``ec_random``, ``ec_step_burst`` (a step in a burst freeze and one in a snapshot hold)
    * - R46
      - Leakage rounded toward zero at shift 18 reaches only the largest taps and no step tap.
      - medium
      - Accepted and stated in the canceller specification. The step taps keep their own leak control, off at reset.
-     - open (known issues)
+     - ``ec_data_mode`` (leakage at shift 18 against the model). The weakness itself is accepted (known issues)
    * - R47
      - The echo budget of 50 dB leaves out the slave's own uncompensated steps at 100 ppm.
      - medium
      - The canceller specification gives their share from the loop model (about -52 dB at 100 ppm).
-     - model link with the crystals 100 ppm apart (slave 49.8 to 50.2 dB), open
+     - ``link_ppm_plus`` and ``link_ppm_minus`` (slave 49.7 dB, fail on their targets, known issues)
    * - R48
      - The leak of a tap saturated at the most negative code would wrap if computed in the tap's own width.
      - low
      - No fault: the RTL computes the leak two bits wider and the model in 64 bits.
-     - open (no directed test)
+     - none: no fault. A tap reaches the most negative code only by adaptation, and no directed case drives one there. Every lockstep canceller test with leakage on compares the leak with the model's
    * - R49
      - The idle AGC's overload descent waits four tracking intervals (1,020 symbols), while the loss-of-signal clear on a clipped far end takes from a few hundred to over a thousand symbols at codes 58 to 62, so the descent can still fire during the averaging and move the whole activation, as a one-interval wait did on loop 1.
      - high
      - Not changed. Four intervals reproduce the unchanged design's figures on loop 1 at seed 1. Removing the race (loss of signal asserted at reset, a ceiling on the code that acquisition reaches on noise) is not built.
-     - ``tlm_agc`` (descent at every rate step), open for the race (known issues)
+     - ``tlm_agc`` (descent at every rate step). No case of the race: it needs the loss-of-signal clear of a far end clipping at codes 58 to 62 inside the descent's four intervals, and no run has been set up to place it there (known issues)
    * - R50
      - The descent's budget was checked against the slave's phase-1 timer, but the master leaves phase 1 on its own timer, which must cover the descent, the clear, the acquisition, the handover, the ramp and the settle.
      - low
      - Not changed.
-     - open (no link run with the slave started early at 0.5 MBd)
+     - open: no link run at 0.5 MBd with the slave started early
    * - R51
      - With the finer FBF the equalizer alone still stays 0.88 dB below the double-precision model, so the SNR target is still missed.
      - medium
      - The rest is split by cause in the receiver model notes (leakage 0.24 dB, sign-error adaptation about 0.66 dB) and listed as a missed target.
-     - ``dfe_channel`` (``make dfe-channel``), open (known issues)
+     - ``dfe_channel`` (``make dfe-channel``, misses the target, known issues)
    * - R52
      - The snapshot returns the FBF coefficients in quarter z LSB now, which software must know.
      - low
      - The equalizer specification states the unit.
-     - ``replay_slave`` (snapshot words against the model); the interface document's snapshot table is open
+     - ``replay_slave`` (snapshot words against the model). The unit in the interface document's snapshot table is a documentation item
    * - R53
      - With step-tap learning off at reset each master step is uncompensated. On the plan's 40 dB loop the step's residual lands about 9 dB below the far end, which can start a burst that freezes the canceller and retrains the link. The dither stage still costs about 16,600 symbols of 3A.
      - high
      - Learning is on by reset. A learning window opens only after the canceller has spent ``CFG_EC_STEP.HOLD`` passes at one gear and error source, and only logical taps 0 to 15 learn. The reset dither falls inside that hold, so the master's first step in data mode is still uncompensated (R78).
-     - ``ec_step_truth``, ``ec_data_mode``, model link; the long loop is open (known issues)
+     - ``ec_step_truth``, ``ec_data_mode``, model link. No long-loop case, for the reason of R42
    * - R54
      - The echo return loss enhancement is below 50 dB at the master with either setting, and learning that loses to zero taps shows that adapting on the equalizer's error alone does not make the taps right.
      - high
      - With learning on the master reaches 47.0 dB in the cold start (44.2 dB before). The target is still missed.
-     - ``link_cold_start`` (target check), open (known issues)
+     - ``link_cold_start`` (echo target at the master, missed with 47.6 dB, known issues)
    * - R55
      - The master's equalizer and loop stay frozen through 3A while the slave pulls back its flywheel drift and restarts its integrator, so the equalizer error that the step taps learn from carries the slave's phase movement.
      - medium
      - Not built.
-     - open (known issues)
+     - open: not built, and no test isolates the slave's pull-back from the rest of 3A (known issues)
    * - R56
      - A decision-error burst inside a learning window of the dither stage, where ``burst_arm`` is low, passes clipped errors into the step taps, whose leak is off by reset.
      - medium
      - Not built. The canceller's error clip bounds each update.
-     - open (known issues)
+     - open: not built, and no directed case of a burst inside a learning window was written (known issues)
    * - R57
      - An impulse 10 to 30 dB above the far end for 100 symbols enters the residual power that steers g, so a decision-free steer pulls g down 4 to 14 dB and prolongs the burst, and PAM-32 stays off long enough to retrain.
      - high
      - Each square entering the averages is limited to four times the coarse average. No burst hold is built and no impulse run was made with steering on.
-     - ``tlm_agc``; the impulse case with steering is open (known issues)
+     - ``tlm_agc``, ``link_impulse_long`` (1,000 symbols of impulse at the slave 10,000 symbols into data mode, with the steering's reference taken)
    * - R58
      - Past PAM-4 the steer stops inside windows wider than the PAM-16 and PAM-32 margins (g left 0.25 to 0.37 dB off after a 3 dB step), and the decision-directed release, which would finish the job, runs in PAM-4 alone.
      - high
      - Not built. After a steer g returns to its sign-error update, and no run past PAM-4 was made with steering.
-     - open (known issues)
+     - ``link_agc_step_master_pam16`` (``make link-extended``, the 3 dB step in PAM-16 on loop5)
    * - R59
      - The steer windows sit inside the noise of the power measure, so a link without a level change can start steers, and the reference is taken before the canceller has settled.
      - medium
      - The windows were widened to 32 and 16 units (1.5 and 0.75 dB), about 5 to 6 sigma of what the model link showed on loop 1, and the reference is taken 8,192 residuals into phase 4. No long run on loop 4.
-     - ``tlm_agc``, model link on loop 1; loop 4 is open
+     - ``tlm_agc``, model link on loop 1. No loop 4 run of the steering (known issues)
    * - R60
      - Residual echo after an uncompensated master step raises the residual power on a loop with the far end far below the echo, so the steer lowers g although the level did not change.
      - medium
      - Not built. The step taps now learn by reset, which lowers the residual a step leaves.
-     - open (known issues)
+     - open: not built, and no link case separates residual echo after a step from a level change (known issues)
    * - R61
      - The precision of log2 in the measure was unstated, and a coarse table makes the measure jump by more than the stop band.
      - medium
@@ -390,7 +390,7 @@ The change that moved the handover into receive-alone acquisition and added the 
      - The master's start phase in phase 2 is set by the loop length, not by the seed or the crystals, because the slave transmits loop-timed. One UI of round trip is about 50 m of cable at 2 MBd, so each loop run tests one start phase. With the master's loop from gear 1, a one-sided M&M output on a closed eye can walk about 1.2 UI before the handover, against 0.2 to 0.35 UI from gear 2.
      - high
      - The reset value of ``CFG_SEQ.MASTER_LOOP_GEAR`` stays 2, which keeps loop 1 as it was, and software writes 1 at 2 MBd and below. No sweep of the start phase was run, because the model link has no added channel delay, and the retry that moves the start phase after a phase-2 timeout is not built.
-     - model link on loops 1, 2 and 4 at both settings (Channel notes), ``make link-loop2``; the start-phase sweep is open (known issues)
+     - model link on loops 1, 2 and 4 at both settings (Channel notes), ``make link-loop2``. No start-phase sweep: the loop model has no added channel delay to move the start phase (known issues)
    * - R68
      - The margin-age rule still passes a margin that rose on the silent line within the fall time of the averaged residual power (about 1,180 symbols for a far end 20 dB above the level), or one followed by an impulse that restarts the loss-of-signal count.
      - medium
@@ -400,7 +400,7 @@ The change that moved the handover into receive-alone acquisition and added the 
      - A master reset or retrain while the slave is in phase 1 looks to the slave like the end of phase 1, so the slave enters phase 2 and sends while the master starts again, which can cost 140,000 symbols of the 300,000 budget.
      - medium
      - Not changed. The case predates the margin-age rule.
-     - open (known issues)
+     - ``link_reset_phase1_master`` (``make link-extended``, the master reset 40,000 symbols into its phase 1, fails with no data mode within 300,000 symbols, known issues)
    * - R70
      - ``CFG_SEQ.MASTER_LOOP_GEAR`` values 0 and 3 were undefined, and 3 would start the loop after the handover.
      - medium
@@ -410,12 +410,12 @@ The change that moved the handover into receive-alone acquisition and added the 
      - A real margin first reached in the master's last symbols before silence counts less than the loss-of-signal time, because the margin flag trails the received signal by about 26 ticks more than the residual power.
      - low
      - The sequencer specification states that such a margin is refused. The latencies are not stated.
-     - open
+     - none: the latencies are not stated, so no expected value exists
    * - R72
      - A single tick of the margin flag early in the slave's ADAPT stage starts the count and passes at loss of signal.
      - low
      - Not changed. The slave's flag flickers near its threshold on loop 2, so a continuous run would block normal exits.
-     - open (known issues)
+     - none: the accepted behaviour is not changed, and a test would only record it (known issues)
    * - R73
      - The margin count saturates at 65,535, so a larger loss-of-signal time could never be met.
      - low
@@ -425,7 +425,7 @@ The change that moved the handover into receive-alone acquisition and added the 
      - What a retrain or soft reset does to the master's phase state (NCO, step count, realign count, the canceller's pairing offset) is not stated, and a walk of one UI an attempt uses up the realign range.
      - low
      - Not changed.
-     - open
+     - none: the specification does not state the phase state after a retrain or soft reset, so no expected value exists
    * - R75
      - Master steps of alternating sign closer than about 8,000 symbols book the previous step's remainder to the next step, so the step taps diverge (reviewer's model, learning at the gear's shift while the coefficients settle).
      - high
@@ -435,22 +435,22 @@ The change that moved the handover into receive-alone acquisition and added the 
      - Learning stops improving at about -48 dB of the echo response, while 50 dB right after a step needs about -57 dB.
      - high
      - Only logical taps 0 to 15 learn, which holds all but 28 to 30 dB of a step's change on loop 1 and lowers the noise the taps take in. A gear of their own for the step taps is not built, and the target after a step is still missed.
-     - ``ec_step_truth`` (fails on its targets), ``ec_data_mode`` (fails on five of seven windows), open (known issues)
+     - ``ec_step_truth`` (fails on its targets), ``ec_data_mode`` (fails on five of seven windows), known issues
    * - R77
      - A compensating pass that keeps the settled shift has no fallback for step taps that are wrong or unlearned: with zero taps a step leaves 39.8 dB for 90,000 passes, and on the longest loop an uncompensated step can start a burst.
      - high
      - A learned flag: until the step taps have learned, a step restarts the settling as before. A cap on the settle shift is not built, and no long-loop run was made.
-     - ``ec_data_mode``, ``ec_random``; the long loop is open (known issues)
+     - ``ec_data_mode``, ``ec_random``. No long-loop case, for the reason of R42
    * - R78
      - The learning hold of 16,384 passes after the change of error source covers the whole dither stage (four steps 4,160 symbols apart), so no dither step learns and the master's first step in data mode goes uncompensated.
      - high
      - Confirmed. Eight dither steps with phase 3A's limit at 34,000 symbols learned before data mode but gave a lower master figure on the merged model link (45.8 against 46.6 dB) and a cold start 30,600 symbols longer, so the reset values stay and the case is listed.
-     - ``ec_step_truth`` (fails on its targets), open (known issues)
+     - ``ec_step_truth`` (fails on its targets, known issues)
    * - R79
      - Learning from a bad error: during gain steering after a level step the equalizer error is far above its settled level, and one window can add noise as large as a step's change.
      - medium
      - Learning happens only on passes that update the coefficients, so a burst freeze stops it. Gating during gain steering is not built.
-     - ``ec_controls``; steering is open
+     - ``ec_controls``. Gating during steering is not built, so it has no test
    * - R80
      - A step during a snapshot hold or a burst was undefined.
      - medium
@@ -465,7 +465,7 @@ The change that moved the handover into receive-alone acquisition and added the 
      - Step-tap leakage is counted in time, so minutes between steps can leak the taps away, and rounding toward zero leaks only the large taps.
      - low
      - Not changed. The step taps' leak stays off by reset.
-     - open
+     - none: the step taps' leak is off by reset, so no run at the reset values exercises it
    * - R83
      - The arithmetic of the learning increment, its rounding, the step taps' width and the order of compensation and realign were unstated.
      - low

@@ -224,6 +224,66 @@ Every test starts with an ID read whose access phase falls in the first cycle af
    * - link_rate2_pam8, link_rate3_pam16, link_rate4_pam4, link_rate5_pam4, link_rate6_pam8, link_rate7_pam16, link_rate2_third_pam8
      - a cold start on loop 1 at that rate step and in that constellation, both ends in data mode within 300,000 symbols, and after 2,000 symbols of data, 4,000 symbols each way in order with no retrain and one session. The runs at rate steps 2 to 5 and 7 use the test timers at half (``+timers=2``), and rate step 6 the reset timers. ``link_rate2_third_pam8`` is the rate step 2 run on a third of the timers (``+timers=3``). Rate steps 3, 5 and 7 write their generated beta tables, and the others the reset table. The figures are printed and not gated
 
+Silent line
+-----------
+
+The silent-line tests ask that no beat decoded from a silent line leaves a receive port without the suspect mark.
+Forked from the converged start at seed 1 on this design (``make test-NAME`` with the test's name), they gave the figures below.
+The symbols count at the receiving end from the moment its sender fell silent, which for the second direction of a cut is the closing of the end whose line was cut.
+
+.. list-table::
+   :header-rows: 1
+
+   * - test
+     - direction
+     - unmarked beats that were not sent
+     - first and last, symbols after the silence
+     - receiving end left data mode
+   * - link_silent_reset_hard_master
+     - master to slave
+     - 917
+     - 765 and 1,658
+     - 2,658 symbols after the silence
+   * - link_silent_reset_soft_master
+     - master to slave
+     - 919
+     - 763 and 1,658
+     - 2,658
+   * - link_silent_reset_hard_slave, link_silent_reset_soft_slave
+     - slave to master
+     - 980
+     - 759 and 1,715
+     - 2,715
+   * - link_silent_cut_master
+     - master to slave
+     - 262
+     - 1,415 and 1,653
+     - 2,653
+   * - link_silent_cut_master
+     - slave to master, after the slave closed
+     - 766
+     - 897 and 1,639
+     - 2,638
+   * - link_silent_cut_slave
+     - slave to master
+     - 1,196
+     - 514 and 1,686
+     - 2,686
+   * - link_silent_cut_slave
+     - master to slave, after the master closed
+     - 173
+     - 1,521 and 1,670
+     - 2,670
+   * - link_silent_marker_burst
+     - both
+     - none
+     -
+     - the slave did not find the master's marker, so it opened no receive port, and it retrained on the burst cause (6) while the master waited in phase 3B
+
+So the six reset and cut cases fail and the marker case passes.
+In every failing case the beats decoded from the silent line in the first 510 to 1,520 symbols carry the mark, a run of unmarked beats follows, and the mark returns exactly 1,000 symbols (``CFG_LOS.TIME``) before the receiving end leaves data mode, so loss of signal becomes pending 1,650 to 1,720 symbols after the silence.
+Each reset or cut case took 7 to 14 processor seconds after the fork and the marker case 238, nearly all of it its second activation.
+
 Target runs
 -----------
 
