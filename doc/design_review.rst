@@ -225,7 +225,7 @@ The change that moved the handover into receive-alone acquisition and added the 
      - A later handover shrinks the slave's slack inside the master's ``p1_time``, so a slave reset early in the master's phase 1 no longer settles in time.
      - low
      - The limit moved by 2,000 symbols, not 8,000, and the budget rule in the sequencer specification includes the limit.
-     - ``link_reset_phase1_slave`` (``make link-extended``, the slave reset 5,000 symbols into the master's phase 1)
+     - ``link_reset_phase1_slave`` (``make link-extended``, the slave reset 5,000 symbols into the master's phase 1, data mode 134,308 symbols after the reset)
    * - R35
      - Rounding an odd ``CFG_DITHER.STEPS`` down to even turns a setting of 1 into no dither, so the step taps learn nothing.
      - low
@@ -240,7 +240,7 @@ The change that moved the handover into receive-alone acquisition and added the 
      - In PAM-8 to PAM-32 a 3 dB level step makes most decisions wrong at the old gain, and a decision-directed release locks g at a wrong value.
      - medium
      - The release acts only up to PAM-4. The gain steering of R36 does not look at decisions and acts in every constellation.
-     - ``tlm_mon`` (release against the model for random constellations), ``link_agc_step_master_pam16`` (``make link-extended``)
+     - ``tlm_mon`` (release against the model for random constellations), ``link_agc_step_master_pam16`` and ``link_agc_drop_master_pam16`` (``make link-extended``, 3 dB up and down in PAM-16 on loop5; each step retrains the link on the master's margin, known issues)
    * - R38
      - Level steps of about 0.4 to 1.5 dB raise no burst, so no release, while the margin flag is low for tens of thousands of symbols.
      - medium
@@ -345,7 +345,7 @@ The change that moved the handover into receive-alone acquisition and added the 
      - Past PAM-4 the steer stops inside windows wider than the PAM-16 and PAM-32 margins (g left 0.25 to 0.37 dB off after a 3 dB step), and the decision-directed release, which would finish the job, runs in PAM-4 alone.
      - high
      - Not built. After a steer g returns to its sign-error update, and no run past PAM-4 was made with steering.
-     - ``link_agc_step_master_pam16`` (``make link-extended``, the 3 dB step in PAM-16 on loop5)
+     - ``link_agc_step_master_pam16`` and ``link_agc_drop_master_pam16`` (``make link-extended``, 3 dB up and down in PAM-16 on loop5; each step retrains the link on the master's margin, known issues)
    * - R59
      - The steer windows sit inside the noise of the power measure, so a link without a level change can start steers, and the reference is taken before the canceller has settled.
      - medium

@@ -207,8 +207,8 @@ Every test starts with an ID read whose access phase falls in the first cycle af
      - in data mode the slave's ``CFG_MON1.MARGIN_MSE`` is set to half its slicer MSE, so its margin flag drops, the slave leaves data mode no earlier than ``CFG_MARGIN_TIME`` symbols later with ``STATUS.CAUSE`` 5 (margin) and ``IRQ_STATUS.RETRAIN`` set, the threshold is restored, the master leaves data mode, and both return to data mode within 300,000 symbols with data passing in a second session
    * - link_agc_step_small
      - as link_agc_step_master with a step of 0.5 dB, below the gain steering's fine window, where the PGA code need not move
-   * - link_agc_step_master_pam16
-     - as link_agc_step_master in PAM-16 on the short loop, from a cold start of its own, outside CI
+   * - link_agc_step_master_pam16, link_agc_drop_master_pam16
+     - as link_agc_step_master in PAM-16 on the short loop, from a cold start of its own, outside CI, with the level 3 dB up and back, or 3 dB down and back, where the PGA code must rise
    * - link_impulse_long
      - as link_impulse_burst with a burst of ten reference lengths (1,000 symbols), past the monitor's gain release at 500 decisions and short of its burst limit, 10,000 symbols into data mode so that the gain steering has its reference, and the link must recover without a retrain
    * - link_silent_reset_hard_master, link_silent_reset_hard_slave, link_silent_reset_soft_master, link_silent_reset_soft_slave
@@ -283,6 +283,36 @@ The symbols count at the receiving end from the moment its sender fell silent, w
 So the six reset and cut cases fail and the marker case passes.
 In every failing case the beats decoded from the silent line in the first 510 to 1,520 symbols carry the mark, a run of unmarked beats follows, and the mark returns exactly 1,000 symbols (``CFG_LOS.TIME``) before the receiving end leaves data mode, so loss of signal becomes pending 1,650 to 1,720 symbols after the silence.
 Each reset or cut case took 7 to 14 processor seconds after the fork and the marker case 238, nearly all of it its second activation.
+
+Cases of the design review
+--------------------------
+
+The link cases written for open rows of the design review gave these results at seed 1 on this design.
+
+.. list-table::
+   :header-rows: 1
+
+   * - test
+     - result
+     - processor time
+   * - link_impulse_long
+     - pass, the 1,000-symbol burst ends in data mode with 2,062 beats marked suspect and as many skipped, slicer SNR 33.50 dB before and 33.75 dB after
+     - 26 s after the fork
+   * - link_agc_step_small
+     - fail. The 0.5 dB rise moves the master's PGA code from 5 to 4, and 2,372 beats from the slave arrive marked suspect in the 20,000 symbols of the rise (17,628 in order). After the level returns the master's margin stays low, and the master retrains on its margin (cause 5) about 4,000 symbols later, the slave following on loss of signal
+     - 76 s after the fork
+   * - link_agc_step_master_pam16
+     - fail. Both ends reach data mode at 139,608 and 139,566 symbols, but the master's PGA code is already 0, so the 3 dB rise clips its ADC (463 samples) and the master retrains on its margin (cause 5) about 4,400 symbols into the rise
+     - 276 s
+   * - link_agc_drop_master_pam16
+     - fail in the same way. With the far end 3 dB quieter the master retrains on its margin about 4,400 symbols into the drop, from PGA code 0. ``make test-link_pam16`` on the same design holds PAM-16 on loop5 for 60,000 symbols with no retrain at 43.24 and 43.13 dB, so the step, not the constellation alone, ends data mode
+     - 288 s
+   * - link_reset_phase1_slave
+     - pass, data mode at both ends 134,308 symbols after the slave's reset
+     - 195 s
+   * - link_reset_phase1_master
+     - fail. The master is reset at about symbol 44,100 of the run, the slave enters phase 2 within 3,000 symbols of it and times out there (cause 3) at about symbol 127,000, the master times out in phase 2 at about 189,000, the two ends then time out in turn, and neither is in data mode 300,000 symbols after the reset
+     - 471 s
 
 Target runs
 -----------
@@ -456,7 +486,7 @@ On loop 5 the RTL reached data mode 15 symbols before the model link at both end
 Running
 -------
 
-``make test-link_cold_start`` builds the harness and the model files under ``build/test/link`` and runs one test, and ``make test`` runs every link test but the PAM-8, PAM-16 and PAM-32 tests, straight and crossed, the cover runs at rate steps 6 and 7 and on a third of the timers, the 3 dB level step in PAM-16 and the two resets in the master's phase 1, which ``make link-extended`` runs outside CI because each is a long cold start of its own.
+``make test-link_cold_start`` builds the harness and the model files under ``build/test/link`` and runs one test, and ``make test`` runs every link test but the PAM-8, PAM-16 and PAM-32 tests, straight and crossed, the cover runs at rate steps 6 and 7 and on a third of the timers, the 3 dB level steps in PAM-16 and the two resets in the master's phase 1, which ``make link-extended`` runs outside CI because each is a long cold start of its own.
 The loop model files cover every rate step, which the cover runs need, and take about 40 processor seconds more than the two rate steps they held before.
 Twenty of the tests start from the state in which both ends first reach data mode from cold start, which the run of ``link_cold_start`` hands to each of them by forking a process at that cycle (see the CI notes).
 A test of those twenty run alone forks from a cold start of its own.

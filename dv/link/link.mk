@@ -14,7 +14,7 @@ LINK_TESTS += link_silent_reset_hard_master link_silent_reset_hard_slave link_si
 LINK_TESTS += link_silent_reset_soft_slave link_silent_cut_master link_silent_cut_slave link_silent_marker_burst
 LINK_TESTS += link_rate2_pam8 link_rate3_pam16 link_rate4_pam4 link_rate5_pam4 link_rate6_pam8 link_rate7_pam16
 LINK_TESTS += link_rate2_third_pam8
-LINK_TESTS += link_agc_step_small link_impulse_long link_agc_step_master_pam16
+LINK_TESTS += link_agc_step_small link_impulse_long link_agc_step_master_pam16 link_agc_drop_master_pam16
 LINK_TESTS += link_reset_phase1_slave link_reset_phase1_master
 
 LINK_DIR      = $(TEST_BUILD)/link
@@ -35,6 +35,7 @@ LINK_ARGS_link_crossed_pam16 = +loop=$(LINK_SHORT_LOOP)
 LINK_ARGS_link_pam32         = +loop=$(LINK_SHORT_LOOP)
 LINK_ARGS_link_crossed_pam32 = +loop=$(LINK_SHORT_LOOP)
 LINK_ARGS_link_agc_step_master_pam16 = +loop=$(LINK_SHORT_LOOP)
+LINK_ARGS_link_agc_drop_master_pam16 = +loop=$(LINK_SHORT_LOOP)
 
 # COVER RUNS AT THE OTHER RATES
 # One cold start at each rate step from 2 to 7 on loop 1, each in one data constellation, so that every
@@ -253,11 +254,11 @@ link-loops:
 # EXTENDED LINK TESTS
 # Outside CI, because each is a cold start of its own: every data constellation, straight and
 # on a crossed pair, the cover runs at rate steps 6 and 7, each of which simulates more cycles than
-# the longest chain of CI, the rate step 2 run on a third of the timers, the 3 dB level step in
+# the longest chain of CI, the rate step 2 run on a third of the timers, the 3 dB level steps in
 # PAM-16 and the resets in the master's phase 1, which each train twice.
 LINK_EXTENDED := link_pam8 link_pam16 link_pam32 link_crossed_pam8 link_crossed_pam16 link_crossed_pam32
 LINK_EXTENDED += link_rate6_pam8 link_rate7_pam16 link_rate2_third_pam8
-LINK_EXTENDED += link_agc_step_master_pam16 link_reset_phase1_slave link_reset_phase1_master
+LINK_EXTENDED += link_agc_step_master_pam16 link_agc_drop_master_pam16 link_reset_phase1_slave link_reset_phase1_master
 
 .PHONY: link-extended
 link-extended:

@@ -943,10 +943,12 @@ bool agc_step(LinkTest& test, int index, double step_db = 3.0) {
   if (!test.traffic(20000)) return false;
   test.stop_measure();
   uint32_t after = regs::kPgaCode.get(bench.read(index, regs::kPgaCode.addr));
-  std::printf("result: %s PGA code %u before the step, %u after %.1f dB up, %u after it returned\n",
+  std::printf("result: %s PGA code %u before the step, %u after %+.1f dB, %u after it returned\n",
               test.name(index).c_str(), before, up, step_db, after);
   if (step_db >= kPgaStepDb)
     test.checks.expect(up < before, test.name(index) + ": the AGC lowers its code for the louder far end");
+  if (step_db <= -kPgaStepDb)
+    test.checks.expect(up > before, test.name(index) + ": the AGC raises its code for the quieter far end");
   for (int i = 0; i < 2; ++i)
     test.checks.expect(bench.ends[i]->stats.link_up_falls == 0, test.name(i) + ": no retrain across the AGC steps");
   test.check_session(1);
@@ -958,6 +960,7 @@ bool agc_step(LinkTest& test, int index, double step_db = 3.0) {
 bool link_agc_step_master(LinkTest& test) { return agc_step(test, 0); }
 bool link_agc_step_slave(LinkTest& test) { return agc_step(test, 1); }
 bool link_agc_step_small(LinkTest& test) { return agc_step(test, 0, 0.5); }
+bool link_agc_drop_master(LinkTest& test) { return agc_step(test, 0, -3.0); }
 
 // Sets the slave's margin threshold below its slicer MSE in data mode, so that its margin flag
 // drops. The slave must retrain with the margin cause once CFG_MARGIN_TIME has run out, and both
@@ -1240,10 +1243,13 @@ bool link_silent_marker_burst(LinkTest& test) {
       break;
     }
   }
-  std::printf("result: the slave %s the master's marker under the burst, %s\n", opened ? "found" : "did not find",
+  uint64_t after_burst = (bench.ends[0]->cycle - burst_at) / static_cast<uint64_t>(test.clocks(0));
+  std::printf("result: the slave %s the master's marker under the burst, %s within %llu symbols of the burst\n",
+              opened ? "found" : "did not find",
               retrained ? "and retrained"
                         : (bench.link_up(0) && bench.link_up(1) ? "and both ends are in data mode"
-                                                                : "and neither retrained nor reached data mode"));
+                                                                : "and neither retrained nor reached data mode"),
+              static_cast<unsigned long long>(after_burst));
   test.checks.expect(retrained || (bench.link_up(0) && bench.link_up(1)),
                      "the slave retrains or both ends reach data mode within phase 3B's limit");
   if (retrained && bench.link_up(sender)) {
@@ -1589,6 +1595,7 @@ int main(int argc, char** argv) {
       {"link_agc_step_slave", link_agc_step_slave},
       {"link_agc_step_small", link_agc_step_small},
       {"link_agc_step_master_pam16", link_agc_step_master},
+      {"link_agc_drop_master_pam16", link_agc_drop_master},
       {"link_impulse_long", link_impulse_long},
       {"link_reset_phase1_slave", link_reset_phase1_slave},
       {"link_reset_phase1_master", link_reset_phase1_master},
