@@ -278,7 +278,7 @@ The symbols count at the receiving end from the moment its sender fell silent, w
      - both
      - none
      -
-     - the slave did not find the master's marker, so it opened no receive port, and it retrained on the burst cause (6) while the master waited in phase 3B
+     - the slave did not find the master's marker, so it opened no receive port, and it retrained on the burst cause (6) within 4,105 symbols of the burst while the master waited in phase 3B
 
 So the six reset and cut cases fail and the marker case passes.
 In every failing case the beats decoded from the silent line in the first 510 to 1,520 symbols carry the mark, a run of unmarked beats follows, and the mark returns exactly 1,000 symbols (``CFG_LOS.TIME``) before the receiving end leaves data mode, so loss of signal becomes pending 1,650 to 1,720 symbols after the silence.

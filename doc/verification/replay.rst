@@ -101,7 +101,7 @@ Its trainings time out in phase 2 or phase 3B and retrain, the same in the desig
 ``replay_master`` is therefore bounded (``REPLAY_SYMBOLS_replay_master``), which keeps it to cold start, phases 1, 2 and 3A and the start of phase 3B.
 ``REPLAY_FULL=1`` runs it into data mode, with a larger watchdog.
 Seeds are fixed (``REPLAY_SEED``, default 1), assertions are on, and the watchdog is ``+max_cycles`` (``REPLAY_CYCLES``).
-``REPLAY_ARGS`` passes ``+loop=loopN`` for another reference loop at 4 MBd and ``+const=N`` for a data constellation code, which both ends take with their role and an apply before training.
+``REPLAY_ARGS`` passes ``+loop=loopN`` for another reference loop at 4 MBd, ``+const=N`` for a data constellation code, which both ends take with their role and an apply before training, and ``+crossed=1``, which negates the far-end path at both ends as on a crossed pair.
 With ``+status_from=N`` the harness reads ``STATUS`` and ``MSE`` back to back from received symbol N on and compares the margin, echo-converged and loss-of-signal flags and the MSE with the twin's monitor, allowing the register file up to three cycles.
 The log gives the twin's phase changes, the symbol at which the twin first counts the far end as ready, and every change of the pattern the far end sends.
 ``make test-replay_slave`` runs one test; each takes about 100 seconds of simulation on an idle machine.
@@ -149,6 +149,7 @@ The twin enters phase 3B at symbol 139,317 and counts the slave as ready from sy
 At symbol 139,574 (cycle 3,349,791) the design sends its marker (``tx_pattern`` 3) while the twin still sends the ready pattern (1) at a ready count of 210 of the 256 of ``CFG_READY_COUNT``.
 Reads of ``STATUS`` and ``MSE`` from symbol 135,000 to the failure (30,486 reads) agreed with the twin, so the own flags agree and the difference lies in the far-end ready count of gdf_seq.
 The design's marker comes 257 symbols after the entry to phase 3B, as if the ready word that was present in phase 3A still counted after the phase change.
+The master on loop 1 in PAM-8 on a crossed pair (``make test-replay_master REPLAY_ARGS="+crossed=1 +const=2" REPLAY_SYMBOLS_replay_master=250000``) fails in the same way: the twin enters phase 3B at symbol 141,843 and counts the slave as ready at 141,888, and the design sends its marker at 142,100 (cycle 3,410,414), 257 symbols after the entry, at a ready count of 212 in the twin.
 
 The equalizer's data-mode settling reaches its last level only after 28,672 settling passes, past the 3,000 data decisions of ``replay_slave``.
 ``make test-replay_slave REPLAY_ARGS=+data_symbols=40000`` ran 40,128 decisions in data mode (183,154 received symbols) and passed with 87,136,956 checks, and ``make test-replay_master`` passed with 61,763,048 checks on the same design, which stops before data mode.

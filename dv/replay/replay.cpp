@@ -58,6 +58,7 @@ struct Options {
   uint64_t trace_symbols = 10000;
   int data_const = -1;  // data constellation code at both ends, the reset value when negative
   uint64_t status_from = 0;  // received symbol from which STATUS and MSE are read back-to-back, 0 for never
+  bool crossed = false;      // the far-end path negated at both ends, as on a crossed pair
 };
 
 // BENCH
@@ -248,7 +249,7 @@ void Replay::note(const std::string& event) {
 
 // Received voltage at one end's ADC instant: far end through the loop, own echo through the hybrid.
 double Replay::received(int index, double t) {
-  double v = afe_[1 - index]->dac.convolve(far_pulse_, t, 1.0);
+  double v = afe_[1 - index]->dac.convolve(far_pulse_, t, options_.crossed ? -1.0 : 1.0);
   v += afe_[index]->dac.convolve(echo_pulse_, t, 1.0);
   return v + afe_[index]->noise();
 }
@@ -759,6 +760,7 @@ Options parse(int argc, char** argv) {
     if (plusarg(argv[i], "trace_symbols", value)) options.trace_symbols = std::stoull(value);
     if (plusarg(argv[i], "const", value)) options.data_const = std::stoi(value);
     if (plusarg(argv[i], "status_from", value)) options.status_from = std::stoull(value);
+    if (plusarg(argv[i], "crossed", value)) options.crossed = value != "0";
   }
   return options;
 }
