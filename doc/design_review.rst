@@ -335,7 +335,7 @@ The change that moved the handover into receive-alone acquisition and added the 
      - A decision-error burst inside a learning window of the dither stage, where ``burst_arm`` is low, passes clipped errors into the step taps, whose leak is off by reset.
      - medium
      - Not built. The canceller's error clip bounds each update.
-     - open: not built, and no directed case of a burst inside a learning window was written (known issues)
+     - ``ec_step_learn_burst`` (an impulse at the echo's level inside a learning window on the own residual, after which the steps stay within 3 dB and at 54.6 dB or more). The same on the DFE error is open (known issues)
    * - R57
      - An impulse 10 to 30 dB above the far end for 100 symbols enters the residual power that steers g, so a decision-free steer pulls g down 4 to 14 dB and prolongs the burst, and PAM-32 stays off long enough to retrain.
      - high

@@ -116,6 +116,8 @@ The echo return loss enhancement is taken against the noiseless echo through the
      - the loop model's echo at moving phases: 24,000 symbols of convergence, a window without a step for scale, the dither of 8 alternating steps 4,096 symbols apart (first one later), six single steps both ways, a step later and one earlier each with a realign in its step_done cycle, and a step after 40,000 step-free symbols with the coefficient leakage running; after every step past the dither the residual power over the 4,096 symbols after the step must be within 3 dB of that over the 4,096 before it, with an echo return loss enhancement of at least 50 dB; the learning window is 4,096 symbols, the other step tap settings are the register reset values, and gear 3 uses shift 7
    * - ``ec_step_burst``
      - as ``ec_step_taps`` to the end of the dither, then a step later with ``i_freeze`` high for the 4,096 symbols after it, whose residual must stay within 3 dB of the window before although no coefficient adapts, and a step earlier inside a 64-symbol snapshot hold, which must compensate nothing during the hold and compensate in the passes after it, with the residual from 80 symbols after the step within 3 dB of the window before
+   * - ``ec_step_learn_burst``
+     - as ``ec_step_taps``, with one more dither step whose learning window takes 100 symbols of Gaussian impulse at the echo's RMS 1,000 symbols in, with no freeze, then 20,000 step-free symbols for the coefficients to recover before the single steps, which must meet the same figures
    * - ``ec_data_mode``
      - the same echo at the register reset values with the far-end signal and the noise of loop 1 under the reference noise added to the receive samples: 40,000 symbols on the own residual alone, 16,000 symbols of phase 3A with the far end present and the dither of four steps, then 40,000 symbols on the DFE error through settling, four single steps, a step later and one earlier each with a realign, and a step after 20,000 step-free symbols; the echo return loss enhancement must be at least 50 dB at the end of the settling and over the 4,096 symbols after every step
 
@@ -284,5 +286,5 @@ Running
 
 ``make test-ec_converge`` builds the harness under ``build/test/ec`` and runs one test, and ``make test-tlm_ted`` one model check.
 ``EC_SEED`` and ``DFE_SEED`` change the seed, and ``EC_CYCLES`` and ``DFE_CYCLES`` the watchdog budget.
-Every test runs in well under a minute, except ``ec_step_taps`` (3.3 million clocks, about 70 seconds), ``ec_step_burst`` (23 seconds on the loaded machine) and ``ec_data_mode`` (4.1 million clocks, about 5 minutes on a loaded machine).
+Every test runs in well under a minute, except ``ec_step_taps`` (3.3 million clocks, about 70 seconds), ``ec_step_burst`` (23 seconds on the loaded machine), ``ec_step_learn_burst`` (121 seconds on the loaded machine) and ``ec_data_mode`` (4.1 million clocks, about 5 minutes on a loaded machine).
 The harnesses also build with the project simulator's Verilator-compatible front end (``SIM`` in the Makefile), which counts no coverage.

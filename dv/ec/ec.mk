@@ -4,7 +4,7 @@
 
 EC_TESTS := ec_rates ec_spacing ec_converge ec_realign ec_error_source
 EC_TESTS += ec_impulse ec_controls ec_reset ec_random ec_bounds ec_step_taps ec_data_mode ec_step_truth
-EC_TESTS += ec_step_burst
+EC_TESTS += ec_step_burst ec_step_learn_burst
 
 EC_DIR      = $(TEST_BUILD)/ec
 EC_FILES   := dv/ec/ec_tb.cpp dv/tlm/gdf_tlm_ec.cpp dv/tlm/gdf_tlm_pkg.cpp dv/tlm/gdf_tlm_types.cpp
@@ -59,5 +59,6 @@ $(foreach test,$(EC_TESTS),$(eval $(call ec_test,$(test))))
 
 build-ec_step_taps: ec-model
 build-ec_step_burst: ec-model
+build-ec_step_learn_burst: ec-model
 build-ec_data_mode: ec-model
 build-ec_step_truth: ec-model

@@ -1389,8 +1389,13 @@ bool load_loop1_echo(EcBench& bench, PhaseEcho& echo) {
 // then single steps both ways, a step with a realign and a step after a long quiet spell. Every
 // step after the dither must leave the residual within 3 dB of its level before the step, with
 // the echo return loss enhancement at the target. The burst case takes the two steps after the
-// dither in a burst freeze and in a snapshot hold instead.
-void step_tap_case(EcBench& bench, bool burst) {
+// dither in a burst freeze and in a snapshot hold instead, and the learning-burst case puts an
+// impulse into the learning window of a last dither step, with no freeze, and lets the coefficients
+// recover before the single steps.
+enum class StepTapVariant { kPlain, kBurst, kLearningBurst };
+
+void step_tap_case(EcBench& bench, StepTapVariant variant) {
+  const bool burst = variant == StepTapVariant::kBurst;
   PhaseEcho echo;
   if (!load_loop1_echo(bench, echo)) return;
   const int window = kStepLearnWindow;
@@ -1447,6 +1452,28 @@ void step_tap_case(EcBench& bench, bool burst) {
     measure("dither step " + std::to_string(i + 1), at, false);
   }
 
+  // An impulse of 100 symbols at the echo's own RMS, 1,000 symbols into the learning window of one
+  // more dither step. The far-end level is set just above zero so that the run adds the noise.
+  if (variant == StepTapVariant::kLearningBurst) {
+    run.step(true);
+    run.run(1000);
+    size_t now = bench.pass_count();
+    run.far_rms = 1e-9;
+    run.noise_rms = std::sqrt(run.echo_power(now - 1000, now));
+    run.run(100);
+    run.far_rms = 0.0;
+    run.noise_rms = 0.0;
+    run.run(window - 1100);
+    bench.checks.note("dither step with an impulse in its learning window: ERLE " +
+                      fixed(run.erle(bench.pass_count() - 1000, bench.pass_count())) + " dB at its end, phase " +
+                      std::to_string(echo.phase()));
+
+    // The coefficients recover from the impulse first, so that the steps below show the step taps.
+    run.run(20000);
+    bench.checks.note("20,000 step-free symbols later: ERLE " +
+                      fixed(run.erle(bench.pass_count() - 1000, bench.pass_count())) + " dB");
+  }
+
   // A holding pass still compensates, and a snapshot hold defers the compensation to the first pass
   // after it, so neither step may leave the residual higher than the steps in the clear.
   if (burst) {
@@ -1501,8 +1528,9 @@ void step_tap_case(EcBench& bench, bool burst) {
   bench.snap_hold = false;
 }
 
-void ec_step_taps(EcBench& bench) { step_tap_case(bench, false); }
-void ec_step_burst(EcBench& bench) { step_tap_case(bench, true); }
+void ec_step_taps(EcBench& bench) { step_tap_case(bench, StepTapVariant::kPlain); }
+void ec_step_burst(EcBench& bench) { step_tap_case(bench, StepTapVariant::kBurst); }
+void ec_step_learn_burst(EcBench& bench) { step_tap_case(bench, StepTapVariant::kLearningBurst); }
 
 // Register reset values of the canceller, a DFE error scale of 2^-4 and phase 1.
 void full_duplex_settings(EcBench& bench) {
@@ -1815,6 +1843,7 @@ int main(int argc, char** argv) {
       {"ec_impulse", ec_impulse},   {"ec_controls", ec_controls}, {"ec_reset", ec_reset},
       {"ec_random", ec_random},     {"ec_bounds", ec_bounds},   {"ec_step_taps", ec_step_taps},
       {"ec_data_mode", ec_data_mode}, {"ec_step_truth", ec_step_truth}, {"ec_step_burst", ec_step_burst},
+      {"ec_step_learn_burst", ec_step_learn_burst},
   };
   auto found = tests.find(options.test);
   if (found == tests.end()) {
