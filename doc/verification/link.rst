@@ -281,7 +281,7 @@ The symbols count at the receiving end from the moment its sender fell silent, w
      - the slave did not find the master's marker, so it opened no receive port, and it retrained on the burst cause (6) within 4,105 symbols of the burst while the master waited in phase 3B
 
 So the six reset and cut cases fail and the marker case passes.
-In every failing case the beats decoded from the silent line in the first 510 to 1,520 symbols carry the mark, a run of unmarked beats follows, and the mark returns exactly 1,000 symbols (``CFG_LOS.TIME``) before the receiving end leaves data mode, so loss of signal becomes pending 1,650 to 1,720 symbols after the silence.
+In every failing case the beats decoded from the silent line in the first 510 to 1,520 symbols carry the mark, a run of unmarked beats follows, and the mark returns 1,000 symbols (``CFG_LOS.TIME``, within one symbol) before the receiving end leaves data mode, so loss of signal becomes pending 1,640 to 1,720 symbols after the silence.
 Each reset or cut case took 7 to 14 processor seconds after the fork and the marker case 238, nearly all of it its second activation.
 
 Cases of the design review
