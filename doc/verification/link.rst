@@ -284,6 +284,13 @@ So the six reset and cut cases fail and the marker case passes.
 In every failing case the beats decoded from the silent line in the first 510 to 1,520 symbols carry the mark, a run of unmarked beats follows, and the mark returns 1,000 symbols (``CFG_LOS.TIME``, within one symbol) before the receiving end leaves data mode, so loss of signal becomes pending 1,640 to 1,720 symbols after the silence.
 Each reset or cut case took 7 to 14 processor seconds after the fork and the marker case 238, nearly all of it its second activation.
 
+A status trace of the slave every 100 symbols in ``link_silent_reset_soft_master`` (``LINK_ARGS=+trace=100``) shows why the mark drops.
+The master's soft reset falls at about symbol 146,150 of the run.
+
+* Within 150 symbols the slave's MSE rises from about 170 to 3,991 (slicer SNR 19.25 dB) and its margin flag falls, so the beats are marked.
+* The AGC then raises the PGA code from 5 to 12 in tracking, and the equalizer, which goes on adapting in data mode on its own decisions, brings the MSE down to 1,011 by symbol 146,900, when the margin flag is up again, and to 116 (34.5 dB, better than before the silence) by 148,000.
+* The residual power falls from about 155 to 0 by symbol 147,500, and the slave leaves data mode on loss of signal only after its 1,000 symbols, at about 148,800.
+
 Cases of the design review
 --------------------------
 
