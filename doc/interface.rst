@@ -141,7 +141,7 @@ Each direction of the link opens and closes on its own.
   ``o_tx_tready`` is low while it is closed, and beats already accepted stay queued.
 * The receive port of an end is open from the symbol after the far end's marker (and gap) until that end retrains or is reset.
   It gives one beat for every symbol received while it is open, and none otherwise.
-  ``tuser[1]`` marks the first beat of each opening, and ``tuser[0]`` marks a beat decoded while loss of signal was pending, a burst was active or the margin was low.
+  ``tuser[1]`` marks the first beat of each opening, and ``tuser[0]`` marks a beat decoded while loss of signal was pending, a burst was active, the margin was low or the far-end signal had dropped.
 * ``STATUS.DATA_MODE``, its interrupt and ``o_link_up`` mean that both directions of the end are open.
 
 Which beats arrive
@@ -153,6 +153,13 @@ So the beats that B gives from one ``tuser[1]`` mark to the next are, in order:
 
 1. the beats still queued at A from its previous opening, then every beat accepted while the port is open, none missing, repeated or reordered, with idle beats wherever A ran out of beats,
 2. then, after A's transmit port has closed, beats decoded from the silent line, until B's receive port closes.
+   Every one of these beats carries ``tuser[0]``, and so does every later beat of that receive opening, also when A starts to send again (2-PAM after its quiet state).
+
+The first marked beat is never later than the first beat decoded from the silent line, so no unmarked beat is decoded from it.
+B's silence detector rises within 64 symbols of the first symbol that A did not send, and the marks reach back 64 beats from the rise, so up to 64 of the last beats that A sent also arrive marked.
+The last 64 beats of every receive opening arrive marked in any case, because a close of B's receive direction marks the beats still in its delay line.
+The detector compares the residual power over about 16 symbols with its level over about 1,000, and a drop by 12 dB marks the rest of the opening.
+A far-end level that falls by 12 dB or more within a few tens of symbols is taken as silence, and if B's receive port is still open 8,192 symbols after such a drop, B raises loss of signal and retrains.
 
 Accepted beats that never arrive are exactly these:
 

@@ -2,7 +2,7 @@ gdf_mon
 =======
 
 gdf_mon watches the receiver and reports on it.
-It averages the slicer error into an MSE and an SNR, averages the power before and after the echo canceller, decides loss of signal, detects bursts of decision errors and takes coefficient snapshots.
+It averages the slicer error into an MSE and an SNR, averages the power before and after the echo canceller, decides loss of signal, detects a fast drop of the far-end signal, detects bursts of decision errors and takes coefficient snapshots.
 It runs on the datapath reset, so a soft reset clears every average and aborts a snapshot, while the snapshot RAM keeps its words.
 
 Averages
@@ -126,7 +126,7 @@ Flags
      - below, and the count of consecutive below updates (this one included) has reached ``cfg.mon.los_time``
      - with LOS below
    * - ``o_suspect``
-     - LOS below, ``o_burst_active`` or not ``o_margin_ok`` (an OR of the three registers)
+     - LOS below, ``o_silent``, ``o_burst_active`` or not ``o_margin_ok`` (an OR of the four registers)
      - every cycle
 
 The margin flag asks whether the noise allows the data constellation, so M follows ``cfg.common.data_const`` in every phase, also while the slicer still decides 2-PAM.
@@ -164,6 +164,112 @@ The sum is exact, because every term is truncated before it is added.
 T uses the P_in of the update that started it and ``echo_ratio`` as it stood in that cycle, and the compare uses P_res as it stands in the cycle of the compare.
 The consecutive-below count saturates at 65535 and restarts at 0 on an update that is not below.
 A ``los_time`` of 0 makes ``o_los`` equal to LOS below.
+
+Silence detector
+----------------
+
+LOS below waits for the residual power average to fall under a fixed level, which takes hundreds of symbols, while the receive stream holds a beat for only 64 decisions.
+The silence detector therefore compares a fast average of the same residual power with a slow reference of it, and it marks every beat of the receive opening from its first drop on.
+
+Both averages take the sample of P_res (v = ``i_residual`` >>> 4, so v^2 is exact and below 2^30) on every ``i_res_valid``, with the form and word length of the other averages.
+
+.. list-table::
+   :header-rows: 1
+
+   * - average
+     - sample while armed
+     - sample otherwise
+     - shift
+     - reset value
+   * - fast power F
+     - v^2
+     - v^2
+     - SILENT_FAST_SHIFT (4)
+     - 0
+   * - reference R
+     - R while ``o_burst_active`` or LOS below is set, else min(v^2, 4R)
+     - v^2
+     - SILENT_REF_SHIFT (10)
+     - 0
+
+Armed, ``o_burst_active``, LOS below and the R of the limit are the values in the ``i_res_valid`` cycle.
+The limit and the hold keep a disturbance from lifting the reference above the signal that follows it.
+A disturbance strong enough to lift R by 12 dB leaves nearly every decision wrong, so the burst detector holds R through it after its first window.
+In data mode the limit leaves R about 0.5 dB below the mean residual power.
+
+* Armed is a register that takes ``i_dec_data_const`` at every ``i_dec_valid``, so it is high while the receive direction is open (Stream specification, open directions).
+* F and R are visible and compared in the same cycles as P_res and LOS below.
+  A drop is F < (R >> SILENT_RATIO_SHIFT), with SILENT_RATIO_SHIFT = 4, which is 12.0 dB.
+* ``o_silent`` is set by a drop in a cycle with armed high and stays set while armed is high.
+  It falls in the cycle after armed falls, that is after the first decision outside the receive direction (a retrain or a reset of this end), and at a soft or hard reset.
+* While ``o_silent`` is set, every compare counts, and at the SILENT_LOS_TIME-th (8,192) ``o_los`` rises until ``o_silent`` falls.
+  A real silence reaches the ordinary loss of signal long before that, so this only bounds a false drop to one retrain.
+  SILENT_LOS_TIME is a parameter of the unit, and the unit test sets it to 64.
+
+The flag holds for the rest of the receive opening, because a far end that restarts after its quiet state sends 2-PAM at about the same power, and those beats must stay marked as well.
+Every retrain and reset of the far end goes through its quiet state for ``quiet_time`` symbols, far longer than the detector needs, so no restart escapes the drop.
+
+Bound
+~~~~~
+
+F falls from the data-mode level to a sixteenth of it within about 43 residual samples once the far-end signal is gone, and the residual of a symbol reaches the monitor 23 decisions before the decision of that symbol (the cursor sits on the oldest FFE tap).
+So ``o_silent`` rises about 17 to 31 decisions after the first decision whose symbol the far end did not send, and the stream's OR over the next 64 samples marks every beat from that decision on.
+This needs the silent line's floor (residual echo, noise and the tail of the far end's last pulses) to stay at least 15 dB under the data-mode residual over the first 60 symbols of the silence, and the data-mode residual power to be at least 65,536 (units of 2^-8 ADC LSB^2), so that the truncation of R's update costs under 0.04 dB.
+Loop 4 at 0.5 MBd gives about 118,000 before data mode and loop 2 at 2 MBd about 912,000, and LOS below ends at 16 ``los_level`` = 16,384 at the reset value.
+
+The table gives the model link's figures (``make model-link`` with ``MODEL_LINK_ARGS`` holding the plusargs of the row), with the lowest F over R while the far end was in data mode over the measurement window, and the floor as the lowest F over the 400 symbols after the far end fell silent against R at that moment.
+
+.. list-table::
+   :header-rows: 1
+
+   * - run
+     - rise after the first silent decision
+     - lowest F over R in data mode, master and slave
+     - floor under R
+   * - ``+silence=master``, loop 1, PAM-4
+     - 21
+     - -5.05 and -5.31 dB
+     - 41.8 dB
+   * - ``+silence=slave``
+     - 21
+     - -5.05 and -5.31 dB
+     - 41.7 dB
+   * - ``+silence=master +silence_kind=soft``
+     - 21
+     - -5.05 and -5.31 dB
+     - 41.8 dB
+   * - ``+silence=slave +silence_kind=soft``
+     - 21
+     - -5.05 and -5.31 dB
+     - 41.7 dB
+   * - ``+silence=master +silence_kind=retrain``
+     - 19
+     - -5.05 and -5.31 dB
+     - 42.0 dB
+   * - ``+silence=slave +silence_kind=retrain``
+     - 28
+     - -5.05 and -5.31 dB
+     - 41.7 dB
+   * - ``+silence=master +const=2 +seed=3 +traffic=50000``, PAM-8
+     - 17
+     - -5.26 and -5.58 dB
+     - 42.8 dB
+   * - ``+silence=master +loop=loop5 +const=3 +traffic=50000``, PAM-16
+     - 23
+     - -3.69 and -3.09 dB
+     - 51.5 dB
+   * - ``+silence=slave +loop=loop5 +const=4 +traffic=50000``, PAM-32
+     - 18
+     - -3.83 and -3.40 dB
+     - 51.4 dB
+   * - ``+silence=slave +loop=loop2 +rate=3 +traffic=20000`` with the rate's beta table and ``CFG_SEQ.MASTER_LOOP_GEAR`` at 1
+     - 31
+     - -4.89 and -6.19 dB
+     - 37.0 dB
+
+No run raised the detector while the far end was in data mode, so the false-alarm margin is at least 8.9 dB (PAM-16 on loop 5) against the 12.0 dB threshold, and every run marked every beat from the silent line.
+Loop 4 at 0.5 MBd held no data mode long enough for a run, and loop 3 reaches none.
+A level step of the far end by 3 dB moves F over R by 3 dB.
 
 Burst detector
 --------------
@@ -276,7 +382,7 @@ A soft reset during a capture drops ``o_snap_hold`` and ``o_snap_busy`` without 
 Resets
 ------
 
-A soft or hard reset puts every average at its reset value (MSE 2^24 - 1, powers 0), the history, burst state and gain release clear and the snapshot idle.
+A soft or hard reset puts every average at its reset value (MSE 2^24 - 1, powers 0), the history, burst state, gain release, armed flag and ``o_silent`` clear and the snapshot idle.
 Every flag starts low except LOS below and ``o_suspect``, which start high.
 ``o_margin_ok`` and ``o_echo_conv`` are low after reset, and ``o_los`` rises once ``los_time`` updates have passed, so a reset end sees loss of signal until the far end is heard.
 

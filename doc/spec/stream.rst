@@ -51,8 +51,9 @@ A transmit opening of A and the receive opening of B that began on A's marker fo
 5. Beats still queued when A's transmit direction closes by a retrain stay queued.
    They are the first beats sent in A's next transmit opening.
 6. After A's transmit direction closes, B keeps giving a beat for every decision until its own receive direction closes.
-   These beats are decoded from a silent line.
-   They carry ``tuser[0]`` once the monitor's suspect conditions see the silence.
+   These beats are decoded from a silent line, and every one of them carries ``tuser[0]``.
+   The monitor's silence detector rises within 64 decisions of the first decision whose symbol A did not send (Monitor specification, silence detector), and the OR over S(k) to S(k + 64) below then marks every beat from that decision on, together with up to 64 of the last beats that A did send.
+   If B's receive direction closes first, the close marks the beats still in the delay line.
 
 A decision error makes a beat wrong without adding or removing one.
 A transmit opening whose marker B does not find opens no receive direction at B, so its beats are lost until both ends retrain on their phase timers.
@@ -149,7 +150,8 @@ O(k) is ``i_dec_data_const`` of decision k, taken with its ``i_dec_valid``.
 
 * Decision k forms a beat only if O(k) is high (the receive direction is open).
   Other decisions fill their slot with no beat.
-* ``tuser[0]`` (suspect) of the beat of k is the OR of S(k) to S(k + 64).
+* ``tuser[0]`` (suspect) of the beat of k is the OR of S(k) to S(k + 64), where S(j) is taken as high for a decision j with O(j) low.
+  So every beat still in the line when the receive direction closes leaves marked, because the silence detector may not have risen before a close for another cause.
   gdf_mon drives ``o_suspect`` so that S(k) includes the burst state after decision k.
   A burst that the detector finds at decision k had its first large error at decision k - 63 or later, so the mark covers it.
 * ``tuser[1]`` (first) is set on the first beat formed after a decision with O low, or after a reset.

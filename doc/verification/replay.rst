@@ -166,6 +166,10 @@ Each is written after the role, before the link leaves phase 1.
 ``+beta=VALUE`` writes every entry of the beta table at both ends.
 ``+level_step=master`` (or ``slave``) raises the far-end signal at that end by 3 dB for the first half of the window and sets it back for the second, as the AGC step tests do.
 ``+crossed=1`` negates the far-end path at both ends, as the crossed-pair link tests do.
+``+silence=master`` (or ``slave``) silences that end after the window by a hard reset, or by a soft reset or a retrain command with ``+silence_kind=soft`` or ``retrain``, and runs 6,000 more symbols.
+The far-end symbol of every beat formed at the other end is found from the lag at which that end's decisions in the window match the levels the far end sent, and the run fails unless every beat decoded from a symbol that was not sent arrives with ``tuser[0]``.
+It prints how many decisions after the first such beat the monitor's silence detector rose, and where the first marked beat lies against the far end's last real symbol.
+In every run the window also gives the silence detector's lowest fast over reference power while the far end is in data mode, and a rise of the detector there fails the run.
 
 Two switches exist in the model link alone and are never set in a bit-exact run.
 ``+echo_scale`` scales the hybrid's echo at both ends.

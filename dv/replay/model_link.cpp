@@ -69,6 +69,8 @@ struct Options {
   uint64_t trace = 0;
   int level_step = -1;  // end whose far-end level steps 3 dB up and back in the window, as agc_step
   bool crossed = false;  // far-end path negated at both ends, as the crossed-pair link tests
+  int silence = -1;  // end that falls silent after the window
+  std::string silence_kind = "hard";  // hard or soft reset, or retrain command
   std::vector<Override> overrides[2];  // master, slave
 };
 
@@ -153,6 +155,8 @@ struct Measure {
   double decided_square = 0.0, error_square = 0.0;  // decision words, for an SNR of our own
   double adc_echo_square = 0.0, adc_rounding_square = 0.0;  // echo at the ADC and its rounding to a word
   uint64_t rx_beats = 0, suspect = 0;
+  double silence_ratio_min = 1e30;  // fast over reference power of the silence detector, while armed
+  uint64_t silence_rises = 0;
   uint64_t margin_dips = 0, margin_low_cycles = 0, burst_starts = 0;
   std::map<int, uint64_t> dip_snr;  // monitor SNR in quarter dB at each dip
   static constexpr int kStepBins = 40;
@@ -226,6 +230,7 @@ class End {
 
   // reset and link state
   int reset_left = kResetCycles;
+  int soft_left = 0;  // cycles of a soft reset still to come, as CTRL.SOFT_RESET holds it
   uint64_t last_reset_cycle = 0;
   bool rst_cycle = true, rst_prev = false;
   bool link_up = false;
@@ -260,6 +265,17 @@ class End {
 
   double far_gain = 1.0;  // scales the far-end signal at this end's input
 
+  // sent levels by DAC symbol slot, and the far-end slot of every beat formed here
+  uint64_t slot_strobes = 0;
+  std::vector<int8_t> sent;
+  std::vector<int64_t> beat_slot;
+  uint64_t formed_beats = 0, port_beats = 0;
+  std::vector<bool> beat_marked;
+  bool silent_flag = false;
+  int64_t silent_rise_beat = -1;
+  std::map<int64_t, uint64_t> lag_matches;
+  uint64_t lag_decisions = 0;
+
   // margin and monitor
   bool margin_ok = false;
   bool burst_active = false;
@@ -288,6 +304,8 @@ class Link {
   std::string failure;
 
   void step();
+  void track_symbols(End& end, int index, const gdf_tlm::StreamOut& port);
+  int64_t best_lag(const End& end) const;
   bool run_cycles(int end, uint64_t cycles);
   bool run_until(const std::function<bool()>& done, int end, uint64_t max_cycles, const std::string& what);
   uint32_t read(int end, uint32_t addr);
@@ -398,6 +416,7 @@ void Link::before_edge(End& end, int index) {
   const bool transfers = !end.rst_cycle;
 
   if (end.in.dac_strobe) end.dac_zero_run = out.dac == 0 ? end.dac_zero_run + 1 : 0;
+  track_symbols(end, index, port);
   observe(end, index);
   AfePorts ports;
   ports.dac = out.dac;
@@ -447,6 +466,59 @@ void Link::before_edge(End& end, int index) {
   if (end.link_up && out.monitor.burst_active && !end.burst_active && measuring) ++end.measure.burst_starts;
   end.margin_ok = out.monitor.margin_ok;
   end.burst_active = out.monitor.burst_active;
+}
+
+// Sent levels, formed and delivered beats, and the silence detector's margin.
+void Link::track_symbols(End& end, int index, const gdf_tlm::StreamOut& port) {
+  const gdf_tlm::InstanceOut& out = end.out;
+  const End& far = *ends[1 - index];
+  if (end.in.dac_strobe) ++end.slot_strobes;
+  const int64_t slot = static_cast<int64_t>(end.slot_strobes / 4);
+  if (out.tx_sym) {
+    if (end.sent.size() <= static_cast<size_t>(slot)) end.sent.resize(slot + 1, 0);
+    end.sent[slot] = static_cast<int8_t>(out.tx_level);
+  }
+  if (end.in.reset) return;
+  const int64_t far_slot = static_cast<int64_t>(far.slot_strobes / 4);
+  if (out.dec_valid && out.decision.data_const) {
+    end.beat_slot.push_back(far_slot);
+    ++end.formed_beats;
+    if (measuring && end.link_up && end.lag_decisions < 20000) {
+      ++end.lag_decisions;
+      const int level = out.mode.rx_invert ? -out.decision.level : out.decision.level;
+      for (int64_t lag = 0; lag < 1000 && lag <= far_slot; ++lag)
+        if (static_cast<size_t>(far_slot - lag) < far.sent.size() && far.sent[far_slot - lag] == level)
+          ++end.lag_matches[lag];
+    }
+  }
+  const gdf_tlm::MonModel& monitor = end.model.monitor();
+  // A rise counts against the detector only while the far end is in data mode and sending.
+  const bool far_sending = far.link_up && far.reset_left == 0;
+  if (out.monitor.silent && !end.silent_flag) {
+    if (end.silent_rise_beat < 0) end.silent_rise_beat = static_cast<int64_t>(end.formed_beats);
+    if (measuring && far_sending) ++end.measure.silence_rises;
+  }
+  end.silent_flag = out.monitor.silent;
+  if (measuring && end.link_up && far_sending && monitor.armed() && !out.monitor.silent &&
+      monitor.reference_power() > 0) {
+    const double ratio = static_cast<double>(monitor.fast_power()) / static_cast<double>(monitor.reference_power());
+    end.measure.silence_ratio_min = std::min(end.measure.silence_ratio_min, ratio);
+  }
+  if (!end.rst_cycle && port.rx_tvalid && end.in.rx_tready) {
+    end.beat_marked.push_back((port.rx_tuser & 1) != 0);
+    ++end.port_beats;
+  }
+}
+
+int64_t Link::best_lag(const End& end) const {
+  int64_t lag = -1;
+  uint64_t most = 0;
+  for (const auto& item : end.lag_matches)
+    if (item.second > most) {
+      most = item.second;
+      lag = item.first;
+    }
+  return lag;
 }
 
 // Echo part of the canceller input, residual echo and the sampling phase.
@@ -533,6 +605,11 @@ void Link::after_edge(End& end, int index) {
       end.on_last_reset_cycle = nullptr;
       hook();
     }
+  }
+
+  if (end.soft_left > 0 && end.reset_left == 0) {
+    --end.soft_left;
+    in.reset = true;
   }
 
   // link state and sequencer phase after the edge
@@ -788,6 +865,73 @@ double Link::model_value(const std::string& column) const {
   return -1.0;
 }
 
+// SILENT LINE
+// One end falls silent after the window, and every beat that the other end decodes from the silent
+// line must carry the suspect mark. A beat's far-end symbol is found from the lag at which the
+// decisions of the window match the levels that the far end sent.
+void silent_line(Link& link, int quiet, const std::function<void(bool, const std::string&)>& check) {
+  End& far = *link.ends[quiet];
+  End& near = *link.ends[1 - quiet];
+  const int64_t lag = link.best_lag(near);
+  const double matched = near.lag_decisions ? static_cast<double>(near.lag_matches[lag]) / near.lag_decisions : 0.0;
+  std::printf("result: %s decisions match the %s's levels at a lag of %lld symbols in %.4f of %llu decisions\n",
+              near.name.c_str(), far.name.c_str(), static_cast<long long>(lag), matched,
+              static_cast<unsigned long long>(near.lag_decisions));
+  check(matched > 0.999, near.name + ": decisions aligned with the far end's levels");
+
+  const int64_t event_slot = static_cast<int64_t>(far.slot_strobes / 4);
+  const double reference = static_cast<double>(near.model.monitor().reference_power());
+  double floor = 1e30;
+  auto lowest = [&] { floor = std::min(floor, static_cast<double>(near.model.monitor().fast_power())); };
+  const uint64_t event_beat = near.formed_beats;
+  near.silent_rise_beat = -1;
+  const std::string& kind = link.options.silence_kind;
+  link.log(far.name + ": falls silent by " + kind);
+  if (kind == "soft")
+    far.soft_left = 4;
+  else if (kind == "retrain")
+    link.write(quiet, GDF_CTRL_OFFSET, GDF_CTRL_RETRAIN_MASK);
+  else
+    far.reset_left = kResetCycles;
+  const uint64_t clocks = static_cast<uint64_t>(kClocksPerSymbol[near.afe.rate()]);
+  for (int symbol = 0; symbol < 400 && link.failure.empty(); ++symbol) {
+    link.run_cycles(1 - quiet, clocks);
+    lowest();
+  }
+  link.run_cycles(1 - quiet, 5600ull * clocks);
+
+  int64_t last_real = event_slot - 64;
+  while (static_cast<size_t>(last_real + 1) < far.sent.size() && far.sent[last_real + 1] != 0) ++last_real;
+  int64_t first_silent = -1;
+  for (uint64_t n = event_beat > 2000 ? event_beat - 2000 : 0; n < near.formed_beats; ++n)
+    if (near.beat_slot[n] - lag > last_real) {
+      first_silent = static_cast<int64_t>(n);
+      break;
+    }
+  uint64_t unmarked = 0, silent_beats = 0;
+  int64_t first_marked = -1;
+  for (uint64_t n = event_beat > 2000 ? event_beat - 2000 : 0; n < near.port_beats && n < near.beat_slot.size(); ++n) {
+    if (first_marked < 0 && near.beat_marked[n]) first_marked = static_cast<int64_t>(n);
+    if (first_silent >= 0 && static_cast<int64_t>(n) >= first_silent) {
+      ++silent_beats;
+      if (!near.beat_marked[n]) ++unmarked;
+    }
+  }
+  std::printf("result: %s's last real symbol at slot %lld, %s's first beat from the silent line is beat %lld, the "
+              "detector rose at beat %lld (%lld decisions after it), the first marked beat lies %lld symbols after "
+              "the last real symbol, %llu of %llu delivered beats from the silent line unmarked, %llu formed after\n",
+              far.name.c_str(), static_cast<long long>(last_real), near.name.c_str(), static_cast<long long>(first_silent),
+              static_cast<long long>(near.silent_rise_beat), static_cast<long long>(near.silent_rise_beat - first_silent),
+              static_cast<long long>(first_marked >= 0 ? near.beat_slot[first_marked] - lag - last_real : -1),
+              static_cast<unsigned long long>(unmarked), static_cast<unsigned long long>(silent_beats),
+              static_cast<unsigned long long>(near.formed_beats - (first_silent >= 0 ? first_silent : 0)));
+  std::printf("result: %s's lowest fast power in the 400 symbols after the event %.2f dB under the reference at the "
+              "event, which is %.0f (units of 2^-8 ADC LSB^2)\n",
+              near.name.c_str(), 10.0 * std::log10(reference / std::max(floor, 1.0)), reference);
+  check(first_silent >= 0 && silent_beats > 0, near.name + ": beats from the silent line delivered");
+  check(unmarked == 0, near.name + ": every beat from the silent line marked suspect");
+}
+
 // RUN
 // Reset, configuration, cold start, settling traffic and the measurement window, as link_cold_start.
 int run(Link& link) {
@@ -944,7 +1088,13 @@ int run(Link& link) {
     check(model > 0.0 && std::fabs(m.snr() - model) <= kSnrWindowDb, end.name + ": slicer SNR within 0.5 dB of the model");
     check(m.echo_samples > 0 && m.erle_db() >= kErleDb, end.name + ": echo return loss enhancement at least 50 dB");
     check(end.link_up_falls == falls[i], end.name + ": no retrain in the window");
+    if (m.silence_ratio_min < 1e29)
+      std::printf("result: %s silence detector lowest fast over reference power %.2f dB in the window, %llu rises\n",
+                  end.name.c_str(), 10.0 * std::log10(std::max(m.silence_ratio_min, 1e-12)),
+                  static_cast<unsigned long long>(m.silence_rises));
+    check(m.silence_rises == 0, end.name + ": no silence detected in the window");
   }
+  if (options.silence >= 0 && link.failure.empty()) silent_line(link, options.silence, check);
   std::printf("result: over %llu symbols the slave stepped %lld (crystals predict %.1f), the master %lld\n",
               static_cast<unsigned long long>(options.traffic),
               static_cast<long long>(link.ends[1]->net_steps() - link.ends[1]->measure.steps_start), predicted,
@@ -984,6 +1134,8 @@ bool parse(int argc, char** argv, Options& options) {
     if (plusarg(argv[i], "far_gain_slave", value)) options.far_gain[1] = std::stod(value);
     if (plusarg(argv[i], "trace", value)) options.trace = std::stoull(value);
     if (plusarg(argv[i], "crossed", value)) options.crossed = value != "0";
+    if (plusarg(argv[i], "silence", value)) options.silence = value == "master" ? 0 : value == "slave" ? 1 : -1;
+    if (plusarg(argv[i], "silence_kind", value)) options.silence_kind = value;
     if (plusarg(argv[i], "level_step", value)) options.level_step = value == "master" ? 0 : value == "slave" ? 1 : -1;
     if (plusarg(argv[i], "ideal_canceller", value)) {
       options.ideal_canceller[0] = value == "1" || value == "master";

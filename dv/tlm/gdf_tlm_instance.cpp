@@ -253,6 +253,7 @@ InstanceOut InstanceModel::clock(const InstanceIn& in) {
     mon_in.dec_valid = dec_now;
     mon_in.err = decision.err;
     mon_in.err_large = decision.err_large;
+    mon_in.dec_data_const = decision.data_const;
     mon_in.g_exp = decision.g_exp;
     mon_in.norm_shift = norm_shift_;
     SeqIn seq_in;

@@ -91,6 +91,7 @@ class InstanceModel {
   InstanceOut clock(const InstanceIn& in);
 
   const EcModel& ec() const { return ec_; }
+  const MonModel& monitor() const { return mon_; }
   const DfeModel& dfe() const { return dfe_; }
   const TloopModel& tloop() const { return tloop_; }
   const AgcModel& agc() const { return agc_; }

@@ -12,6 +12,9 @@ constexpr int kVisible = 9;      // new average visible after its valid
 constexpr int kSnrDelay = 4;     // o_snr behind o_mse
 constexpr int kEchoDelay = 19;   // echo flag after the new P_in is visible
 constexpr int kBurstDelay = 3;   // burst state after the decision
+constexpr int kSilentFastShift = 4;   // SILENT_FAST_SHIFT
+constexpr int kSilentRefShift = 10;   // SILENT_REF_SHIFT
+constexpr int kSilentRatioShift = 4;  // SILENT_RATIO_SHIFT
 constexpr uint64_t kMseReset = (uint64_t{1} << 24) - 1;
 constexpr int kSnrTab[32] = {0,   34,  67,  100, 131, 161, 191, 220, 248, 276, 302,
                              328, 354, 379, 403, 427, 451, 474, 496, 518, 540, 561,
@@ -76,6 +79,11 @@ void MonModel::reset() {
   sat_due_.clear();
   echo_due_.clear();
   below_due_.clear();
+  fast_ = ref_ = fast_seen_ = ref_seen_ = 0;
+  silence_due_.clear();
+  armed_ = false;
+  los_level_ = silent_los_ = false;
+  silent_count_ = 0;
   burst_count_due_.clear();
   out_ = MonOut();
   out_.snr = snr_of(0xffff, kPam2);
@@ -93,6 +101,9 @@ MonOut MonModel::clock(const MonIn& in, const Mode& mode, const Cfg& cfg) {
   const int64_t c = cycle_++;
   MonOut& out = out_;
   const bool margin_was_ok = out.margin_ok;
+  const bool armed_now = armed_;
+  const bool silent_now = out.silent;
+  const bool hold_reference = armed_now && (out.burst_active || out.los_below);
   out.burst_start = false;
   out.sat_mon = false;
 
@@ -137,7 +148,15 @@ MonOut MonModel::clock(const MonIn& in, const Mode& mode, const Cfg& cfg) {
     p_res_ = average(p_res_, asr(in.residual, 4), cfg.mon.power_shift);
     p_res_due_.push_back({c + kVisible, p_res_});
     below_due_.push_back(c + kVisible);
+    const int64_t v = asr(in.residual, 4);
+    const uint64_t square = static_cast<uint64_t>(v * v);
+    const uint64_t limited = hold_reference ? ref_ : armed_now ? std::min(square, ref_ << 2) : square;
+    fast_ = average(fast_, v, kSilentFastShift);
+    ref_ = static_cast<uint64_t>(static_cast<int64_t>(ref_) +
+                                 asr(static_cast<int64_t>(limited) - static_cast<int64_t>(ref_), kSilentRefShift));
+    silence_due_.push_back({c + kVisible, {fast_, ref_}});
   }
+  if (in.dec_valid) armed_ = in.dec_data_const;
 
   // REGISTERS OF THE NEXT CYCLE
   const int64_t next = c + 1;
@@ -166,13 +185,24 @@ MonOut MonModel::clock(const MonIn& in, const Mode& mode, const Cfg& cfg) {
     p_res_due_.pop_front();
   }
 
+  if (!silence_due_.empty() && silence_due_.front().cycle == next) {
+    fast_seen_ = silence_due_.front().value.first;
+    ref_seen_ = silence_due_.front().value.second;
+    silence_due_.pop_front();
+  }
+
   // Flags one cycle behind the averages they read
   out.margin_ok = out.mse < margin_threshold(cfg);
   if (!below_due_.empty() && below_due_.front() == c) {
     below_due_.pop_front();
+    out.silent = out.silent || fast_seen_ < (ref_seen_ >> kSilentRatioShift);
     out.los_below = p_res_seen_ < static_cast<uint64_t>(cfg.mon.los_level) * 16;
     below_count_ = out.los_below ? std::min(below_count_ + 1, 65535) : 0;
-    out.los = out.los_below && below_count_ >= cfg.mon.los_time;
+    los_level_ = out.los_below && below_count_ >= cfg.mon.los_time;
+    if (silent_now) {
+      silent_count_ = std::min(silent_count_ + 1, silent_los_time_);
+      silent_los_ = silent_count_ >= silent_los_time_;
+    }
   }
   if (!echo_due_.empty() && echo_due_.front().cycle == c) {
     out.echo_conv = (mode.ec_err_dfe ? p_err_seen_ : p_res_seen_) < echo_due_.front().value;
@@ -256,7 +286,13 @@ MonOut MonModel::clock(const MonIn& in, const Mode& mode, const Cfg& cfg) {
   out.mse = static_cast<int>(std::min<uint64_t>(mse_seen_ >> 8, 65535));
   out.input_power = static_cast<int>(p_in_seen_ >> 16);
   out.resid_power = static_cast<int>(p_res_seen_ >> 16);
-  out.suspect = out.los_below || out.burst_active || !out.margin_ok;
+  out.silent = out.silent && armed_now;
+  if (!silent_now) {
+    silent_count_ = 0;
+    silent_los_ = false;
+  }
+  out.los = los_level_ || silent_los_;
+  out.suspect = out.los_below || out.burst_active || !out.margin_ok || out.silent;
   return out;
 }
 

@@ -17,6 +17,7 @@ struct MonIn {
   bool dec_valid = false;
   int64_t err = 0;
   bool err_large = false;
+  bool dec_data_const = false;
   int g_exp = 0;
   int norm_shift = 4;
   int dec_idx = 0;
@@ -34,6 +35,7 @@ struct MonOut {
   bool margin_ok = false, echo_conv = false, los = false, los_below = true, suspect = true;
   bool burst_active = false, burst_start = false, burst_limit = false;
   bool g_release = false;
+  bool silent = false;
   bool sat_mon = false;
   // Snapshot
   bool snap_busy = false, snap_hold = false, snap_rd = false, snap_done = false;
@@ -51,6 +53,12 @@ class MonModel {
   static int snr_of(int mse, int constellation);
   // MSE below which the margin flag is set, for the active data constellation
   static int margin_threshold(const Cfg& cfg);
+  // Silence detector averages as the compare sees them
+  uint64_t fast_power() const { return fast_seen_; }
+  uint64_t reference_power() const { return ref_seen_; }
+  bool armed() const { return armed_; }
+  // SILENT_LOS_TIME, a parameter of the unit
+  void set_silent_los_time(int residuals) { silent_los_time_ = residuals; }
   // A snapshot word was written since the model started; the RAM starts unknown.
   bool word_known(int address) const { return known_[address & 1023]; }
 
@@ -72,6 +80,12 @@ class MonModel {
   std::deque<Due<bool>> clamp_due_;  // clamp of the P_err sample
   std::deque<Due<uint64_t>> echo_due_;  // threshold T, compared when due
   std::deque<int64_t> below_due_;
+  uint64_t fast_ = 0, ref_ = 0, fast_seen_ = 0, ref_seen_ = 0;  // silence detector
+  std::deque<Due<std::pair<uint64_t, uint64_t>>> silence_due_;
+  bool armed_ = false;
+  bool los_level_ = false, silent_los_ = false;  // the two causes of o_los
+  int silent_count_ = 0;  // residual updates with o_silent set
+  int silent_los_time_ = 8192;
   std::deque<Due<int>> burst_count_due_;  // count of marks, -1 when burst_arm was low
   MonOut out_;
   uint64_t history_ = 0;

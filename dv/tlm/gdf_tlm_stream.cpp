@@ -120,14 +120,16 @@ StreamOut StreamModel::clock(const StreamIn& in) {
   if (!pending_.empty() && pending_.front().first == c) {
     Slot slot = pending_.front().second;
     pending_.pop_front();
-    slot.suspect = in.suspect;
+    // A closed decision marks every beat still in the line.
+    const bool mark = in.suspect || !slot.beat;
+    slot.suspect = mark;
     if (!slot.beat) {
       first_pending_ = true;
     } else if (first_pending_) {
       slot.first = true;
       first_pending_ = false;
     }
-    for (Slot& older : line_) older.suspect = older.suspect || in.suspect;
+    for (Slot& older : line_) older.suspect = older.suspect || mark;
     line_.push_back(slot);
     if (line_.size() > kLineSlots) {
       Slot leaving = line_.front();
