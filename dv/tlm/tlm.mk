@@ -70,7 +70,7 @@ $(eval $(call cpp_test,tlm_agc))
 tlm_mon_TOP    := gdf_mon
 tlm_mon_FILES   = $(addprefix $(CURDIR)/,dv/tlm/tb/mon_tb.cpp dv/tlm/gdf_tlm_mon.cpp $(TLM_MODEL_FILES))
 tlm_mon_RTL     = $(RTL_DIR)/pkg/gdf_pkg.sv $(RTL_DIR)/common/gdf_ram_2p.sv $(sort $(wildcard $(RTL_DIR)/mon/*.sv))
-tlm_mon_FLAGS   = $(TLM_FLAGS)
+tlm_mon_FLAGS   = $(TLM_FLAGS) -GSILENT_LOS_TIME=64
 tlm_mon_ARGS    = +package=$(RTL_DIR)/pkg/gdf_pkg.sv
 $(eval $(call cpp_test,tlm_mon))
 

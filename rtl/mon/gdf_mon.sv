@@ -1,7 +1,9 @@
 // Receiver monitor: MSE and SNR, echo and signal power, loss of signal, burst detector, snapshot.
 module gdf_mon
   import gdf_pkg::*;
-(
+#(
+    parameter int SILENT_LOS_TIME = 8192
+) (
     input logic  i_clk,
     input logic  i_rst_n,
     input cfg_t  i_cfg,
@@ -12,6 +14,7 @@ module gdf_mon
     input logic                     i_res_valid,
     input line_t                    i_residual,
     input logic                     i_dec_valid,
+    input logic                     i_dec_data_const,
     input idx_t                     i_dec_idx,
     input z_t                       i_err,
     input logic                     i_err_large,
@@ -119,6 +122,8 @@ module gdf_mon
       .i_rst_n  (i_rst_n),
       .i_valid  (i_dec_valid),
       .i_sample (i_err),
+      .i_limit  (1'b0),
+      .i_hold   (1'b0),
       .i_shift  (i_cfg.mon.mse_shift),
       .o_avg    (mse_avg),
       .o_written(mse_written)
@@ -129,6 +134,8 @@ module gdf_mon
       .i_rst_n  (i_rst_n),
       .i_valid  (i_rx_valid),
       .i_sample (i_rx_sample[LINE_W-1:POWER_DROP]),
+      .i_limit  (1'b0),
+      .i_hold   (1'b0),
       .i_shift  (i_cfg.mon.power_shift),
       .o_avg    (input_avg),
       .o_written(input_written)
@@ -139,6 +146,8 @@ module gdf_mon
       .i_rst_n  (i_rst_n),
       .i_valid  (i_res_valid),
       .i_sample (i_residual[LINE_W-1:POWER_DROP]),
+      .i_limit  (1'b0),
+      .i_hold   (1'b0),
       .i_shift  (i_cfg.mon.power_shift),
       .o_avg    (resid_avg),
       .o_written(resid_written)
@@ -200,6 +209,8 @@ module gdf_mon
       .i_rst_n  (i_rst_n),
       .i_valid  (err_sample_valid_r),
       .i_sample (err_sample_r),
+      .i_limit  (1'b0),
+      .i_hold   (1'b0),
       .i_shift  (i_cfg.mon.power_shift),
       .o_avg    (error_avg),
       .o_written(error_written)
@@ -396,7 +407,6 @@ module gdf_mon
     end
   end
 
-  assign o_los = los_r;
 
   // BURST DETECTOR
   logic [HISTORY-1:0] history_r;
@@ -520,8 +530,29 @@ module gdf_mon
   assign o_g_release = g_release_r;
   assign o_burst_limit = burst_active_r && (burst_length_r >= i_cfg.mon.burst_limit);
 
+  // SILENCE DETECTOR
+  logic silent;
+  logic silent_los;
+
+  gdf_mon_silent #(
+      .LOS_TIME(SILENT_LOS_TIME)
+  ) u_silent (
+      .i_clk           (i_clk),
+      .i_rst_n         (i_rst_n),
+      .i_res_valid     (i_res_valid),
+      .i_sample        (i_residual[LINE_W-1:POWER_DROP]),
+      .i_dec_valid     (i_dec_valid),
+      .i_dec_data_const(i_dec_data_const),
+      .i_burst_active  (burst_active_r),
+      .i_los_below     (los_below_r),
+      .o_silent        (silent),
+      .o_silent_los    (silent_los)
+  );
+
+  assign o_los = los_r || silent_los;
+
   // SUSPECT MARK
-  assign o_suspect = los_below_r || burst_active_r || !margin_ok_r;
+  assign o_suspect = los_below_r || silent || burst_active_r || !margin_ok_r;
 
   // SNAPSHOT
   gdf_mon_snap u_snap (
@@ -581,7 +612,7 @@ module gdf_mon
   else $error("gain release outside a burst");
 
   a_los_below :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_los |-> los_below_r)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) los_r |-> los_below_r)
   else $error("loss of signal above the threshold");
 
   a_ratio_done :

@@ -1,11 +1,14 @@
 // Exponential mean square of one 16-bit sample stream.
 module gdf_mon_avg #(
-    parameter logic [31:0] RESET_VALUE = '0
+    parameter logic [31:0] RESET_VALUE = '0,
+    parameter bit          LIMIT       = 1'b0
 ) (
     input  logic               i_clk,
     input  logic               i_rst_n,
     input  logic               i_valid,
     input  logic signed [15:0] i_sample,
+    input  logic               i_limit,
+    input  logic               i_hold,
     input  logic        [ 4:0] i_shift,
     output logic        [31:0] o_avg,
     output logic               o_written
@@ -72,8 +75,38 @@ module gdf_mon_avg #(
     end
   end
 
-  // DIFFERENCE AND STEP
+  // LIMIT AND HOLD
+  // A held sample equals the average, so the update leaves it unchanged. The limit is chosen only
+  // below the square, which never passes 2^30, so its low 32 bits hold it.
   logic [31:0] avg_r;
+  logic limit_r;
+  logic hold_r;
+  logic [2*HALF_W:0] four_avg;
+  logic [2*HALF_W-1:0] sample_square;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      limit_r <= 1'b0;
+      hold_r  <= 1'b0;
+    end else if (i_valid) begin
+      limit_r <= LIMIT && i_limit;
+      hold_r  <= LIMIT && i_hold;
+    end
+  end
+
+  assign four_avg = {avg_r[2*HALF_W-2:0], 2'b00};
+
+  always_comb begin
+    if (hold_r) begin
+      sample_square = avg_r;
+    end else if (limit_r && ({1'b0, square_r} > four_avg)) begin
+      sample_square = four_avg[2*HALF_W-1:0];
+    end else begin
+      sample_square = square_r;
+    end
+  end
+
+  // DIFFERENCE AND STEP
   logic [HALF_W:0] diff_low_r;
   logic signed [32:0] diff_r;
   logic signed [32:0] step_r;
@@ -88,11 +121,11 @@ module gdf_mon_avg #(
       sum_low_r  <= '0;
     end else begin
       if (stage_r[3]) begin
-        diff_low_r <= {1'b0, square_r[HALF_W-1:0]} - {1'b0, avg_r[HALF_W-1:0]};
+        diff_low_r <= {1'b0, sample_square[HALF_W-1:0]} - {1'b0, avg_r[HALF_W-1:0]};
       end
       if (stage_r[4]) begin
         diff_r <= {
-          {1'b0, square_r[31:HALF_W]} - {1'b0, avg_r[31:HALF_W]} - 17'(diff_low_r[HALF_W]),
+          {1'b0, sample_square[31:HALF_W]} - {1'b0, avg_r[31:HALF_W]} - 17'(diff_low_r[HALF_W]),
           diff_low_r[HALF_W-1:0]
         };
       end

@@ -157,6 +157,7 @@ module gdf_stream_rx
   logic old_beat;
   logic old_suspect;
   logic old_first;
+  logic mark;
 
   gdf_ram_2p #(
       .DEPTH(DELAY),
@@ -175,7 +176,9 @@ module gdf_stream_rx
   assign new_beat    = write_r && write_open_r;
   assign new_first   = new_beat && first_pending_r;
   assign old_beat    = write_r && slot_beat_r[slot_r];
-  assign old_suspect = slot_suspect_r[slot_r] || i_suspect;
+  // A closed decision marks every beat still in the line.
+  assign mark        = i_suspect || !write_open_r;
+  assign old_suspect = slot_suspect_r[slot_r] || mark;
   assign old_first   = slot_word[BITS_MAX] || first_carry_r;
 
   always_ff @(posedge i_clk) begin
@@ -195,9 +198,9 @@ module gdf_stream_rx
       end
       if (write_r) begin
         slot_r                 <= slot_r + 1'b1;
-        slot_suspect_r         <= slot_suspect_r | {DELAY{i_suspect}};
+        slot_suspect_r         <= slot_suspect_r | {DELAY{mark}};
         slot_beat_r[slot_r]    <= new_beat;
-        slot_suspect_r[slot_r] <= i_suspect;
+        slot_suspect_r[slot_r] <= mark;
         first_pending_r        <= !write_open_r;
       end
     end

@@ -421,6 +421,7 @@ module gdf_top
       .i_res_valid    (res_valid),
       .i_residual     (residual),
       .i_dec_valid    (dec_valid),
+      .i_dec_data_const(dec_data_const),
       .i_dec_idx      (dec_idx),
       .i_err          (dec_err),
       .i_err_large    (dec_err_large),

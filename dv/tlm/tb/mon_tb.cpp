@@ -15,6 +15,8 @@
 
 using namespace gdf_tlm;
 
+constexpr int kSilentLosTime = 64;  // SILENT_LOS_TIME as tlm.mk sets it, so a held silence reaches it
+
 int main(int argc, char** argv) {
   std::string package_file = "rtl/pkg/gdf_pkg.sv", value;
   uint64_t seed = 1, max_cycles = 0;
@@ -30,6 +32,7 @@ int main(int argc, char** argv) {
     Package package(package_file);
     auto dut = std::make_unique<Vgdf_mon>(&context);
     MonModel model;
+    model.set_silent_los_time(kSilentLosTime);
     std::mt19937_64 rng(seed);
     auto pick = [&](int low, int high) { return std::uniform_int_distribution<int>(low, high)(rng); };
     std::normal_distribution<double> normal(0.0, 1.0);
@@ -42,6 +45,9 @@ int main(int argc, char** argv) {
     uint64_t bursts = 0, next_settings = 0, reset_end = 0, snaps = 0, snr_after_reset = 0;
     uint64_t releases = 0, release_tails = 0;
     bool released = false;
+    bool open = true;
+    uint64_t silent_rises = 0, silent_alone = 0, silent_los = 0;
+    bool was_silent = false;
     bool margin_seen[5][2] = {};
     int dec_idx = 0, last_raddr = 0, older_raddr = 0;
     bool read_while_busy = false;  // the read now returning was made while busy
@@ -87,6 +93,10 @@ int main(int argc, char** argv) {
           checks.equal(dut->o_snap_rdata, expected.snap_rdata, "snapshot RAM read, " + at);
         snaps += expected.snap_done;
         bursts += expected.burst_start;
+        silent_rises += expected.silent && !was_silent;
+        silent_alone += expected.silent && !expected.los_below && !expected.burst_active && expected.margin_ok;
+        was_silent = expected.silent;
+        silent_los += expected.los && !expected.los_below;
       }
 
       // STIMULUS
@@ -112,6 +122,13 @@ int main(int argc, char** argv) {
                                 std::uniform_real_distribution<double>(0.5, 2.0)(rng);
           cfg.mon.margin_mse = static_cast<int>(std::min(target, 65535.0));
         }
+
+        // Only the silence detector can raise the suspect mark on the codes that repeat PAM-32
+        if (cfg.common.data_const > 4) {
+          cfg.mon.los_level = 0;
+          cfg.mon.burst_count = 0;
+          cfg.mon.margin_mse = 65535;
+        }
         spacing = pick(24, 64);
         slot = 0;
         rx_scale = std::exp(std::uniform_real_distribution<double>(3.0, 12.0)(rng));
@@ -123,6 +140,8 @@ int main(int argc, char** argv) {
         mode.burst_arm = pick(0, 4) != 0;
         mode.ec_err_dfe = pick(0, 1);
       }
+      if (slot == 0 && pick(0, 600) == 0) open = pick(0, 3) != 0;
+      if (slot == 0 && pick(0, 1500) == 0) res_scale /= std::exp(std::uniform_real_distribution<double>(0.5, 4.0)(rng));
       MonIn in;
       in.rx_valid = !reset && slot == 0;
       in.res_valid = !reset && slot == 7;
@@ -131,6 +150,7 @@ int main(int argc, char** argv) {
       in.residual = std::max<int64_t>(-(1 << 19), std::min<int64_t>((1 << 19) - 1, std::llround(res_scale * normal(rng))));
       in.err = std::max<int64_t>(-32768, std::min<int64_t>(32767, std::llround(err_scale * normal(rng))));
       in.err_large = pick(0, 9) < 3;
+      in.dec_data_const = open;
       in.g_exp = pick(0, 15);
       in.dec_idx = dec_idx & 0xff;
       if (in.dec_valid) ++dec_idx;
@@ -161,6 +181,7 @@ int main(int argc, char** argv) {
       dut->i_residual = static_cast<uint32_t>(in.residual) & 0xfffff;
       dut->i_dec_valid = in.dec_valid;
       dut->i_dec_idx = in.dec_idx;
+      dut->i_dec_data_const = in.dec_data_const;
       dut->i_err = static_cast<uint16_t>(in.err);
       dut->i_err_large = in.err_large;
       dut->i_g_exp = in.g_exp;
@@ -186,12 +207,15 @@ int main(int argc, char** argv) {
 #endif
     checks.expect(bursts > 0 && snaps > 0, "bursts detected and snapshots taken");
     checks.expect(snr_after_reset > 0, "SNR compared right after a reset");
+    checks.expect(silent_rises > 0 && silent_alone > 0, "silence detected, some of it with no other suspect condition");
+    checks.expect(silent_los > 0, "loss of signal after a held silence");
     checks.expect(releases > 0 && release_tails > 0, "gain releases, some held past their burst by the margin flag");
     for (int constellation = 0; constellation < 5; ++constellation)
       checks.expect(margin_seen[constellation][0] && margin_seen[constellation][1],
                     "margin flag both ways with constellation code " + std::to_string(constellation));
-    std::printf("result: %llu bursts, %llu gain releases, %llu snapshots\n", (unsigned long long)bursts,
-                (unsigned long long)releases, (unsigned long long)snaps);
+    std::printf("result: %llu bursts, %llu gain releases, %llu snapshots, %llu silence rises (%llu cycles marked by it alone)\n",
+                (unsigned long long)bursts, (unsigned long long)releases, (unsigned long long)snaps,
+                (unsigned long long)silent_rises, (unsigned long long)silent_alone);
   } catch (const std::exception& error) {
     std::printf("FAIL: %s\n", error.what());
     return 1;
