@@ -72,6 +72,7 @@ tlm_mon_FILES   = $(addprefix $(CURDIR)/,dv/tlm/tb/mon_tb.cpp dv/tlm/gdf_tlm_mon
 tlm_mon_RTL     = $(RTL_DIR)/pkg/gdf_pkg.sv $(RTL_DIR)/common/gdf_ram_2p.sv $(sort $(wildcard $(RTL_DIR)/mon/*.sv))
 tlm_mon_FLAGS   = $(TLM_FLAGS) -GSILENT_LOS_TIME=64
 tlm_mon_ARGS    = +package=$(RTL_DIR)/pkg/gdf_pkg.sv
+tlm_mon_CYCLES := 1500000
 $(eval $(call cpp_test,tlm_mon))
 
 tlm_stream_TOP   := gdf_stream

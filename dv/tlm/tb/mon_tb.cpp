@@ -16,6 +16,26 @@
 using namespace gdf_tlm;
 
 constexpr int kSilentLosTime = 64;  // SILENT_LOS_TIME as tlm.mk sets it, so a held silence reaches it
+constexpr uint64_t kRandomCycles = 400000;
+constexpr int kSymbolCycles = 40;
+
+// Directed disturbances after the random part: symbols, residual scale and large errors. The
+// receive direction opens after the first segment, so the reference starts from the signal.
+struct Segment {
+  int symbols;
+  double scale;
+  bool large;
+  bool open;
+};
+const Segment kSegments[] = {
+    {3000, 2000.0, false, false}, {3000, 2000.0, false, true},  {3200, 20000.0, true, true},
+    {3000, 2000.0, false, true},  {1000, 20000.0, true, true},  {500, 2000.0, false, true},
+    {1000, 20000.0, true, true},  {500, 2000.0, false, true},   {1000, 20000.0, true, true},
+    {500, 2000.0, false, true},   {1000, 20000.0, true, true},  {500, 2000.0, false, true},
+    {1000, 20000.0, true, true},  {500, 2000.0, false, true},   {1000, 20000.0, true, true},
+    {2000, 2000.0, false, true},  {1000, 20.0, false, true},
+};
+constexpr int kSegmentCount = sizeof(kSegments) / sizeof(kSegments[0]);
 
 int main(int argc, char** argv) {
   std::string package_file = "rtl/pkg/gdf_pkg.sv", value;
@@ -53,7 +73,11 @@ int main(int argc, char** argv) {
     bool read_while_busy = false;  // the read now returning was made while busy
     bool older_while_busy = false;
 
-    for (uint64_t cycle = 0; cycle < 400000; ++cycle) {
+    int segment = 0, segment_symbols = 0;
+    uint64_t directed_false_silence = 0, directed_silence = 0;
+    uint64_t directed_cycles = 0;
+    for (const Segment& part : kSegments) directed_cycles += static_cast<uint64_t>(part.symbols) * kSymbolCycles;
+    for (uint64_t cycle = 0; cycle < kRandomCycles + directed_cycles + 3; ++cycle) {
       if (max_cycles && cycle >= max_cycles) {
         std::printf("FAIL: watchdog\n");
         return 1;
@@ -97,10 +121,37 @@ int main(int argc, char** argv) {
         silent_alone += expected.silent && !expected.los_below && !expected.burst_active && expected.margin_ok;
         was_silent = expected.silent;
         silent_los += expected.los && !expected.los_below;
+        if (cycle > kRandomCycles && segment < kSegmentCount - 1) directed_false_silence += expected.silent;
+        if (cycle > kRandomCycles && segment == kSegmentCount - 1) directed_silence += expected.silent;
       }
 
       // STIMULUS
-      bool reset = cycle < 3 || pick(0, 150000) == 0;
+      const bool directed = cycle >= kRandomCycles;
+      bool reset = cycle < 3 || (!directed && pick(0, 150000) == 0) || cycle == kRandomCycles;
+      if (directed) {
+        cfg.mon.mse_shift = 8;
+        cfg.mon.power_shift = 8;
+        cfg.mon.margin_mse = 65535;
+        cfg.mon.los_level = 1;
+        cfg.mon.los_time = 1000;
+        cfg.mon.burst_window = 32;
+        cfg.mon.burst_count = 8;
+        cfg.mon.burst_limit = 60000;
+        cfg.common.data_const = kPam4;
+        // Phase 4 only once the reset SNR has been checked in 2-PAM
+        mode.phase = cycle > kRandomCycles + 16 ? kPhase4 : kPhaseQuiet;
+        mode.burst_arm = 1;
+        next_settings = ~uint64_t{0};
+        spacing = kSymbolCycles;
+        if (cycle == kRandomCycles) slot = 0;
+        if (slot == 0 && cycle > kRandomCycles && ++segment_symbols >= kSegments[segment].symbols &&
+            segment < kSegmentCount - 1) {
+          ++segment;
+          segment_symbols = 0;
+        }
+        res_scale = kSegments[segment].scale;
+        open = kSegments[segment].open;
+      }
       if (cycle >= next_settings && slot == spacing - 2) {
         next_settings = cycle + 15000;
         cfg.mon.mse_shift = pick(0, 12);
@@ -135,13 +186,13 @@ int main(int argc, char** argv) {
         res_scale = std::exp(std::uniform_real_distribution<double>(1.0, 11.0)(rng));
         err_scale = std::exp(std::uniform_real_distribution<double>(2.0, 10.0)(rng));
       }
-      if (slot == 0 && pick(0, 300) == 0) {
+      if (!directed && slot == 0 && pick(0, 300) == 0) {
         mode.phase = pick(0, 5);
         mode.burst_arm = pick(0, 4) != 0;
         mode.ec_err_dfe = pick(0, 1);
       }
-      if (slot == 0 && pick(0, 600) == 0) open = pick(0, 3) != 0;
-      if (slot == 0 && pick(0, 1500) == 0) res_scale /= std::exp(std::uniform_real_distribution<double>(0.5, 4.0)(rng));
+      if (!directed && slot == 0 && pick(0, 600) == 0) open = pick(0, 3) != 0;
+      if (!directed && slot == 0 && pick(0, 1500) == 0) res_scale /= std::exp(std::uniform_real_distribution<double>(0.5, 4.0)(rng));
       MonIn in;
       in.rx_valid = !reset && slot == 0;
       in.res_valid = !reset && slot == 7;
@@ -149,7 +200,7 @@ int main(int argc, char** argv) {
       in.rx_sample = std::max<int64_t>(-(1 << 19), std::min<int64_t>((1 << 19) - 1, std::llround(rx_scale * normal(rng))));
       in.residual = std::max<int64_t>(-(1 << 19), std::min<int64_t>((1 << 19) - 1, std::llround(res_scale * normal(rng))));
       in.err = std::max<int64_t>(-32768, std::min<int64_t>(32767, std::llround(err_scale * normal(rng))));
-      in.err_large = pick(0, 9) < 3;
+      in.err_large = directed ? kSegments[segment].large : pick(0, 9) < 3;
       in.dec_data_const = open;
       in.g_exp = pick(0, 15);
       in.dec_idx = dec_idx & 0xff;
@@ -209,6 +260,8 @@ int main(int argc, char** argv) {
     checks.expect(snr_after_reset > 0, "SNR compared right after a reset");
     checks.expect(silent_rises > 0 && silent_alone > 0, "silence detected, some of it with no other suspect condition");
     checks.expect(silent_los > 0, "loss of signal after a held silence");
+    checks.expect(directed_false_silence == 0, "no silence after a 3,200-symbol burst at +20 dB or a train of six 1,000-symbol bursts");
+    checks.expect(directed_silence > 0, "a 40 dB drop after the bursts still detected");
     checks.expect(releases > 0 && release_tails > 0, "gain releases, some held past their burst by the margin flag");
     for (int constellation = 0; constellation < 5; ++constellation)
       checks.expect(margin_seen[constellation][0] && margin_seen[constellation][1],
