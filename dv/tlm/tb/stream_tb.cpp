@@ -46,6 +46,7 @@ struct RxBeat {
   int id = kIdle;
   int value = 0;
   bool first = false;
+  bool suspect = false;  // still in the delay line when the receive direction closed
 };
 
 enum class Ending { kReceiverFirst, kTransmitterFirst, kSoftReset, kHardReset };
@@ -78,7 +79,7 @@ int session_case(const std::string& package_file, uint64_t seed, uint64_t max_cy
     std::set<int> lost;
     std::vector<int> delivered;
     int accepted = 0, sent_after_close = 0, lost_tx_reset = 0, lost_rx_reset = 0, dropped = 0;
-    int openings = 0, firsts = 0, idles = 0, noise = 0, underruns = 0;
+    int openings = 0, firsts = 0, idles = 0, noise = 0, underruns = 0, marked = 0;
     int stall_left = 0;
     int source_rate = 700;  // chance of tvalid a cycle, in thousandths
     int ending_counts[4] = {};
@@ -265,6 +266,7 @@ int session_case(const std::string& package_file, uint64_t seed, uint64_t max_cy
         pending.pop_front();
         if (!entry.first) {
           first_pending = true;
+          for (auto& older : delay) older.second.suspect = true;
         } else {
           entry.second.first = first_pending;
           first_pending = false;
@@ -298,7 +300,8 @@ int session_case(const std::string& package_file, uint64_t seed, uint64_t max_cy
             const RxBeat beat = rx_queue.front();
             rx_queue.pop_front();
             checks.equal(dut->o_rx_tuser >> 1, beat.first, "first mark, " + at);
-            checks.equal(dut->o_rx_tuser & 1, 0, "suspect mark, " + at);
+            checks.equal(dut->o_rx_tuser & 1, beat.suspect, "suspect mark, " + at);
+            marked += beat.suspect;
             firsts += beat.first;
             if (beat.id == kNoise) {
               ++noise;
@@ -389,10 +392,11 @@ int session_case(const std::string& package_file, uint64_t seed, uint64_t max_cy
     checks.expect(sent_after_close > 0 && lost_tx_reset > 0 && dropped > 0 && idles > 0 && noise > 0,
                   "losses after a receiver closed, at resets and for overflow, idle and noise beats seen");
     checks.expect(firsts > 0 && openings > 0, "receive openings with first marks");
+    checks.expect(marked > 0, "beats marked by a close of the receive direction");
     std::printf("result: %d accepted, %zu delivered, %d idle, %d from a silent line, %d receive openings, "
-                "%d first marks, lost: %d after the receiver closed, %d in the transmit FIFO and %d in the "
-                "receive path at resets, %d overflow drops, %d underruns\n",
-                accepted, delivered.size(), idles, noise, openings, firsts, sent_after_close, lost_tx_reset,
+                "%d first marks, %d marked at a close, lost: %d after the receiver closed, %d in the transmit FIFO "
+                "and %d in the receive path at resets, %d overflow drops, %d underruns\n",
+                accepted, delivered.size(), idles, noise, openings, firsts, marked, sent_after_close, lost_tx_reset,
                 lost_rx_reset, dropped, underruns);
   } catch (const std::exception& error) {
     std::printf("FAIL: %s\n", error.what());
