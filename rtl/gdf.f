@@ -20,6 +20,9 @@ rtl/dfe/gdf_dfe.sv
 rtl/ted/gdf_ted.sv
 rtl/tloop/gdf_tloop.sv
 rtl/seq/gdf_seq_pattern.sv
+rtl/seq/gdf_seq_ready.sv
+rtl/seq/gdf_seq_stages.sv
+rtl/seq/gdf_seq_timers.sv
 rtl/seq/gdf_seq.sv
 rtl/stream/gdf_stream_fifo.sv
 rtl/stream/gdf_stream_rx.sv

@@ -4,6 +4,22 @@ gdf_seq
 gdf_seq runs the activation of one end, master or slave, and drives the mode vector that every other unit follows.
 It leads the end from the quiet state through phases 1, 2, 3A, 3B and 4, watches the timers and the monitor's flags, retrains from any state, and reads the in-band patterns that the far end sends on the descrambled 2-PAM bits.
 
+The RTL keeps the phases, the retrain causes and the mode vector in ``gdf_seq`` and places the rest in four sub-modules.
+
+.. list-table::
+   :header-rows: 1
+
+   * - module
+     - contents
+   * - ``gdf_seq_timers``
+     - phase count c, stage count s, the margin and drain counts and every timer compare
+   * - ``gdf_seq_stages``
+     - receive-alone stages, handover, settling and the frequency band
+   * - ``gdf_seq_ready``
+     - seen flags, ready exchange, marker, receiver switch and ``rx_invert``
+   * - ``gdf_seq_pattern``
+     - pattern and marker detector, inside ``gdf_seq_ready``
+
 Ticks and the mode vector
 -------------------------
 

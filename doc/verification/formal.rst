@@ -51,9 +51,9 @@ The covers of data mode described below take about 6 minutes each on a loaded ma
      - 67
      - proved by k-induction
    * - ``seq``
-     - ``gdf_seq`` with ``gdf_seq_pattern``, 20-bit timers
+     - ``gdf_seq`` with its four sub-modules, 20-bit timers
      - 12
-     - 30
+     - 35
      - proved by k-induction
    * - ``seq_pair``
      - two ``gdf_seq``, a master and a slave, with a stand-in pattern detector

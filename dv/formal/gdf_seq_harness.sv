@@ -169,7 +169,8 @@ module gdf_seq_harness
   logic timed;
   logic [TIMER_W:0] dither_phase_count;  // phase count that the dither stage count implies
 
-  assign dither_phase_count = (TIMER_W + 1)'(u_seq.ra_cnt_r) + (TIMER_W + 1)'(i_cfg.seq.p3a_time) + 1'b1;
+  assign dither_phase_count = (TIMER_W + 1)'(u_seq.u_timers.ra_cnt_r) +
+      (TIMER_W + 1)'(i_cfg.seq.p3a_time) + 1'b1;
 
   always_comb begin
     timed = 1'b1;
@@ -210,8 +211,9 @@ module gdf_seq_harness
       handed_past_r <= 1'b0;
       steady_past_r <= 1'b0;
     end else begin
-      handed_past_r <= u_seq.handed_r;
-      steady_past_r <= u_seq.handed_r || (u_seq.handover_r && (u_seq.steady_r || u_seq.handover_limit_r));
+      handed_past_r <= u_seq.u_stages.handed_r;
+      steady_past_r <= u_seq.u_stages.handed_r ||
+          (u_seq.u_timers.handover_r && (u_seq.u_stages.steady_r || u_seq.u_timers.handover_limit_r));
     end
   end
 
@@ -239,19 +241,19 @@ module gdf_seq_harness
               (count_r >= i_cfg.seq.quiet_time));
 
       // Phase count bounded by the phase timer
-      assert (count == u_seq.cnt_r);
+      assert (count == u_seq.u_timers.cnt_r);
       assert (!(cfg_held && timed) || ((TIMER_W + 1)'(count) <= limit));
-      assert (!(cfg_held && mode.tloop_dither) || (u_seq.ra_cnt_r <= i_cfg.seq.p3a_time));
+      assert (!(cfg_held && mode.tloop_dither) || (u_seq.u_timers.ra_cnt_r <= i_cfg.seq.p3a_time));
       assert (!(cfg_held && mode.tloop_dither) || (count == '1) ||
               ((TIMER_W + 1)'(count) == dither_phase_count));
       assert (!mode.tloop_dither || (mode.master && (mode.phase == PHASE_3A)));
       assert (mode.tloop_dither == u_seq.dither_r);
-      assert ((mode.phase != PHASE_3A) || (2'(u_seq.ra_r) == 2'd0));
+      assert ((mode.phase != PHASE_3A) || (2'(u_seq.u_stages.ra_r) == 2'd0));
       assert (mode.master == u_seq.role_r);
       assert (!mode.ec_step_en || mode.master);
 
       // Handover on a steady estimate or at its limit, integrator held from then on
-      assert (!(u_seq.handed_r && !handed_past_r) || (tick_past_r && steady_past_r));
+      assert (!(u_seq.u_stages.handed_r && !handed_past_r) || (tick_past_r && steady_past_r));
       assert (!receive_alone_handed || mode.tloop_int_freeze);
     end
   end

@@ -365,8 +365,8 @@ module gdf_seq_pair
     if (i_rst_n) begin
       cover (data_mode[0] && data_mode[1]);
       // The end that became ready last sends its marker without ever sending the ready pattern.
-      cover ((&switched_r) && !u_master.ready_seen_r && u_master.marker_seen_r);
-      cover ((&switched_r) && !u_slave.ready_seen_r && u_slave.marker_seen_r);
+      cover ((&switched_r) && !u_master.u_ready.ready_seen_r && u_master.u_ready.marker_seen_r);
+      cover ((&switched_r) && !u_slave.u_ready.ready_seen_r && u_slave.u_ready.marker_seen_r);
     end
   end
 `else

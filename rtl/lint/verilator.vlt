@@ -37,6 +37,9 @@ lint_off -rule UNUSEDSIGNAL -file "*rtl/ted/gdf_ted.sv" -match "*'i_mode'*"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/tloop/gdf_tloop.sv" -match "*'i_cfg'*"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/tloop/gdf_tloop.sv" -match "*'i_mode'*"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/seq/gdf_seq.sv" -match "*'i_cfg'*"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/seq/gdf_seq_ready.sv" -match "*'i_cfg'*"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/seq/gdf_seq_stages.sv" -match "*'i_cfg'*"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/seq/gdf_seq_timers.sv" -match "*'i_cfg'*"
 
 // The sequencer reads the in-band patterns from the 2-PAM bit only, bit 0 of each beat
 lint_off -rule UNUSEDSIGNAL -file "*rtl/seq/gdf_seq.sv" -match "*'i_rx_bits'*"

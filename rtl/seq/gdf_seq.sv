@@ -38,25 +38,12 @@ module gdf_seq
     output logic   o_data_up_evt
 );
 
-  localparam int CNT_W = TIMER_W;
-  localparam int READY_CNT_W = 16;
-  localparam int DRAIN_CNT_W = 7;
   localparam logic [GEAR_W-1:0] GEAR_TRACK = '1;
-  localparam int HALF_INDEX = 1 << (IDX_W - 1);
-
-  // Receive-alone stages
-  typedef enum logic [1:0] {
-    RA_WAIT    = 2'd0,
-    RA_ACQUIRE = 2'd1,
-    RA_LATCH   = 2'd2,
-    RA_ADAPT   = 2'd3
-  } ra_e;
 
   // INPUT STAGE
   // Every input is registered, so the tick is decided one cycle after i_rx_valid from the
   // levels of the i_rx_valid cycle.
   logic tick;
-  idx_t bits_idx_r;  // index of the newest decoded bits
   logic los_r;
   logic echo_conv_r;
   logic margin_ok_r;
@@ -69,7 +56,6 @@ module gdf_seq
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       tick           <= 1'b0;
-      bits_idx_r     <= '0;
       los_r          <= 1'b0;
       echo_conv_r    <= 1'b0;
       margin_ok_r    <= 1'b0;
@@ -79,10 +65,7 @@ module gdf_seq
       dither_done_r  <= 1'b0;
       freq_r         <= '0;
     end else begin
-      tick <= i_rx_valid;
-      if (i_rx_bits_valid) begin
-        bits_idx_r <= i_rx_bits_idx;
-      end
+      tick           <= i_rx_valid;
       los_r          <= i_los;
       echo_conv_r    <= i_echo_conv;
       margin_ok_r    <= i_margin_ok;
@@ -96,50 +79,27 @@ module gdf_seq
 
   // STATE
   phase_e phase_r;
-  logic role_r;  // 1: master
-  ra_e ra_r;
-  logic [CNT_W-1:0] cnt_r;  // symbols in the phase
-  logic [CNT_W-1:0] ra_cnt_r;  // symbols in the receive-alone stage
-  logic margin_seen_r;
-  logic [15:0] margin_age_r;  // ADAPT ticks since margin was first seen
-  logic [CNT_W-1:0] settle_cnt_r;  // ADAPT ticks on the settled final beta
-  logic settle_seen_r;
-  logic handed_r;  // handover taken in this ADAPT stage
-  logic signed [FREQ_W-1:0] freq_low_r;  // band of the frequency estimate in ADAPT
-  logic signed [FREQ_W-1:0] freq_high_r;
-  logic [15:0] steady_cnt_r;  // ticks the estimate has stayed in its band
-  logic dither_r;  // master 3A, dither stage
-  logic ec_done_r;  // slave phase 2, own canceller converged, return detection armed
-  logic far_ready_r;
-  logic [READY_CNT_W-1:0] ready_cnt_r;
-  logic marker_seen_r;  // far end's marker found, receiver switch pending or done
-  idx_t switch_idx_r;
-  logic rx_switched_r;
-  logic marker_sent_r;
-  logic tx_data_r;
-  logic drain_r;
-  logic [DRAIN_CNT_W-1:0] drain_cnt_r;
-  logic [CNT_W-1:0] margin_cnt_r;
-  logic rx_invert_r;
+  logic   role_r;  // 1: master
+  logic   dither_r;  // master 3A, dither stage
+  logic   ec_done_r;  // slave phase 2, own canceller converged, return detection armed
   cause_e cause_r;
-  logic data_mode_r;
-  logic retrain_evt_r;
-  logic data_up_evt_r;
-  logic slice_switch_r;
-  mode_t mode_r;
+  logic   data_mode_r;
+  logic   retrain_evt_r;
+  logic   data_up_evt_r;
+  mode_t  mode_r;
 
   // PENDING PULSES
-  logic sw_pend_r;
-  logic apply_pend_r;
-  logic const_pend_r;
-  logic realign_pend_r;
-  logic burst_pend_r;
+  logic   sw_pend_r;
+  logic   apply_pend_r;
+  logic   const_pend_r;
+  logic   realign_pend_r;
+  logic   burst_pend_r;
 
-  logic sw_now;
-  logic apply_now;
-  logic const_now;
-  logic realign_now;
-  logic burst_now;
+  logic   sw_now;
+  logic   apply_now;
+  logic   const_now;
+  logic   realign_now;
+  logic   burst_now;
 
   assign sw_now      = sw_pend_r;
   assign apply_now   = apply_pend_r;
@@ -164,146 +124,103 @@ module gdf_seq
     end
   end
 
-  // TIMER COMPARES
-  // Counters move only at ticks, which are at least 22 cycles apart, so every compare is
-  // registered and read at the next tick.
+  // TIMERS
+  logic phase_entry;
+  logic ra_entry;
+  logic retrain;
+  logic margin_low;
+  logic drain_start;
   logic quiet_done_r;
   logic p1_done_r;
   logic p1_limit_r;
   logic p2_limit_r;
   logic p3a_done_r;
   logic p3b_limit_r;
-  logic handover_r;  // stage count past handover_time
+  logic handover_r;
   logic handover_limit_r;
-  logic steady_r;  // frequency estimate in its band for freq_window ticks
-  logic settle_done_r;
   logic dither_limit_r;
-  logic agc_done_r;  // phase count, master phase 1
-  logic [2:0] gear_phase_r;  // phase count past gear_time_1..3
+  logic agc_done_r;
   logic ra_agc_done_r;
-  logic [2:0] gear_ra_r;  // stage count past gear_time_1..3
-  logic ready_done_r;
+  logic [GEAR_W-1:0] gear_phase;
+  logic [GEAR_W-1:0] gear_ra;
   logic margin_done_r;
-  logic margin_aged_r;  // margin seen for a loss-of-signal time
+  logic drain_r;
   logic drain_done_r;
 
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      quiet_done_r     <= 1'b0;
-      p1_done_r        <= 1'b0;
-      p1_limit_r       <= 1'b0;
-      p2_limit_r       <= 1'b0;
-      p3a_done_r       <= 1'b0;
-      p3b_limit_r      <= 1'b0;
-      handover_r       <= 1'b0;
-      handover_limit_r <= 1'b0;
-      steady_r         <= 1'b0;
-      settle_done_r    <= 1'b0;
-      dither_limit_r   <= 1'b0;
-      agc_done_r       <= 1'b0;
-      gear_phase_r     <= '0;
-      ra_agc_done_r    <= 1'b0;
-      gear_ra_r        <= '0;
-      ready_done_r     <= 1'b0;
-      margin_done_r    <= 1'b0;
-      margin_aged_r    <= 1'b0;
-      drain_done_r     <= 1'b0;
-    end else begin
-      quiet_done_r <= (cnt_r >= i_cfg.seq.quiet_time);
-      p1_done_r <= (cnt_r >= i_cfg.seq.p1_time);
-      p1_limit_r <= (cnt_r >= i_cfg.seq.p1_limit);
-      p2_limit_r <= (cnt_r >= i_cfg.seq.p2_limit);
-      p3a_done_r <= (cnt_r >= i_cfg.seq.p3a_time);
-      p3b_limit_r <= (cnt_r >= i_cfg.seq.p3b_limit);
-      handover_r <= (ra_cnt_r >= i_cfg.seq.handover_time);
-      handover_limit_r <= (ra_cnt_r >= i_cfg.seq.handover_limit);
-      steady_r <= (steady_cnt_r >= i_cfg.seq.freq_window);
-      settle_done_r <= (settle_cnt_r >= i_cfg.seq.settle_time);
-      dither_limit_r <= (ra_cnt_r >= i_cfg.seq.p3a_time);
-      agc_done_r <= (cnt_r >= i_cfg.seq.agc_time);
-      gear_phase_r <= {
-        cnt_r >= i_cfg.seq.gear_time_3,
-        cnt_r >= i_cfg.seq.gear_time_2,
-        cnt_r >= i_cfg.seq.gear_time_1
-      };
-      ra_agc_done_r <= (ra_cnt_r >= i_cfg.seq.agc_time);
-      gear_ra_r <= {
-        ra_cnt_r >= i_cfg.seq.gear_time_3,
-        ra_cnt_r >= i_cfg.seq.gear_time_2,
-        ra_cnt_r >= i_cfg.seq.gear_time_1
-      };
-      ready_done_r <= (ready_cnt_r >= i_cfg.seq.ready_count);
-      margin_done_r <= (margin_cnt_r >= i_cfg.seq.margin_time);
-      margin_aged_r <= (margin_age_r >= i_cfg.mon.los_time);
-      drain_done_r <= (drain_cnt_r >= DRAIN_CNT_W'(SEQ_DRAIN_LIMIT));
-    end
-  end
-
-  function automatic logic [GEAR_W-1:0] schedule(input logic [2:0] past);
-    if (past[2]) begin
-      return 2'd3;
-    end else if (past[1]) begin
-      return 2'd2;
-    end else if (past[0]) begin
-      return 2'd1;
-    end
-    return 2'd0;
-  endfunction
-
-  // PATTERN DETECTION
-  logic det_clear;
-  logic [PAT_WORDS-1:0] present;
-  logic [PAT_WORDS-1:0] present_inv;
-  logic marker_evt;
-  logic marker_inv_evt;
-  idx_t marker_idx;
-
-  gdf_seq_pattern u_pattern (
-      .i_clk        (i_clk),
-      .i_rst_n      (i_rst_n),
-      .i_clear      (det_clear),
-      .i_bit_valid  (i_rx_bits_valid),
-      .i_bit        (i_rx_bits[0]),
-      .i_bit_idx    (i_rx_bits_idx),
-      .o_present    (present),
-      .o_present_inv(present_inv),
-      .o_marker     (marker_evt),
-      .o_marker_inv (marker_inv_evt),
-      .o_marker_idx (marker_idx)
+  gdf_seq_timers u_timers (
+      .i_clk           (i_clk),
+      .i_rst_n         (i_rst_n),
+      .i_cfg           (i_cfg),
+      .i_tick          (tick),
+      .i_retrain       (retrain),
+      .i_phase_entry   (phase_entry),
+      .i_stage_entry   (ra_entry),
+      .i_margin_low    (margin_low),
+      .i_drain_start   (drain_start),
+      .o_quiet_done    (quiet_done_r),
+      .o_p1_done       (p1_done_r),
+      .o_p1_limit      (p1_limit_r),
+      .o_p2_limit      (p2_limit_r),
+      .o_p3a_done      (p3a_done_r),
+      .o_p3b_limit     (p3b_limit_r),
+      .o_handover      (handover_r),
+      .o_handover_limit(handover_limit_r),
+      .o_dither_limit  (dither_limit_r),
+      .o_agc_done      (agc_done_r),
+      .o_stage_agc_done(ra_agc_done_r),
+      .o_gear_phase    (gear_phase),
+      .o_gear_stage    (gear_ra),
+      .o_margin_done   (margin_done_r),
+      .o_drain         (drain_r),
+      .o_drain_done    (drain_done_r)
   );
 
-  // Seen flags hold a detection until the next tick reads it, for the current phase only.
-  logic ecc_seen_r;  // echo-converged pattern
-  logic ret_seen_r;  // not-ready or ready pattern
-  logic ready_seen_r;
-  logic inv_seen_r;
+  // PATTERNS AND READY EXCHANGE
+  logic   det_clear;
+  logic   own_ready;
+  logic   ecc_seen_r;
+  logic   ret_seen_r;
+  logic   marker_decide;
+  logic   marker_sent_r;
+  logic   tx_data_nxt;
+  logic   rx_switched_r;
+  logic   rx_invert_nxt;
+  logic   marker_seen_r;
+  phase_e phase_nxt;
 
-  logic inv_allowed;
-  logic [PAT_WORDS-1:0] word_any;
-
-  assign word_any = present | present_inv;
-  assign inv_allowed = ((phase_r == PHASE_2) && (role_r || ec_done_r)) || (phase_r == PHASE_3B);
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n || det_clear) begin
-      ecc_seen_r   <= 1'b0;
-      ret_seen_r   <= 1'b0;
-      ready_seen_r <= 1'b0;
-      inv_seen_r   <= 1'b0;
-    end else begin
-      ecc_seen_r   <= ecc_seen_r || word_any[PAT_ECHO_CONV];
-      ret_seen_r   <= ret_seen_r || word_any[PAT_NOT_READY] || word_any[PAT_READY];
-      ready_seen_r <= ready_seen_r || word_any[PAT_READY];
-      inv_seen_r   <= inv_seen_r || (inv_allowed && ((|present_inv) || marker_inv_evt));
-    end
-  end
+  gdf_seq_ready u_ready (
+      .i_clk          (i_clk),
+      .i_rst_n        (i_rst_n),
+      .i_cfg          (i_cfg),
+      .i_tick         (tick),
+      .i_clear        (det_clear),
+      .i_phase        (phase_r),
+      .i_phase_nxt    (phase_nxt),
+      .i_role         (role_r),
+      .i_ec_done      (ec_done_r),
+      .i_retrain      (retrain),
+      .i_phase_entry  (phase_entry),
+      .i_own_ready    (own_ready),
+      .i_tx_active    (tx_active_r),
+      .i_bit_valid    (i_rx_bits_valid),
+      .i_bit          (i_rx_bits[0]),
+      .i_bit_idx      (i_rx_bits_idx),
+      .o_ecc_seen     (ecc_seen_r),
+      .o_ret_seen     (ret_seen_r),
+      .o_marker_decide(marker_decide),
+      .o_marker_sent  (marker_sent_r),
+      .o_tx_data_nxt  (tx_data_nxt),
+      .o_rx_switched  (rx_switched_r),
+      .o_rx_invert_nxt(rx_invert_nxt),
+      .o_marker_seen  (marker_seen_r),
+      .o_slice_switch (o_slice_switch),
+      .o_switch_idx   (o_slice_switch_idx)
+  );
 
   // RETRAIN CAUSE
-  logic   own_ready;
   logic   timeout;
   logic   los_applies;
   cause_e cause_sel;
-  logic   retrain;
 
   assign own_ready = echo_conv_r && margin_ok_r;
   assign timeout = ((phase_r == PHASE_1) && !role_r && p1_limit_r) ||
@@ -335,78 +252,51 @@ module gdf_seq
   assign retrain = (cause_sel != CAUSE_NONE);
 
   // RECEIVE-ALONE STAGES
-  logic ra_active;
-  ra_e  ra_step;
-  logic slave_p1_exit;
+  logic role_nxt;
+  logic dither_nxt;
+  logic ra_adapt;
+  logic ra_acquire_nxt;
+  logic ra_latch_nxt;
+  logic ra_adapt_nxt;
   logic handover_due;
-  logic settled_in;
-  logic settle_now;
   logic settled;
+  logic slave_p1_exit;
 
-  // The handover waits for a steady frequency estimate, because the integrator is held
-  // from then on and a slave's flywheel in phase 2 runs on that estimate.
-  assign handover_due = handed_r || (handover_r && (steady_r || handover_limit_r));
-
-  // Without the ramp (tracking on M&M on z) the detector never reports beta settled.
-  assign settled_in = beta_settled_r || i_cfg.seq.track_mm_z;
-  assign settle_now = (ra_r == RA_ADAPT) && handover_due && settled_in && settle_done_r;
-  assign settled = settle_seen_r || settle_now;
-
-  assign ra_active = role_r ? (phase_r == PHASE_2) : ((phase_r == PHASE_QUIET) || (phase_r == PHASE_1));
-  // A margin flag counts once it has been up for a loss-of-signal time, so a flag that rose on the
-  // silent line before loss of signal cannot end phase 1.
-  assign slave_p1_exit = !role_r && (phase_r == PHASE_1) && (ra_r == RA_ADAPT) && margin_seen_r &&
-      margin_aged_r && settled && los_r;
-
-  always_comb begin
-    ra_step = ra_r;
-    unique case (ra_r)
-      RA_WAIT: begin
-        if (!los_r) begin
-          ra_step = RA_ACQUIRE;
-        end
-      end
-      RA_ACQUIRE: begin
-        if (los_r) begin
-          ra_step = RA_WAIT;
-        end else if (ra_agc_done_r && (phase_r != PHASE_QUIET)) begin
-          ra_step = RA_LATCH;
-        end
-      end
-      RA_LATCH: begin
-        ra_step = los_r ? RA_WAIT : RA_ADAPT;
-      end
-      default: begin
-        if (los_r && !slave_p1_exit) begin
-          ra_step = RA_WAIT;
-        end
-      end
-    endcase
-  end
+  gdf_seq_stages u_stages (
+      .i_clk           (i_clk),
+      .i_rst_n         (i_rst_n),
+      .i_cfg           (i_cfg),
+      .i_tick          (tick),
+      .i_phase         (phase_r),
+      .i_phase_nxt     (phase_nxt),
+      .i_role          (role_r),
+      .i_role_nxt      (role_nxt),
+      .i_retrain       (retrain),
+      .i_phase_entry   (phase_entry),
+      .i_dither_start  (dither_nxt && !dither_r),
+      .i_los           (los_r),
+      .i_margin_ok     (margin_ok_r),
+      .i_beta_settled  (beta_settled_r),
+      .i_freq          (freq_r),
+      .i_handover      (handover_r),
+      .i_handover_limit(handover_limit_r),
+      .i_agc_done      (ra_agc_done_r),
+      .o_entry         (ra_entry),
+      .o_adapt         (ra_adapt),
+      .o_acquire_nxt   (ra_acquire_nxt),
+      .o_latch_nxt     (ra_latch_nxt),
+      .o_adapt_nxt     (ra_adapt_nxt),
+      .o_handover_due  (handover_due),
+      .o_settled       (settled),
+      .o_p1_exit       (slave_p1_exit)
+  );
 
   // PHASE TRANSITIONS
-  phase_e phase_nxt;
-  logic role_nxt;
-  ra_e ra_nxt;
-  logic phase_entry;
-  logic ra_entry;
   logic arm;  // slave phase 2 sees its canceller converged
-  logic marker_decide;
-  logic tx_data_nxt;
-  logic rx_switched_nxt;
-  logic far_ready_nxt;
-  logic rx_invert_nxt;
   logic data_enter;
-  logic dither_nxt;
-  logic [IDX_W-1:0] switch_dist;
 
-  // Decisions trail the front end by 23 symbols and the equalizer latency, so the switch is
-  // judged on the index of the decoded bits, not on the receive index of the tick.
-  assign switch_dist = bits_idx_r - switch_idx_r;
   assign arm = !retrain && !role_r && (phase_r == PHASE_2) && !ec_done_r && echo_conv_r;
   assign data_enter = (phase_r == PHASE_3B) && rx_switched_r && tx_active_r && own_ready;
-  assign marker_decide = (phase_r == PHASE_3B) && !marker_sent_r && own_ready &&
-      (marker_seen_r || (far_ready_r && ready_done_r));
 
   always_comb begin
     phase_nxt = phase_r;
@@ -425,8 +315,7 @@ module gdf_seq
           end
         end
         PHASE_2: begin
-          if (role_r ? ((ra_r == RA_ADAPT) && settled && margin_ok_r && ecc_seen_r) :
-              (ec_done_r && ret_seen_r)) begin
+          if (role_r ? (ra_adapt && settled && margin_ok_r && ecc_seen_r) : (ec_done_r && ret_seen_r)) begin
             phase_nxt = PHASE_3A;
           end
         end
@@ -448,42 +337,15 @@ module gdf_seq
   assign phase_entry = retrain || (phase_nxt != phase_r);
   assign role_nxt = (phase_nxt == PHASE_QUIET) ? i_cfg.common.master : role_r;
   assign dither_nxt = !phase_entry && role_r && (phase_r == PHASE_3A) && (dither_r || p3a_done_r);
-
-  // The slave's stages run on from the quiet state into phase 1, and a master starts them at phase 2.
-  // A quiet slave holds in ACQUIRE, because the quiet state resets the normalization and stops the
-  // equalizer.
-  always_comb begin
-    ra_nxt = RA_WAIT;
-    if (retrain || (role_nxt != role_r)) begin
-      ra_nxt = RA_WAIT;
-    end else if (role_r ? (phase_nxt == PHASE_2) : ((phase_nxt == PHASE_QUIET) || (phase_nxt == PHASE_1))) begin
-      ra_nxt = (ra_active && !(role_r && phase_entry)) ? ra_step : RA_WAIT;
-    end
-  end
-
-  // The slave restarts its acquisition count in phase 1, so the normalization is latched on the
-  // master's signal and not on what the AGC heard while both ends were quiet.
-  // The dither stage of a master's 3A reuses the stage count.
-  assign ra_entry = (ra_nxt != ra_r) || (role_r && phase_entry) ||
-      (!role_r && (phase_r == PHASE_QUIET) && (phase_nxt == PHASE_1)) || (dither_nxt && !dither_r);
   assign det_clear = tick && (phase_entry || arm);
-
-  assign tx_data_nxt = !retrain && (tx_data_r || (marker_sent_r && tx_active_r));
-  assign rx_switched_nxt = !retrain &&
-      (rx_switched_r || (marker_seen_r && (switch_dist < IDX_W'(HALF_INDEX))));
-  assign far_ready_nxt = !retrain && (phase_nxt == PHASE_3B) &&
-      (far_ready_r || ready_seen_r || marker_seen_r);
-  assign rx_invert_nxt = !retrain && (rx_invert_r || inv_seen_r);
+  assign margin_low = (phase_nxt == PHASE_4) && !phase_entry && !margin_ok_r;
+  assign drain_start = const_now && (phase_r == PHASE_4);
 
   // MODE VECTOR
-  logic [GEAR_W-1:0] gear_phase;
-  logic [GEAR_W-1:0] gear_ra;
   logic [GEAR_W-1:0] master_gear;
   ted_sel_e track_sel;
   mode_t mode_nxt;
 
-  assign gear_phase = phase_entry ? '0 : schedule(gear_phase_r);
-  assign gear_ra = ra_entry ? '0 : schedule(gear_ra_r);
   assign track_sel = i_cfg.seq.track_mm_z ? TED_MM_Z : TED_EQ;
 
   // A master loop held to gear 3 would start after the handover, so 3 acts as 2.
@@ -501,9 +363,9 @@ module gdf_seq
 
     // Receive-alone stages
     if (role_nxt ? (phase_nxt == PHASE_2) : ((phase_nxt == PHASE_QUIET) || (phase_nxt == PHASE_1))) begin
-      mode_nxt.agc_acquire = (ra_nxt == RA_ACQUIRE);
-      mode_nxt.norm_latch  = (ra_nxt == RA_LATCH);
-      if (ra_nxt == RA_ADAPT) begin
+      mode_nxt.agc_acquire = ra_acquire_nxt;
+      mode_nxt.norm_latch  = ra_latch_nxt;
+      if (ra_adapt_nxt) begin
         mode_nxt.atten_from_g = (gear_ra >= GEAR_W'(2));
         // The travel to the tracking point is a phase ramp, and the equalizer still moves the
         // detector's zero after it, which the integrator would learn as a frequency. It is
@@ -619,49 +481,13 @@ module gdf_seq
     end
   end
 
-  // FREQUENCY BAND
-  logic signed [FREQ_W-1:0] freq_low_nxt;
-  logic signed [FREQ_W-1:0] freq_high_nxt;
-  logic        [  FREQ_W:0] freq_spread;
-  logic signed [  FREQ_W:0] freq_bound;
-  logic                     freq_pinned;
-  logic                     freq_restart;
-
-  assign freq_low_nxt = (freq_r < freq_low_r) ? freq_r : freq_low_r;
-  assign freq_high_nxt = (freq_r > freq_high_r) ? freq_r : freq_high_r;
-  assign freq_spread = (FREQ_W + 1)'(freq_high_nxt) - (FREQ_W + 1)'(freq_low_nxt);
-  assign freq_bound = (FREQ_W + 1)'({i_cfg.tloop.freq_limit, 8'd0});
-  // An estimate held at its bound is never steady, because a biased detector pins it there.
-  assign freq_pinned   = ((FREQ_W + 1)'(freq_r) >= freq_bound) || ((FREQ_W + 1)'(freq_r) <= -freq_bound);
-  assign freq_restart = (freq_spread > (FREQ_W + 1)'(i_cfg.seq.freq_band)) || freq_pinned;
-
   // TICK UPDATE
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       phase_r       <= PHASE_QUIET;
       role_r        <= 1'b0;
-      ra_r          <= RA_WAIT;
-      cnt_r         <= '0;
-      ra_cnt_r      <= '0;
-      margin_seen_r <= 1'b0;
-      margin_age_r  <= '0;
-      settle_cnt_r  <= '0;
-      settle_seen_r <= 1'b0;
-      handed_r      <= 1'b0;
-      freq_low_r    <= '0;
-      freq_high_r   <= '0;
-      steady_cnt_r  <= '0;
       dither_r      <= 1'b0;
       ec_done_r     <= 1'b0;
-      far_ready_r   <= 1'b0;
-      ready_cnt_r   <= '0;
-      rx_switched_r <= 1'b0;
-      marker_sent_r <= 1'b0;
-      tx_data_r     <= 1'b0;
-      drain_r       <= 1'b0;
-      drain_cnt_r   <= '0;
-      margin_cnt_r  <= '0;
-      rx_invert_r   <= 1'b0;
       cause_r       <= CAUSE_RESET;
       data_mode_r   <= 1'b0;
       retrain_evt_r <= 1'b0;
@@ -671,59 +497,10 @@ module gdf_seq
       retrain_evt_r <= tick && retrain;
       data_up_evt_r <= tick && !retrain && data_enter;
       if (tick) begin
-        phase_r       <= phase_nxt;
-        role_r        <= role_nxt;
-        ra_r          <= ra_nxt;
-        cnt_r         <= phase_entry ? '0 : ((cnt_r == '1) ? cnt_r : cnt_r + 1'b1);
-        ra_cnt_r      <= ra_entry ? '0 : ((ra_cnt_r == '1) ? ra_cnt_r : ra_cnt_r + 1'b1);
-        margin_seen_r <= (ra_nxt == RA_ADAPT) && !ra_entry && (margin_seen_r || margin_ok_r);
-        if ((ra_nxt == RA_ADAPT) && !ra_entry && margin_seen_r) begin
-          margin_age_r <= (margin_age_r == '1) ? margin_age_r : margin_age_r + 1'b1;
-        end else begin
-          margin_age_r <= '0;
-        end
-        if ((ra_nxt == RA_ADAPT) && !ra_entry && handover_due && settled_in) begin
-          settle_cnt_r <= (settle_cnt_r == '1) ? settle_cnt_r : settle_cnt_r + 1'b1;
-        end else begin
-          settle_cnt_r <= '0;
-        end
-        settle_seen_r <= (ra_nxt == RA_ADAPT) && !ra_entry && settled;
-        handed_r      <= (ra_nxt == RA_ADAPT) && !ra_entry && handover_due;
-        if ((ra_nxt == RA_ADAPT) && !ra_entry && !freq_restart) begin
-          freq_low_r   <= freq_low_nxt;
-          freq_high_r  <= freq_high_nxt;
-          steady_cnt_r <= (steady_cnt_r == '1) ? steady_cnt_r : steady_cnt_r + 1'b1;
-        end else begin
-          freq_low_r   <= freq_r;
-          freq_high_r  <= freq_r;
-          steady_cnt_r <= '0;
-        end
-        dither_r    <= dither_nxt;
-        ec_done_r   <= !phase_entry && (ec_done_r || arm);
-        far_ready_r <= far_ready_nxt;
-        if (!far_ready_nxt) begin
-          ready_cnt_r <= '0;
-        end else if (far_ready_r && (ready_cnt_r != '1)) begin
-          ready_cnt_r <= ready_cnt_r + 1'b1;
-        end
-        rx_switched_r <= rx_switched_nxt;
-        marker_sent_r <= !retrain && (marker_sent_r || marker_decide);
-        tx_data_r     <= tx_data_nxt;
-        if (retrain) begin
-          drain_r     <= 1'b0;
-          drain_cnt_r <= '0;
-        end else if (drain_r) begin
-          drain_cnt_r <= (drain_cnt_r == '1) ? drain_cnt_r : drain_cnt_r + 1'b1;
-        end else if (const_now && (phase_r == PHASE_4)) begin
-          drain_r     <= 1'b1;
-          drain_cnt_r <= '0;
-        end
-        if ((phase_nxt != PHASE_4) || phase_entry || margin_ok_r) begin
-          margin_cnt_r <= '0;
-        end else if (margin_cnt_r != '1) begin
-          margin_cnt_r <= margin_cnt_r + 1'b1;
-        end
-        rx_invert_r <= rx_invert_nxt;
+        phase_r   <= phase_nxt;
+        role_r    <= role_nxt;
+        dither_r  <= dither_nxt;
+        ec_done_r <= !phase_entry && (ec_done_r || arm);
         if (retrain) begin
           cause_r <= cause_sel;
         end
@@ -733,36 +510,12 @@ module gdf_seq
     end
   end
 
-  // RECEIVER SWITCH
-  logic marker_take;
-
-  assign marker_take = (marker_evt || marker_inv_evt) && (phase_r == PHASE_3B) && !marker_seen_r &&
-      !(tick && phase_entry);
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      marker_seen_r  <= 1'b0;
-      switch_idx_r   <= '0;
-      slice_switch_r <= 1'b0;
-    end else begin
-      slice_switch_r <= marker_take;
-      if (marker_take) begin
-        marker_seen_r <= 1'b1;
-        switch_idx_r  <= marker_idx + IDX_W'(1 + DATA_SWITCH_GAP);
-      end else if (tick && retrain) begin
-        marker_seen_r <= 1'b0;
-      end
-    end
-  end
-
   // OUTPUTS
-  assign o_mode             = mode_r;
-  assign o_slice_switch     = slice_switch_r;
-  assign o_slice_switch_idx = switch_idx_r;
-  assign o_data_mode        = data_mode_r;
-  assign o_cause            = cause_r;
-  assign o_retrain_evt      = retrain_evt_r;
-  assign o_data_up_evt      = data_up_evt_r;
+  assign o_mode        = mode_r;
+  assign o_data_mode   = data_mode_r;
+  assign o_cause       = cause_r;
+  assign o_retrain_evt = retrain_evt_r;
+  assign o_data_up_evt = data_up_evt_r;
 
   // The switch follows the decoded bits, so the receive index is unused.
   logic unused_rx_idx;
@@ -856,7 +609,7 @@ module gdf_seq
   ) == PHASE_QUIET) && (phase_r == PHASE_1) && $past(
       i_rst_n
   )) |-> ($past(
-      cnt_r
+      u_timers.cnt_r
   ) >= $past(
       i_cfg.seq.quiet_time
   )))
