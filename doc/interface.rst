@@ -583,7 +583,7 @@ The configuration path names the field of ``cfg_t`` that the register drives.
      - 7:4
      - CAUSE
      - hardware
-     - last retrain cause
+     - last retrain cause, codes as the sequencer specification gives them (9 a missed far marker)
    * - STATUS
      - 8
      - DATA_MODE
@@ -1174,6 +1174,11 @@ The configuration path names the field of ``cfg_t`` that the register drives.
      - MSE_SHIFT
      - 8
      - MSE average time constant (``cfg.mon.mse_shift``)
+   * - CFG_MON0
+     - 6:5
+     - ENTRY_GUARD
+     - 3
+     - guard of the entry flag below the margin threshold, PAM-8 and larger: 0 none, 1 1.25 dB, 2 2.0 dB, 3 2.5 dB (``cfg.mon.entry_guard``)
    * - CFG_MON0
      - 12:8
      - POWER_SHIFT

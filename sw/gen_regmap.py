@@ -133,7 +133,7 @@ REGS = [
     # STATUS
     Reg("STATUS", 0x008, "RO", "link state", [
         f("PHASE", 0, 3, 0, "activation phase (0 quiet, 1, 2, 3 for 3a, 4 for 3b, 5 for 4)"),
-        f("CAUSE", 4, 4, 0, "last retrain cause"),
+        f("CAUSE", 4, 4, 0, "last retrain cause, codes as the sequencer specification gives them (9 a missed far marker)"),
         f("DATA_MODE", 8, 1, 0, "both directions in data mode"),
         f("TX_DATA_ACTIVE", 9, 1, 0, "own transmitter on the data constellation"),
         f("RX_DATA_ACTIVE", 10, 1, 0, "own slicer on the data constellation"),
@@ -286,6 +286,7 @@ REGS = [
     timer("CFG_MARGIN_TIME", 0x174, "seq.margin_time", 4000, "margin below threshold this long retrains"),
     Reg("CFG_MON0", 0x178, "RW", "monitor averages and burst window", [
         f("MSE_SHIFT", 0, 5, 8, "MSE average time constant", "mon.mse_shift"),
+        f("ENTRY_GUARD", 5, 2, 3, "guard of the entry flag below the margin threshold, PAM-8 and larger: 0 none, 1 1.25 dB, 2 2.0 dB, 3 2.5 dB", "mon.entry_guard"),
         f("POWER_SHIFT", 8, 5, 8, "power average time constant", "mon.power_shift"),
         f("BURST_WINDOW", 16, 8, 32, "burst window, decisions, values above 64 taken as 64", "mon.burst_window"),
         f("BURST_COUNT", 24, 8, 8, "large errors in the window that start a burst, 0 off", "mon.burst_count"),

@@ -115,6 +115,9 @@ Flags
    * - ``o_margin_ok``
      - ``o_mse`` < M, the margin threshold of the data constellation (below)
      - every cycle, one cycle behind ``o_mse``
+   * - ``o_margin_entry``
+     - ``o_mse`` < E, the entry threshold of the data constellation (below)
+     - every cycle, one cycle behind ``o_mse``
    * - ``o_echo_conv``
      - P < T, with T = sum over i = 0 to 15 of ``echo_ratio[i]`` * (P_in >> (16 - i)).
        P is P_err while ``i_mode.ec_err_dfe`` is set in the compare cycle, and P_res otherwise
@@ -155,6 +158,42 @@ The margin flag asks whether the noise allows the data constellation, so M follo
      - 20 (42.4 dB)
 
 The SNR in parentheses is that of the active constellation at an MSE equal to M.
+
+An end commits its transmit to the data constellation when it sends its marker, and for PAM-8 and larger it should do so only with a guard above M.
+The entry flag ``o_margin_entry`` compares the same MSE with the entry threshold E, which ``cfg.mon.entry_guard`` sets below M.
+
+.. list-table::
+   :header-rows: 1
+
+   * - ``entry_guard``
+     - E for PAM-8 and larger
+     - guard
+     - E for PAM-8 at ``margin_mse`` 1300
+   * - 0
+     - M
+     - none
+     - 325 (30.2 dB)
+   * - 1
+     - M - (M >> 2)
+     - 1.25 dB
+     - 244 (31.5 dB)
+   * - 2
+     - M - (M >> 2) - (M >> 3)
+     - 2.0 dB
+     - 204 (32.3 dB)
+   * - 3 (reset)
+     - (M >> 1) + (M >> 4)
+     - 2.5 dB
+     - 182 (32.8 dB)
+
+For 2-PAM and PAM-4, E is M, so the two flags are equal.
+E never exceeds M, so ``o_margin_entry`` is high only while ``o_margin_ok`` is.
+Only the sequencer reads the entry flag, for its ready pattern and its marker (Sequencer specification, section Switch to data).
+The suspect mark, the margin retrain, the entry to phase 4 and the release of g read ``o_margin_ok``.
+
+At the reset guard, about 1.2 dB covers the symbol power of the larger constellation, which raises the residual echo after the switch, and the rest covers the fluctuation of the MSE average near the threshold.
+A noise-limited link with little residual echo needs less: PAM-32 on a short loop that runs less than 2.6 dB above its threshold needs a smaller guard, which software writes with the constellation.
+PAM-4 keeps M alone, because the longer reference loops run only 1 to 1.5 dB above it.
 
 In full duplex the residual still carries the far-end signal, so its power says nothing about the echo there.
 The flag then uses the power of the canceller's own error source, which falls with the residual echo.
@@ -292,6 +331,8 @@ Configuration
      - time constant of the MSE average, 2^s decisions
    * - ``power_shift``
      - time constant of the three power averages, 2^s symbols
+   * - ``entry_guard``
+     - guard of the entry flag below the margin threshold for PAM-8 and larger, as above
    * - ``margin_mse``
      - MSE threshold of PAM-4, units of ``o_mse``, scaled for the other constellations as above.
        The reset value 1300 (1.27 level^2) is a slicer SNR of 24 dB in PAM-4, the reset constellation, which is about 2.5 dB above the SNR at which PAM-4 reaches a symbol error rate of 1e-7.

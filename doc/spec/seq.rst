@@ -27,7 +27,7 @@ Everything the sequencer decides is decided at a receive tick.
 Every input is registered first, so the tick is evaluated in the cycle after ``i_rx_valid``, from the values the inputs had in the ``i_rx_valid`` cycle.
 ``o_mode`` is a register written at ticks only, so it changes two cycles after ``i_rx_valid`` and holds until two cycles after the next one.
 A unit that samples the mode with ``i_rx_valid`` therefore sees the new mode from the symbol after the deciding one.
-Inputs that are levels (``i_echo_conv``, ``i_margin_ok``, ``i_los``, ``i_tx_data_active``, ``i_tx_drained``, ``i_beta_settled``, ``i_dither_done``, ``i_freq``) are read in the ``i_rx_valid`` cycle.
+Inputs that are levels (``i_echo_conv``, ``i_margin_ok``, ``i_margin_entry``, ``i_los``, ``i_tx_data_active``, ``i_tx_drained``, ``i_beta_settled``, ``i_dither_done``, ``i_freq``) are read in the ``i_rx_valid`` cycle.
 The index of the newest decoded bits is the ``i_rx_bits_idx`` of the last ``i_rx_bits_valid`` up to and including that cycle (0 after reset).
 Pulses (``i_retrain_cmd``, ``i_apply``, ``i_const_apply``, ``i_realign_overrun``, ``i_burst_limit``) are held until a tick consumes them, whether or not they apply to the phase.
 A pulse up to and including the ``i_rx_valid`` cycle is taken by that tick, and one in the cycle after it by the next tick.
@@ -332,13 +332,16 @@ Switch to data
 In phase 3B each end tells the far end whether it is ready, and each direction switches on its own.
 
 1. Own flags.
-   An end is ready at a tick when ``i_echo_conv`` and ``i_margin_ok`` are both high.
-   It sends the ready pattern while ready and the not-ready pattern otherwise.
+   An end is ready to open at a tick when ``i_echo_conv`` and ``i_margin_entry`` are both high, and ready for data mode when ``i_echo_conv`` and ``i_margin_ok`` are both high.
+   ``i_margin_entry`` compares the MSE with the entry threshold, which for PAM-8 and larger lies a guard below the margin threshold, and equals ``i_margin_ok`` otherwise (Monitor specification, section Flags).
+   It sends the ready pattern while ready to open and the not-ready pattern otherwise, with one exception: once it sends the ready pattern, it keeps it for at least ``SEQ_READY_HOLD`` (64) ticks in a row, unless the marker, data or a phase change ends it first.
+   At a tick in 3B that sends neither the marker nor data, the ready pattern is sent when the end is ready to open, or when the ready pattern went out at the previous h ticks in a row with 0 < h < ``SEQ_READY_HOLD``.
+   The hold keeps a flag that flickers near its threshold from cutting the words into pieces shorter than the far end's detector needs (48 symbols), which the far end would otherwise count as absent words (section Missed marker).
 2. Far-end ready.
    The far end counts as ready from the tick after its ready pattern is first present in this phase, or after its marker.
    A ready count r is 0 at the first tick at which the far end counts as ready, and every tick adds one after it is evaluated (saturating).
 3. Marker.
-   At a tick where the end is ready and either the far end's marker was seen, or the far end counts as ready with r >= ``ready_count``, the end sets ``tx_pattern`` to ``PAT_MARKER`` and holds it.
+   At a tick where the end is ready to open and either the far end's marker was seen, or the far end counts as ready with r >= ``ready_count``, the end sets ``tx_pattern`` to ``PAT_MARKER`` and holds it.
    gdf_tx sends the marker and ``DATA_SWITCH_GAP`` idle 2-PAM symbols, then switches to the data constellation and raises ``i_tx_data_active``.
    At the first tick that sees ``i_tx_data_active`` high the sequencer sets ``tx_src`` to ``TXSRC_DATA``.
    gdf_tx must stay switched through that change.
@@ -356,6 +359,10 @@ In phase 3B each end tells the far end whether it is ready, and each direction s
 A marker counts as the far end's ready.
 So an end that becomes ready long after the far end, and whose ready count is then already complete, sends its marker at once, and the far end, which sees that marker but never the ready word, still sends its own.
 It also lets an end whose flags dropped while the far end switched send its own marker once it is ready again.
+
+No end therefore sends its marker for PAM-8 or larger, which commits its transmit to that constellation, unless its MSE is below the entry threshold.
+The receive direction switches on the far marker alone, and phase 4 and the margin retrain read ``i_margin_ok``, so an end whose MSE rises between the two thresholds after its marker still enters phase 4.
+The hold can keep the ready pattern on the line for up to 63 ticks after the end stopped being ready to open, and the far end may answer with its marker meanwhile. The own marker still waits for the entry flag.
 
 Two ends that are both ready in phase 3B, and stay so, both switch.
 Let D be the latency of the pattern detector in symbols (48, since a 32-bit run of a 16-bit window needs 16 + 32 bits of the word), M that of the marker (33) and R = ``ready_count``.
@@ -383,28 +390,31 @@ Causes are taken at a tick in this order, and the first that applies wins.
      - code
      - applies
    * - software command (``i_retrain_cmd``)
-     - ``CAUSE_SOFTWARE``
+     - ``CAUSE_SOFTWARE`` (1)
      - every phase, the quiet state included
    * - rate apply (``i_apply``), or constellation apply (``i_const_apply``) outside phase 4
-     - ``CAUSE_APPLY``
+     - ``CAUSE_APPLY`` (2)
      - every phase
    * - constellation apply in phase 4, once drained
-     - ``CAUSE_APPLY``
+     - ``CAUSE_APPLY`` (2)
      - see below
    * - realign overrun (``i_realign_overrun``)
-     - ``CAUSE_REALIGN``
+     - ``CAUSE_REALIGN`` (7)
      - every phase but the quiet state
    * - burst that does not end (``i_burst_limit``)
-     - ``CAUSE_BURST``
+     - ``CAUSE_BURST`` (6)
      - where ``burst_arm`` is set in the current mode
    * - loss of signal (``i_los`` high)
-     - ``CAUSE_LOS``
+     - ``CAUSE_LOS`` (4)
      - phases 3A, 3B and 4
    * - margin low (``i_margin_ok`` low) for ``margin_time`` + 1 ticks in a row
-     - ``CAUSE_MARGIN``
+     - ``CAUSE_MARGIN`` (5)
      - phase 4
+   * - far-end words absent for ``OPEN_LIMIT`` ticks without the far marker (below)
+     - ``CAUSE_MISSED_MARKER`` (9)
+     - phase 3B
    * - phase time limit
-     - ``CAUSE_TIMEOUT``
+     - ``CAUSE_TIMEOUT`` (3)
      - slave phase 1, phase 2, the master's dither stage and phase 3B, as the table
 
 A constellation apply in phase 4 (the end was in phase 4 before the tick that takes the apply) starts a drain instead.
@@ -414,6 +424,30 @@ If the stream has not drained after 64 ticks, the 65th retrains anyway.
 
 For the margin cause, the count of ticks with ``i_margin_ok`` low starts at 0 on entry to phase 4 and returns to 0 at every tick with the flag high.
 A tick with the flag low retrains when the count has already reached ``margin_time``, and adds one otherwise.
+A reset reports ``CAUSE_RESET`` (8), and ``CAUSE_NONE`` (0) is never reported.
+
+Missed marker
+~~~~~~~~~~~~~
+
+A far end in phase 3A or 3B sends a pattern word until its marker, so in phase 3B the words stop without a marker being found only when the far end has switched its transmit and the marker was missed (a bit error in its 32 bits), or when the far end has gone quiet.
+The end then retrains at once instead of waiting for ``p3b_limit``, because every beat the far end sends meanwhile is lost.
+
+* A word is present in a cycle when ``o_present`` or ``o_present_inv`` of the pattern detector (section In-band patterns) has any bit set.
+* In phase 3B the sequencer keeps an absence count a. The tick that enters 3B sets a to 0.
+  At every later tick that leaves the end in 3B, a becomes 0 if a word was present in any cycle from the previous tick's cycle up to the cycle before this tick, or if the far marker has been found in this session, and a + 1 (saturating at 1023) otherwise.
+* At a tick in phase 3B at which the far marker has not been found and a, as the previous tick left it, is at least ``OPEN_LIMIT``, the end retrains with ``CAUSE_MISSED_MARKER``.
+  ``OPEN_LIMIT`` is a parameter of gdf_seq whose default, and the shipped value, is ``SEQ_OPEN_LIMIT`` (512). The reachability proof sets it lower.
+
+Bound: the run of the last word breaks within the marker's 32 bits, so an end that misses the far marker retrains at most ``OPEN_LIMIT`` + 35 symbols after the decision of the marker's first bit.
+It retrains earlier when no word was present since it entered 3B, because the count then runs from the entry, but never before ``OPEN_LIMIT`` ticks in 3B.
+Before, such an end waited for ``p3b_limit``.
+At 4 MBd the bound is about 137 us, and at 0.5 MBd about 1.1 ms.
+The far end then hears the quiet line and retrains on loss of signal as after any retrain.
+
+In an exchange that works, the gaps between present words last at most 48 symbols where the far end changes its word or the detector is cleared at a phase change, and at most 47 + 48 where a not-ready word shorter than a detection sits between two ready words, which the ready hold limits to one such gap per 64 ticks.
+A burst in 3B that hides the words for about ``OPEN_LIMIT`` - 48 symbols (464) also retrains with this cause, because the words return only 48 symbols after it ends.
+That is deliberate: the far marker may have fallen into the burst, and ``burst_limit`` (4,000 decisions at reset) would retrain only later, with ``CAUSE_BURST``.
+A far end that goes quiet in 3B is reported with this cause too when the own loss of signal comes later than the limit, as it does at the reset values (1,000 updates).
 
 Timers and defaults
 -------------------
@@ -494,6 +528,7 @@ The stage therefore settles within about 41,500 symbols when the estimate is ste
 
 At the defaults a cold start therefore takes about 4,097 + 60,001 + 42,500 + 36,700 + 1,000 = 144,300 symbols of the master, and ``make test-link_cold_start`` measured 152,554 symbols.
 Even with phase 2, the dither stage and 3B at their limits, it takes at most 4,097 + 60,001 + 80,001 + 40,002 + 40,001 = 224,102 symbols, which stays well under the 300,000-symbol target.
+With PAM-8 or larger the end that finishes its canceller last waits in 3B until its MSE is below the entry threshold, which on reference loop 1 with PAM-8 made the cold start 148,895 and 154,112 symbols at seeds 1 and 3 in ``make model-link MODEL_LINK_ARGS="+const=2 +seed=N +settle=0"``, against 143,343 and 148,102 with no guard.
 The dither must fit in its limit (``dither_steps`` x (``dither_interval`` + 2) < ``p3a_time``), and ``handover_limit`` + B + ``settle_time`` must stay below ``p1_time`` less ``agc_time`` and a margin for the master's late start.
 
 Ports
@@ -515,6 +550,9 @@ Ports
      - in
      - monitor flags.
        ``i_margin_ok`` also stands for timing lock
+   * - ``i_margin_entry``
+     - in
+     - monitor's entry flag, read by the ready pattern and the marker
    * - ``i_burst_limit``, ``i_realign_overrun``
      - in
      - retrain causes from gdf_mon and gdf_ec
@@ -566,6 +604,7 @@ These are asserted in the RTL, each as concurrent SVA and again as a one-express
 * ``o_slice_switch`` pulses at most once per session, and only in phase 3B.
 * After ``o_retrain_evt`` the phase is the quiet state.
 * The transmitter is sent to data only after the marker, and phase 4 only with ``tx_src`` at data.
+* A retrain with ``CAUSE_MISSED_MARKER`` comes only from phase 3B without the far marker, and the absence count is zero outside phase 3B.
 
 Reset
 -----

@@ -88,7 +88,7 @@ Two cover runs (``seq_cover`` and ``tloop_cover``, mode cover, depth 24) show th
    * - a request held across a receive tick without an ack
      - 8
 
-Three more cover runs reach the end of activation and the first received beat, each from reset in its own harness.
+Four more cover runs reach the end of activation, the missed-marker retrain and the first received beat, each from reset in its own harness.
 Their environments are narrower than those of the proofs, but every trace they allow is also allowed by the proof harness of the same unit, so a reached cover shows that the proof's rules do not shut out data mode or the receive stream.
 
 * ``seq_cover_master`` and ``seq_cover_slave`` (``gdf_seq_cover_harness.sv``) run the sequencer in one role with fixed short timers (every stage one tick, every limit out of reach), a receive tick every other cycle, a decoded bit in every cycle, both flags high, and the loss-of-signal input, the transmitter's data flag, the beta-settled and dither-done inputs and the bits free.
@@ -96,6 +96,8 @@ Their environments are narrower than those of the proofs, but every trace they a
   No setting shortens the two 32-bit pattern runs and the marker that the path needs, so the trace is over 100 cycles long.
   The solver checks the cover only from step 100 for the master and 106 for the slave (``skip``), because each earlier step is a deep query with no trace, and with checks from step 80 the two runs took 4 and 14 minutes on a loaded machine.
   The shortest traces are 107 and 113 steps, two more than before the receive-alone handover and the master's dither stage, so both skips still lie below them.
+* ``seq_cover_missed`` runs the master's harness with ``OPEN_LIMIT`` at 20 ticks, so that the absence count runs out within the depth of 150, and covers a retrain with ``CAUSE_MISSED_MARKER`` before any other retrain.
+  The shipped limit of 512 ticks would need a depth above 1,000 cycles.
 * ``stream_rx_cover`` (``gdf_stream_rx_cover_harness.sv``) runs ``gdf_stream_rx`` in data mode with a decision every other cycle, PAM-4, and the levels, suspect flag and ready free.
   The cover is the first beat offered with its first mark (``tuser[1]``).
   The beat leaves the 64-decision delay line only after 64 decisions, which bounds the trace from below at 130 cycles.
@@ -159,6 +161,8 @@ Sequencer
      - ``tloop_dither`` is set only in a master's phase 3A, and ``ec_step_en`` only at a master
    * - handover on a steady estimate
      - the receive-alone stage hands over only at a tick whose steady or limit compare was set, and the loop integrator is held wherever the stage has handed over
+   * - missed marker only in 3B
+     - a retrain with ``CAUSE_MISSED_MARKER`` follows a cycle in phase 3B without the far marker, and the absence count is zero outside phase 3B (the sequencer's own assertions)
 
 The bound is therefore T + 1 receive symbols in a phase with limit T, with T the setting in the table below, and it holds for every 20-bit setting.
 Phase 4 has no timer and is left by a retrain only.
@@ -287,6 +291,8 @@ The others are proved only here so far.
      - none
    * - dither and step taps at a master
      - ``gdf_seq``, dither outside a master's phase 3A, and step taps enabled at a slave
+   * - missed marker only in 3B
+     - ``gdf_seq``, missed-marker retrain outside 3B or after the far marker, and ``gdf_seq_ready``, word absence counted outside phase 3B
    * - two ready ends both switch
      - ``gdf_seq_pair``, both bounds, run by the test ``seq_pair`` with the real pattern detector
    * - request held, direction stable, request low after its ack

@@ -35,6 +35,7 @@ module gdf_cover_seq
       bins margin = {CAUSE_MARGIN};
       bins burst = {CAUSE_BURST};
       bins realign = {CAUSE_REALIGN};
+      bins missed_marker = {CAUSE_MISSED_MARKER};
     }
   endgroup
 

@@ -2,7 +2,9 @@
 module gdf_seq_cover_harness
   import gdf_pkg::*;
 #(
-    parameter bit MASTER = 1'b1
+    parameter bit MASTER = 1'b1,
+    parameter int OPEN_LIMIT = SEQ_OPEN_LIMIT,
+    parameter bit MISSED = 1'b0  // cover the missed-marker retrain instead of data mode
 ) (
     input logic i_clk,
     input logic i_rst_n,
@@ -71,11 +73,13 @@ module gdf_seq_cover_harness
   logic   unused_slice_switch;
   idx_t   unused_slice_switch_idx;
   logic   data_mode;
-  cause_e unused_cause;
+  cause_e cause;
   logic   retrain_evt;
   logic   data_up_evt;
 
-  gdf_seq u_seq (
+  gdf_seq #(
+      .OPEN_LIMIT(OPEN_LIMIT)
+  ) u_seq (
       .i_clk             (i_clk),
       .i_rst_n           (i_rst_n),
       .i_cfg             (cfg),
@@ -86,6 +90,7 @@ module gdf_seq_cover_harness
       .i_rx_bits_idx     (bits_idx_r),
       .i_echo_conv       (1'b1),
       .i_margin_ok       (1'b1),
+      .i_margin_entry    (1'b1),
       .i_los             (i_los),
       .i_burst_limit     (1'b0),
       .i_realign_overrun (1'b0),
@@ -101,7 +106,7 @@ module gdf_seq_cover_harness
       .o_slice_switch    (unused_slice_switch),
       .o_slice_switch_idx(unused_slice_switch_idx),
       .o_data_mode       (data_mode),
-      .o_cause           (unused_cause),
+      .o_cause           (cause),
       .o_retrain_evt     (retrain_evt),
       .o_data_up_evt     (data_up_evt)
   );
@@ -118,8 +123,11 @@ module gdf_seq_cover_harness
   end
 
   always_ff @(posedge i_clk) begin
-    if (i_rst_n && !retrained_r) begin
+    if (i_rst_n && !retrained_r && !MISSED) begin
       cover (data_up_evt && data_mode && (mode.phase == PHASE_4) && (mode.master == MASTER));
+    end
+    if (i_rst_n && !retrained_r && MISSED) begin
+      cover (retrain_evt && (cause == CAUSE_MISSED_MARKER) && (mode.master == MASTER));
     end
   end
 

@@ -18,6 +18,7 @@ module gdf_seq_harness
 
     input logic i_echo_conv,
     input logic i_margin_ok,
+    input logic i_margin_entry,
     input logic i_los,
     input logic i_burst_limit,
     input logic i_realign_overrun,
@@ -53,6 +54,7 @@ module gdf_seq_harness
       .i_rx_bits_idx     (i_rx_bits_idx),
       .i_echo_conv       (i_echo_conv),
       .i_margin_ok       (i_margin_ok),
+      .i_margin_entry    (i_margin_entry),
       .i_los             (i_los),
       .i_burst_limit     (i_burst_limit),
       .i_realign_overrun (i_realign_overrun),

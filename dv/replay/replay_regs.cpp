@@ -193,6 +193,7 @@ void RegShadow::decode() {
   // MONITOR
   c.mon.mse_shift = FIELD(CFG_MON0, MSE_SHIFT);
   c.mon.power_shift = FIELD(CFG_MON0, POWER_SHIFT);
+  c.mon.entry_guard = FIELD(CFG_MON0, ENTRY_GUARD);
   c.mon.burst_window = FIELD(CFG_MON0, BURST_WINDOW);
   c.mon.burst_count = FIELD(CFG_MON0, BURST_COUNT);
   c.mon.margin_mse = FIELD(CFG_MON1, MARGIN_MSE);

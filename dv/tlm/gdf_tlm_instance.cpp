@@ -263,6 +263,7 @@ InstanceOut InstanceModel::clock(const InstanceIn& in) {
     seq_in.bits_idx = bits.rx_bits_idx;
     seq_in.echo_conv = mon_out_.echo_conv;
     seq_in.margin_ok = mon_out_.margin_ok;
+    seq_in.margin_entry = mon_out_.margin_entry;
     seq_in.los = mon_out_.los;
     seq_in.burst_limit = mon_out_.burst_limit;
     seq_in.realign_overrun = !overruns_.empty() && overruns_.front() == c;

@@ -53,6 +53,21 @@ int MonModel::margin_threshold(const Cfg& cfg) {
   }
 }
 
+int MonModel::entry_threshold(const Cfg& cfg) {
+  const int margin = margin_threshold(cfg);
+  if (cfg.common.data_const <= kPam4) return margin;
+  switch (cfg.mon.entry_guard) {
+    case 0:
+      return margin;
+    case 1:
+      return margin - (margin >> 2);
+    case 2:
+      return margin - (margin >> 2) - (margin >> 3);
+    default:
+      return (margin >> 1) + (margin >> 4);
+  }
+}
+
 int MonModel::snr_of(int mse, int constellation) {
   if (mse == 0) return 255;
   int p = 31 - __builtin_clz(static_cast<unsigned>(mse));
@@ -168,6 +183,7 @@ MonOut MonModel::clock(const MonIn& in, const Mode& mode, const Cfg& cfg) {
 
   // Flags one cycle behind the averages they read
   out.margin_ok = out.mse < margin_threshold(cfg);
+  out.margin_entry = out.mse < entry_threshold(cfg);
   if (!below_due_.empty() && below_due_.front() == c) {
     below_due_.pop_front();
     out.los_below = p_res_seen_ < static_cast<uint64_t>(cfg.mon.los_level) * 16;

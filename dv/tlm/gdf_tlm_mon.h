@@ -32,6 +32,7 @@ struct MonOut {
   int snr = 0;
   int input_power = 0, resid_power = 0;
   bool margin_ok = false, echo_conv = false, los = false, los_below = true, suspect = true;
+  bool margin_entry = false;  // MSE below the entry threshold
   bool burst_active = false, burst_start = false, burst_limit = false;
   bool g_release = false;
   bool sat_mon = false;
@@ -51,6 +52,7 @@ class MonModel {
   static int snr_of(int mse, int constellation);
   // MSE below which the margin flag is set, for the active data constellation
   static int margin_threshold(const Cfg& cfg);
+  static int entry_threshold(const Cfg& cfg);
   // A snapshot word was written since the model started; the RAM starts unknown.
   bool word_known(int address) const { return known_[address & 1023]; }
 

@@ -12,6 +12,10 @@ namespace {
 constexpr int kCountMax = (1 << 20) - 1;
 constexpr int kDrainTicks = 64;
 constexpr int kPresentRun = 32;
+constexpr int kOpenLimit = 512;  // SEQ_OPEN_LIMIT
+constexpr int kAbsentMax = 1023;
+constexpr int kReadyHold = 64;  // SEQ_READY_HOLD
+constexpr int kReadyRunMax = 127;
 
 int sched(int n, const CfgSeq& seq) {
   if (n >= seq.gear_time_3) return 3;
@@ -59,6 +63,8 @@ void SeqModel::reset() {
   drain_ticks_ = 0;
   clear_patterns();
   marker_found_session_ = false;
+  absent_count_ = 0;
+  ready_run_ = 0;
 }
 
 void SeqModel::clear_patterns() {
@@ -67,6 +73,13 @@ void SeqModel::clear_patterns() {
   seen_.fill(false);
   seen_complement_ = false;
   marker_seen_ = false;
+  words_since_tick_ = words_at_tick_ = false;
+}
+
+bool SeqModel::word_present() const {
+  for (int run : runs_)
+    if (run >= kPresentRun) return true;
+  return false;
 }
 
 bool SeqModel::receive_alone() const {
@@ -85,6 +98,7 @@ void SeqModel::bit(int b, int idx) {
       run = rotation_of(low, word) ? std::min(run + 1, 255) : 0;
       if (run >= kPresentRun) {
         seen_[k] = true;
+        words_since_tick_ = true;
         complement = complement || polarity;
       }
     }
@@ -140,6 +154,11 @@ void SeqModel::tick(const Sample& t, const Cfg& cfg) {
 
   if (invert_pending_) rx_invert_ = true;
 
+  // A far-end word at the detector's output since the last tick, this tick's cycle included
+  const bool words = words_since_tick_ || words_at_tick_;
+  words_since_tick_ = false;
+  words_at_tick_ = word_present();
+
   // RETRAIN CAUSES, the first that applies wins
   int cause = kCauseNone;
   bool start_drain = false;
@@ -157,6 +176,8 @@ void SeqModel::tick(const Sample& t, const Cfg& cfg) {
     cause = kCauseLos;
   } else if (phase == kPhase4 && !in.margin_ok && t.margin_count_done) {
     cause = kCauseMargin;
+  } else if (phase == kPhase3b && !marker_found_session_ && t.words_absent) {
+    cause = kCauseMissedMarker;
   } else if ((phase == kPhase1 && !master_ && t.p1_limit) || (phase == kPhase2 && t.p2_limit) ||
              (phase == kPhase3a && dither_ && t.dither_limit) || (phase == kPhase3b && t.p3b_limit)) {
     cause = kCauseTimeout;
@@ -164,6 +185,7 @@ void SeqModel::tick(const Sample& t, const Cfg& cfg) {
   if (t.const_apply && phase == kPhase4 && !draining_ && cause == kCauseNone) start_drain = true;
 
   if (cause != kCauseNone) {
+    absent_count_ = 0;
     retrain(cause);
     master_ = cfg.common.master;
     set_mode(t, cfg, true, true);
@@ -278,7 +300,9 @@ void SeqModel::tick(const Sample& t, const Cfg& cfg) {
       }
       break;
     case kPhase3b: {
+      // Phase 4 reads the margin flag, and the marker the entry flag.
       bool ready = in.echo_conv && in.margin_ok;
+      bool ready_entry = in.echo_conv && in.margin_entry;
       if (rx_switched_ && in.tx_data_active && ready) {
         enter(kPhase4);
         entered_phase = true;
@@ -291,7 +315,7 @@ void SeqModel::tick(const Sample& t, const Cfg& cfg) {
       } else if (far_ready_) {
         ready_count_ = std::min(ready_count_ + 1, 0xffff);
       }
-      if (ready && (marker_seen_ || (far_ready_ && t.ready_count_done))) own_marker_ = true;
+      if (ready_entry && (marker_seen_ || (far_ready_ && t.ready_count_done))) own_marker_ = true;
       if (own_marker_ && in.tx_data_active) tx_data_ = true;
       if (switch_armed_ && !rx_switched_ && ((t.bits_idx - switch_idx_) & 0xff) < 128) rx_switched_ = true;
       break;
@@ -302,6 +326,8 @@ void SeqModel::tick(const Sample& t, const Cfg& cfg) {
   if (phase_ == kPhaseQuiet) master_ = cfg.common.master;
 
   // COUNTS
+  const bool absent = phase_ == kPhase3b && !entered_phase && !words && !marker_found_session_;
+  absent_count_ = absent ? std::min(absent_count_ + 1, kAbsentMax) : 0;
   if (entered_phase) {
     c_ = 0;
   } else {
@@ -339,7 +365,9 @@ void SeqModel::set_mode(const Sample& t, const Cfg& cfg, bool entered_phase, boo
     m.tx_pattern = kPatNotReady;
   } else if (p == kPhase3b && !tx_data_) {
     m.tx_src = kTxPattern;
-    m.tx_pattern = own_marker_ ? kPatMarker : ((t.in.echo_conv && t.in.margin_ok) ? kPatReady : kPatNotReady);
+    // A ready word is held for kReadyHold ticks once sent.
+    const bool ready_word = (t.in.echo_conv && t.in.margin_entry) || (ready_run_ > 0 && ready_run_ < kReadyHold);
+    m.tx_pattern = own_marker_ ? kPatMarker : (ready_word ? kPatReady : kPatNotReady);
   } else if (p == kPhase3b || p == kPhase4) {
     m.tx_src = kTxData;  // the pattern field reads 0 with the data source
   }
@@ -394,6 +422,8 @@ void SeqModel::set_mode(const Sample& t, const Cfg& cfg, bool entered_phase, boo
   // The integrator holds the estimate from the handover to the end of the stage, and a
   // master's integrator never runs.
   m.tloop_int_freeze = master_ || handed_over;
+  const bool ready_sent = p == kPhase3b && m.tx_src == kTxPattern && m.tx_pattern == kPatReady;
+  ready_run_ = ready_sent ? std::min(ready_run_ + 1, kReadyRunMax) : 0;
   mode_ = m;
   out_.mode = m;
   out_.data_mode = p == kPhase4;
@@ -455,6 +485,7 @@ SeqOut SeqModel::clock(const SeqIn& in, const Cfg& cfg) {
     t.ready_count_done = ready_count_ >= seq.ready_count;
     t.margin_count_done = margin_low_ >= seq.margin_time;
     t.margin_aged = margin_age_ >= cfg.mon.los_time;
+    t.words_absent = absent_count_ >= kOpenLimit;
     tick_pending_ = true;
   }
 

@@ -14,7 +14,7 @@ struct SeqIn {
   bool bits_valid = false;
   int bits = 0;
   int bits_idx = 0;
-  bool echo_conv = false, margin_ok = false, los = false;
+  bool echo_conv = false, margin_ok = false, margin_entry = false, los = false;
   bool burst_limit = false, realign_overrun = false;
   bool tx_data_active = false, tx_drained = false;
   bool beta_settled = false, dither_done = false;
@@ -43,7 +43,7 @@ class SeqModel {
 
   enum Stage { kWait = 0, kAcquire, kLatch, kAdapt };
   enum Cause { kCauseNone = 0, kCauseSoftware, kCauseApply, kCauseTimeout, kCauseLos, kCauseMargin,
-               kCauseBurst, kCauseRealign, kCauseReset };
+               kCauseBurst, kCauseRealign, kCauseReset, kCauseMissedMarker };
 
  private:
   struct Sample {  // inputs and timer compares of the tick's i_rx_valid cycle
@@ -59,6 +59,7 @@ class SeqModel {
     bool ready_count_done = false;
     bool margin_count_done = false;
     bool margin_aged = false;
+    bool words_absent = false;  // absence count at the limit
   };
 
   void tick(const Sample& sample, const Cfg& cfg);
@@ -66,6 +67,7 @@ class SeqModel {
   void retrain(int cause);
   void clear_patterns();
   void bit(int b, int idx);
+  bool word_present() const;
   void set_mode(const Sample& sample, const Cfg& cfg, bool entered_phase, bool entered_stage);
   bool receive_alone() const;
 
@@ -112,6 +114,11 @@ class SeqModel {
   bool seen_complement_ = false;
   bool marker_seen_ = false;
   bool marker_found_session_ = false;
+  // Far-end words in 3B
+  bool words_since_tick_ = false;  // a word present after a bit since the last tick
+  bool words_at_tick_ = false;     // a word present in the last tick's cycle
+  int absent_count_ = 0;
+  int ready_run_ = 0;  // ticks in a row with the ready word sent
 };
 
 }  // namespace gdf_tlm

@@ -120,6 +120,7 @@ Bits pack(const Package& package, const Cfg& cfg) {
   field("mon.burst_count", cfg.mon.burst_count);
   field("mon.burst_limit", cfg.mon.burst_limit);
   field("mon.power_shift", cfg.mon.power_shift);
+  field("mon.entry_guard", cfg.mon.entry_guard);
   return p.bits();
 }
 
@@ -257,6 +258,7 @@ Cfg unpack_cfg(const Package& package, const Bits& bits) {
   cfg.mon.burst_count = get("mon.burst_count");
   cfg.mon.burst_limit = get("mon.burst_limit");
   cfg.mon.power_shift = get("mon.power_shift");
+  cfg.mon.entry_guard = get("mon.entry_guard");
   for (const Field& f : fields) {
     if (f.path != "ted.beta_table") continue;
     for (int i = 0; i < 16; ++i)

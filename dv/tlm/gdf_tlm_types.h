@@ -97,6 +97,7 @@ struct CfgSeq {
 struct CfgMon {
   int mse_shift = 0, margin_mse = 0, echo_ratio = 0, los_level = 0, los_time = 0;
   int burst_window = 0, burst_count = 0, burst_limit = 0, power_shift = 0;
+  int entry_guard = 0;
 };
 struct Cfg {
   CfgCommon common;

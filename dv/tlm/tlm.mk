@@ -103,6 +103,15 @@ tlm_seq_ready_FLAGS  = $(TLM_FLAGS)
 tlm_seq_ready_ARGS   = +package=$(RTL_DIR)/pkg/gdf_pkg.sv +late_marker=1 +far_apart=1
 $(eval $(call cpp_test,tlm_seq_ready))
 
+tlm_seq_missed_TOP   := gdf_seq
+tlm_seq_missed_FILES  = $(tlm_seq_FILES)
+tlm_seq_missed_RTL    = $(tlm_seq_RTL)
+tlm_seq_missed_FLAGS  = $(TLM_FLAGS)
+tlm_seq_missed_ARGS   = +package=$(RTL_DIR)/pkg/gdf_pkg.sv +missed_marker=1
+tlm_seq_missed_CYCLES := 2500000
+tlm_seq_missed_TIMEOUT := 900
+$(eval $(call cpp_test,tlm_seq_missed))
+
 seq_pair_TOP    := gdf_seq_pair_tb
 seq_pair_FILES  := dv/common/gdf_tb_watchdog.sv dv/formal/gdf_seq_pair.sv dv/formal/gdf_seq_pair_tb.sv
 seq_pair_RTL     = $(RTL_DIR)/pkg/gdf_pkg.sv $(sort $(wildcard $(RTL_DIR)/seq/*.sv))

@@ -20,6 +20,7 @@ module gdf_mon
 
     output logic        o_echo_conv,
     output logic        o_margin_ok,
+    output logic        o_margin_entry,
     output logic        o_los,
     output logic        o_burst_active,
     output logic        o_burst_limit,
@@ -213,7 +214,9 @@ module gdf_mon
   // MARGIN
   // margin_mse belongs to PAM-4 and scales with the square of the data constellation's spacing.
   logic [15:0] margin_threshold;
+  logic [15:0] entry_threshold;
   logic margin_ok_r;
+  logic margin_entry_r;
 
   always_comb begin
     case (i_cfg.common.data_const)
@@ -227,15 +230,32 @@ module gdf_mon
     endcase
   end
 
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      margin_ok_r <= 1'b0;
-    end else begin
-      margin_ok_r <= o_mse < margin_threshold;
+  // Entry threshold of PAM-8 and larger, a guard below the margin threshold
+  always_comb begin
+    entry_threshold = margin_threshold;
+    if ((i_cfg.common.data_const != CONST_PAM2) && (i_cfg.common.data_const != CONST_PAM4)) begin
+      unique case (i_cfg.mon.entry_guard)
+        2'd0: entry_threshold = margin_threshold;
+        2'd1: entry_threshold = margin_threshold - (margin_threshold >> 2);
+        2'd2:
+        entry_threshold = margin_threshold - (margin_threshold >> 2) - (margin_threshold >> 3);
+        default: entry_threshold = (margin_threshold >> 1) + (margin_threshold >> 4);
+      endcase
     end
   end
 
-  assign o_margin_ok = margin_ok_r;
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      margin_ok_r    <= 1'b0;
+      margin_entry_r <= 1'b0;
+    end else begin
+      margin_ok_r    <= o_mse < margin_threshold;
+      margin_entry_r <= o_mse < entry_threshold;
+    end
+  end
+
+  assign o_margin_ok    = margin_ok_r;
+  assign o_margin_entry = margin_entry_r;
 
   // SNR
   // Four stages: leading one, the two log terms, their sum, the difference from K.
@@ -583,6 +603,10 @@ module gdf_mon
   a_los_below :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_los |-> los_below_r)
   else $error("loss of signal above the threshold");
+
+  a_entry_within_margin :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_margin_entry |-> o_margin_ok)
+  else $error("entry flag up with the margin flag down");
 
   a_ratio_done :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

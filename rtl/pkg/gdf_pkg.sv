@@ -236,6 +236,8 @@ package gdf_pkg;
   localparam int PAT_WORDS = 3;  // pattern words in pattern_e order, marker excluded
   localparam int PAT_DETECT_RUN = 32;  // matching bits in a row that make a word present
   localparam int SEQ_DRAIN_LIMIT = 64;  // ticks a constellation apply waits for the drain
+  localparam int SEQ_OPEN_LIMIT = 512;  // ticks in 3B without far-end words before the missed-marker retrain
+  localparam int SEQ_READY_HOLD = 64;  // ticks the ready word is held once sent
 
   typedef enum logic [1:0] {
     PAT_NOT_READY = 2'd0,
@@ -251,15 +253,16 @@ package gdf_pkg;
   } ted_sel_e;
 
   typedef enum logic [3:0] {
-    CAUSE_NONE     = 4'd0,
-    CAUSE_SOFTWARE = 4'd1,
-    CAUSE_APPLY    = 4'd2,
-    CAUSE_TIMEOUT  = 4'd3,
-    CAUSE_LOS      = 4'd4,
-    CAUSE_MARGIN   = 4'd5,
-    CAUSE_BURST    = 4'd6,
-    CAUSE_REALIGN  = 4'd7,
-    CAUSE_RESET    = 4'd8
+    CAUSE_NONE          = 4'd0,
+    CAUSE_SOFTWARE      = 4'd1,
+    CAUSE_APPLY         = 4'd2,
+    CAUSE_TIMEOUT       = 4'd3,
+    CAUSE_LOS           = 4'd4,
+    CAUSE_MARGIN        = 4'd5,
+    CAUSE_BURST         = 4'd6,
+    CAUSE_REALIGN       = 4'd7,
+    CAUSE_RESET         = 4'd8,
+    CAUSE_MISSED_MARKER = 4'd9
   } cause_e;
 
   localparam int GEAR_W = 2;
@@ -397,6 +400,7 @@ package gdf_pkg;
     logic [7:0]         burst_count;   // large errors in the window that start a burst
     logic [TIMER_W-1:0] burst_limit;   // burst longer than this retrains
     logic [SHIFT_W-1:0] power_shift;   // gdf_mon, power average time constant, 2^s symbols
+    logic [1:0]         entry_guard;   // entry flag below the margin threshold, PAM-8 and larger
   } cfg_mon_t;
 
   typedef struct packed {

@@ -484,6 +484,7 @@ module gdf_regs
     o_cfg.seq.handover_limit = cfg_word_r[CFG_HANDOVER_LIMIT_WORD][CFG_HANDOVER_LIMIT_VALUE_LSB+:CFG_HANDOVER_LIMIT_VALUE_W];
 
     o_cfg.mon.mse_shift = cfg_word_r[CFG_MON0_WORD][CFG_MON0_MSE_SHIFT_LSB+:CFG_MON0_MSE_SHIFT_W];
+    o_cfg.mon.entry_guard = cfg_word_r[CFG_MON0_WORD][CFG_MON0_ENTRY_GUARD_LSB+:CFG_MON0_ENTRY_GUARD_W];
     o_cfg.mon.power_shift          = cfg_word_r[CFG_MON0_WORD][CFG_MON0_POWER_SHIFT_LSB+:CFG_MON0_POWER_SHIFT_W];
     o_cfg.mon.burst_window         = cfg_word_r[CFG_MON0_WORD][CFG_MON0_BURST_WINDOW_LSB+:CFG_MON0_BURST_WINDOW_W];
     o_cfg.mon.burst_count          = cfg_word_r[CFG_MON0_WORD][CFG_MON0_BURST_COUNT_LSB+:CFG_MON0_BURST_COUNT_W];

@@ -544,6 +544,9 @@ package gdf_regs_map_pkg;
   localparam int CFG_MON0_MSE_SHIFT_LSB = 0;
   localparam int CFG_MON0_MSE_SHIFT_W = 5;
   localparam int CFG_MON0_MSE_SHIFT_RESET = 'h8;
+  localparam int CFG_MON0_ENTRY_GUARD_LSB = 5;
+  localparam int CFG_MON0_ENTRY_GUARD_W = 2;
+  localparam int CFG_MON0_ENTRY_GUARD_RESET = 'h3;
   localparam int CFG_MON0_POWER_SHIFT_LSB = 8;
   localparam int CFG_MON0_POWER_SHIFT_W = 5;
   localparam int CFG_MON0_POWER_SHIFT_RESET = 'h8;
@@ -695,7 +698,7 @@ package gdf_regs_map_pkg;
       32'h000FFFFF,
       32'h0000FFFF,
       32'h000FFFFF,
-      32'hFFFF1F1F,
+      32'hFFFF1F7F,
       32'hFFFFFFFF,
       32'hFFFFFFFF,
       32'h000FFFFF,
@@ -826,7 +829,7 @@ package gdf_regs_map_pkg;
       32'h00004E20,
       32'h00000100,
       32'h00000FA0,
-      32'h08200808,
+      32'h08200868,
       32'h00420514,
       32'h03E80400,
       32'h00000FA0,

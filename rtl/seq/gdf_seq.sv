@@ -1,7 +1,10 @@
 // Activation sequencer: phases, timers, in-band switch to data, retrain and the mode vector.
 module gdf_seq
   import gdf_pkg::*;
-(
+#(
+    parameter int OPEN_LIMIT = SEQ_OPEN_LIMIT,
+    parameter int READY_HOLD = SEQ_READY_HOLD
+) (
     input logic i_clk,
     input logic i_rst_n,
 
@@ -16,6 +19,7 @@ module gdf_seq
 
     input logic i_echo_conv,
     input logic i_margin_ok,
+    input logic i_margin_entry,
     input logic i_los,
     input logic i_burst_limit,
     input logic i_realign_overrun,
@@ -47,6 +51,7 @@ module gdf_seq
   logic los_r;
   logic echo_conv_r;
   logic margin_ok_r;
+  logic margin_entry_r;
   logic tx_active_r;
   logic tx_drained_r;
   logic beta_settled_r;
@@ -59,6 +64,7 @@ module gdf_seq
       los_r          <= 1'b0;
       echo_conv_r    <= 1'b0;
       margin_ok_r    <= 1'b0;
+      margin_entry_r <= 1'b0;
       tx_active_r    <= 1'b0;
       tx_drained_r   <= 1'b0;
       beta_settled_r <= 1'b0;
@@ -69,6 +75,7 @@ module gdf_seq
       los_r          <= i_los;
       echo_conv_r    <= i_echo_conv;
       margin_ok_r    <= i_margin_ok;
+      margin_entry_r <= i_margin_entry;
       tx_active_r    <= i_tx_data_active;
       tx_drained_r   <= i_tx_drained;
       beta_settled_r <= i_beta_settled;
@@ -178,17 +185,23 @@ module gdf_seq
   // PATTERNS AND READY EXCHANGE
   logic   det_clear;
   logic   own_ready;
+  logic   own_ready_entry;
   logic   ecc_seen_r;
   logic   ret_seen_r;
+  logic   ready_word;
   logic   marker_decide;
   logic   marker_sent_r;
   logic   tx_data_nxt;
   logic   rx_switched_r;
   logic   rx_invert_nxt;
   logic   marker_seen_r;
+  logic   marker_missed;
   phase_e phase_nxt;
 
-  gdf_seq_ready u_ready (
+  gdf_seq_ready #(
+      .OPEN_LIMIT(OPEN_LIMIT),
+      .READY_HOLD(READY_HOLD)
+  ) u_ready (
       .i_clk          (i_clk),
       .i_rst_n        (i_rst_n),
       .i_cfg          (i_cfg),
@@ -200,19 +213,21 @@ module gdf_seq
       .i_ec_done      (ec_done_r),
       .i_retrain      (retrain),
       .i_phase_entry  (phase_entry),
-      .i_own_ready    (own_ready),
+      .i_own_ready    (own_ready_entry),
       .i_tx_active    (tx_active_r),
       .i_bit_valid    (i_rx_bits_valid),
       .i_bit          (i_rx_bits[0]),
       .i_bit_idx      (i_rx_bits_idx),
       .o_ecc_seen     (ecc_seen_r),
       .o_ret_seen     (ret_seen_r),
+      .o_ready_word   (ready_word),
       .o_marker_decide(marker_decide),
       .o_marker_sent  (marker_sent_r),
       .o_tx_data_nxt  (tx_data_nxt),
       .o_rx_switched  (rx_switched_r),
       .o_rx_invert_nxt(rx_invert_nxt),
       .o_marker_seen  (marker_seen_r),
+      .o_marker_missed(marker_missed),
       .o_slice_switch (o_slice_switch),
       .o_switch_idx   (o_slice_switch_idx)
   );
@@ -222,7 +237,9 @@ module gdf_seq
   logic   los_applies;
   cause_e cause_sel;
 
+  // The ready word and the marker read the entry flag, and phase 4 reads the margin flag.
   assign own_ready = echo_conv_r && margin_ok_r;
+  assign own_ready_entry = echo_conv_r && margin_entry_r;
   assign timeout = ((phase_r == PHASE_1) && !role_r && p1_limit_r) ||
       ((phase_r == PHASE_2) && p2_limit_r) || ((phase_r == PHASE_3A) && dither_r && dither_limit_r) ||
       ((phase_r == PHASE_3B) && p3b_limit_r);
@@ -244,6 +261,8 @@ module gdf_seq
       cause_sel = CAUSE_LOS;
     end else if ((phase_r == PHASE_4) && !margin_ok_r && margin_done_r) begin
       cause_sel = CAUSE_MARGIN;
+    end else if (marker_missed) begin
+      cause_sel = CAUSE_MISSED_MARKER;
     end else if (timeout) begin
       cause_sel = CAUSE_TIMEOUT;
     end
@@ -466,7 +485,7 @@ module gdf_seq
             mode_nxt.tx_src = TXSRC_PATTERN;
             if (marker_sent_r || marker_decide) begin
               mode_nxt.tx_pattern = PAT_MARKER;
-            end else if (own_ready) begin
+            end else if (ready_word) begin
               mode_nxt.tx_pattern = PAT_READY;
             end
           end
@@ -529,6 +548,7 @@ module gdf_seq
   logic  data_mode_past_r;
   mode_t mode_past_r;
   logic  switched_once_r;
+  logic  missed_ok_past_r;  // 3B without the far marker in the previous cycle
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -537,11 +557,13 @@ module gdf_seq
       data_mode_past_r <= 1'b0;
       mode_past_r      <= '0;
       switched_once_r  <= 1'b0;
+      missed_ok_past_r <= 1'b0;
     end else begin
       flags_past_r     <= echo_conv_r && margin_ok_r;
       tick_past_r      <= tick;
       data_mode_past_r <= o_data_mode;
       mode_past_r      <= o_mode;
+      missed_ok_past_r <= (phase_r == PHASE_3B) && !marker_seen_r;
       if (o_retrain_evt) begin
         switched_once_r <= 1'b0;
       end else if (o_slice_switch) begin
@@ -604,6 +626,12 @@ module gdf_seq
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_retrain_evt |-> (o_cause != CAUSE_NONE))
   else $error("gdf_seq: retrain without a cause");
 
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_retrain_evt && (o_cause == CAUSE_MISSED_MARKER) |->
+      $past(
+      (phase_r == PHASE_3B) && !marker_seen_r
+  ))
+  else $error("gdf_seq: missed-marker retrain outside 3B or after the far marker");
+
   assert property (@(posedge i_clk) disable iff (!i_rst_n) (($past(
       phase_r
   ) == PHASE_QUIET) && (phase_r == PHASE_1) && $past(
@@ -639,6 +667,7 @@ module gdf_seq
       assert (!switched_once_r || marker_seen_r || o_retrain_evt);
       assert (!o_retrain_evt || (o_mode.phase == PHASE_QUIET));
       assert ((o_mode.phase != PHASE_4) || (o_mode.tx_src == TXSRC_DATA));
+      assert (!(o_retrain_evt && (o_cause == CAUSE_MISSED_MARKER)) || missed_ok_past_r);
     end
   end
 `endif

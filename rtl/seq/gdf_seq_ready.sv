@@ -1,7 +1,10 @@
 // Far-end patterns, the ready exchange, the marker and the receiver switch of the sequencer.
 module gdf_seq_ready
   import gdf_pkg::*;
-(
+#(
+    parameter int OPEN_LIMIT = SEQ_OPEN_LIMIT,
+    parameter int READY_HOLD = SEQ_READY_HOLD
+) (
     input logic i_clk,
     input logic i_rst_n,
 
@@ -24,18 +27,22 @@ module gdf_seq_ready
 
     output logic o_ecc_seen,
     output logic o_ret_seen,
+    output logic o_ready_word,
     output logic o_marker_decide,
     output logic o_marker_sent,
     output logic o_tx_data_nxt,
     output logic o_rx_switched,
     output logic o_rx_invert_nxt,
     output logic o_marker_seen,
+    output logic o_marker_missed,
     output logic o_slice_switch,
     output idx_t o_switch_idx
 );
 
   localparam int READY_CNT_W = 16;
   localparam int HALF_INDEX = 1 << (IDX_W - 1);
+  localparam int ABSENT_CNT_W = 10;
+  localparam int HOLD_CNT_W = $clog2(READY_HOLD + 1);
 
   // PATTERN DETECTION
   logic [PAT_WORDS-1:0] present;
@@ -63,6 +70,7 @@ module gdf_seq_ready
   logic ret_seen_r;  // not-ready or ready pattern
   logic ready_seen_r;
   logic inv_seen_r;
+  logic word_seen_r;  // any word since the last tick, that tick's cycle included
 
   logic inv_allowed;
   logic [PAT_WORDS-1:0] word_any;
@@ -76,11 +84,13 @@ module gdf_seq_ready
       ret_seen_r   <= 1'b0;
       ready_seen_r <= 1'b0;
       inv_seen_r   <= 1'b0;
+      word_seen_r  <= 1'b0;
     end else begin
       ecc_seen_r   <= ecc_seen_r || word_any[PAT_ECHO_CONV];
       ret_seen_r   <= ret_seen_r || word_any[PAT_NOT_READY] || word_any[PAT_READY];
       ready_seen_r <= ready_seen_r || word_any[PAT_READY];
       inv_seen_r   <= inv_seen_r || (inv_allowed && ((|present_inv) || marker_inv_evt));
+      word_seen_r  <= (word_seen_r && !i_tick) || (|word_any);
     end
   end
 
@@ -96,6 +106,9 @@ module gdf_seq_ready
   logic tx_data_r;
   logic rx_invert_r;
 
+  logic [HOLD_CNT_W-1:0] ready_run_r;  // ticks in a row with the ready word sent
+  logic ready_word;
+  logic ready_sent;
   logic marker_decide;
   logic tx_data_nxt;
   logic rx_switched_nxt;
@@ -108,6 +121,12 @@ module gdf_seq_ready
   assign switch_dist = bits_idx_r - switch_idx_r;
   assign marker_decide = (i_phase == PHASE_3B) && !marker_sent_r && i_own_ready &&
       (marker_seen_r || (far_ready_r && ready_done_r));
+
+  // A ready word is held for READY_HOLD ticks, so a flag that flickers cannot cut the far end's
+  // words into pieces shorter than its detector needs.
+  assign ready_word = i_own_ready || ((ready_run_r != '0) && (ready_run_r < HOLD_CNT_W'(READY_HOLD)));
+  assign ready_sent = !i_retrain && (i_phase_nxt == PHASE_3B) && !tx_data_nxt && !marker_sent_r &&
+      !marker_decide && ready_word;
 
   assign tx_data_nxt = !i_retrain && (tx_data_r || (marker_sent_r && i_tx_active));
   assign rx_switched_nxt = !i_retrain &&
@@ -126,6 +145,7 @@ module gdf_seq_ready
       marker_sent_r <= 1'b0;
       tx_data_r     <= 1'b0;
       rx_invert_r   <= 1'b0;
+      ready_run_r   <= '0;
     end else begin
       if (i_bit_valid) begin
         bits_idx_r <= i_bit_idx;
@@ -142,6 +162,32 @@ module gdf_seq_ready
         marker_sent_r <= !i_retrain && (marker_sent_r || marker_decide);
         tx_data_r     <= tx_data_nxt;
         rx_invert_r   <= rx_invert_nxt;
+        if (!ready_sent) begin
+          ready_run_r <= '0;
+        end else if (ready_run_r != '1) begin
+          ready_run_r <= ready_run_r + 1'b1;
+        end
+      end
+    end
+  end
+
+  // MISSED MARKER
+  // Words stop without a marker in 3B only when the far end has switched unseen or gone quiet.
+  logic [ABSENT_CNT_W-1:0] absent_cnt_r;  // ticks in 3B without a far-end word
+  logic absent_done_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      absent_cnt_r  <= '0;
+      absent_done_r <= 1'b0;
+    end else begin
+      absent_done_r <= (absent_cnt_r >= ABSENT_CNT_W'(OPEN_LIMIT));
+      if (i_tick) begin
+        if ((i_phase_nxt != PHASE_3B) || i_phase_entry || word_seen_r || marker_seen_r) begin
+          absent_cnt_r <= '0;
+        end else if (absent_cnt_r != '1) begin
+          absent_cnt_r <= absent_cnt_r + 1'b1;
+        end
       end
     end
   end
@@ -172,12 +218,14 @@ module gdf_seq_ready
   // OUTPUTS
   assign o_ecc_seen      = ecc_seen_r;
   assign o_ret_seen      = ret_seen_r;
+  assign o_ready_word    = ready_word;
   assign o_marker_decide = marker_decide;
   assign o_marker_sent   = marker_sent_r;
   assign o_tx_data_nxt   = tx_data_nxt;
   assign o_rx_switched   = rx_switched_r;
   assign o_rx_invert_nxt = rx_invert_nxt;
   assign o_marker_seen   = marker_seen_r;
+  assign o_marker_missed = (i_phase == PHASE_3B) && !marker_seen_r && absent_done_r;
   assign o_slice_switch  = slice_switch_r;
   assign o_switch_idx    = switch_idx_r;
 
@@ -189,6 +237,9 @@ module gdf_seq_ready
 
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_slice_switch |-> marker_seen_r)
   else $error("gdf_seq_ready: receiver switch without the far end's marker");
+
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) (absent_cnt_r != '0) |-> (i_phase == PHASE_3B))
+  else $error("gdf_seq_ready: word absence counted outside phase 3B");
 `endif
 
   // One-expression forms for the formal proof
@@ -196,6 +247,7 @@ module gdf_seq_ready
     if (i_rst_n) begin
       assert (!tx_data_r || marker_sent_r);
       assert (!o_slice_switch || marker_seen_r);
+      assert ((absent_cnt_r == '0) || (i_phase == PHASE_3B));
     end
   end
 `endif

@@ -131,6 +131,7 @@ module gdf_top
   cause_e                         cause;
   logic                           echo_conv;
   logic                           margin_ok;
+  logic                           margin_entry;
   logic                           los;
   logic                           burst_active;
   logic                           burst_limit;
@@ -186,6 +187,7 @@ module gdf_top
       .i_rx_bits_idx     (rx_bits_idx),
       .i_echo_conv       (echo_conv),
       .i_margin_ok       (margin_ok),
+      .i_margin_entry    (margin_entry),
       .i_los             (los),
       .i_burst_limit     (burst_limit),
       .i_realign_overrun (realign_overrun),
@@ -428,6 +430,7 @@ module gdf_top
       .i_norm_shift   (norm_shift),
       .o_echo_conv    (echo_conv),
       .o_margin_ok    (margin_ok),
+      .o_margin_entry (margin_entry),
       .o_los          (los),
       .o_burst_active (burst_active),
       .o_burst_limit  (burst_limit),

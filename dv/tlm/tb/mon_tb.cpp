@@ -1,4 +1,5 @@
 // Lockstep check of gdf_mon against the monitor model, snapshot excluded.
+#include <algorithm>
 #include <cmath>
 #include <cstdio>
 #include <memory>
@@ -14,6 +15,24 @@
 #endif
 
 using namespace gdf_tlm;
+
+namespace {
+
+// Margin and entry thresholds, written from the monitor's specification
+int margin_threshold(const Cfg& cfg) {
+  const int m = cfg.mon.margin_mse;
+  const int margin[5] = {std::min(4 * m, 65535), m, m >> 2, m >> 4, m >> 6};
+  return margin[std::min(cfg.common.data_const, 4)];
+}
+
+int entry_threshold(const Cfg& cfg) {
+  const int m = margin_threshold(cfg);
+  if (cfg.common.data_const < kPam8) return m;
+  const int entry[4] = {m, m - (m >> 2), m - (m >> 2) - (m >> 3), (m >> 1) + (m >> 4)};
+  return entry[cfg.mon.entry_guard];
+}
+
+}  // namespace
 
 int main(int argc, char** argv) {
   std::string package_file = "rtl/pkg/gdf_pkg.sv", value;
@@ -43,6 +62,9 @@ int main(int argc, char** argv) {
     uint64_t releases = 0, release_tails = 0;
     bool released = false;
     bool margin_seen[5][2] = {};
+    // Both flags against their thresholds once the MSE and the settings have held for three cycles
+    int held_cycles = 0, held_mse = -1, held_margin = -1, held_entry = -1;
+    uint64_t flag_checks = 0, entry_apart[2] = {0, 0};
     int dec_idx = 0, last_raddr = 0, older_raddr = 0;
     bool read_while_busy = false;  // the read now returning was made while busy
     bool older_while_busy = false;
@@ -65,7 +87,21 @@ int main(int argc, char** argv) {
         checks.equal(dut->o_input_power, expected.input_power, "input power, " + at);
         checks.equal(dut->o_resid_power, expected.resid_power, "residual power, " + at);
         checks.equal(dut->o_margin_ok, expected.margin_ok, "margin, " + at);
+        checks.equal(dut->o_margin_entry, expected.margin_entry, "entry margin, " + at);
         margin_seen[std::min(cfg.common.data_const, 4)][expected.margin_ok] = true;
+        const int margin = margin_threshold(cfg), entry = entry_threshold(cfg);
+        const bool held = expected.mse == held_mse && margin == held_margin && entry == held_entry;
+        held_cycles = held ? held_cycles + 1 : 0;
+        held_mse = expected.mse;
+        held_margin = margin;
+        held_entry = entry;
+        if (held_cycles >= 3) {
+          checks.expect(expected.margin_ok == (expected.mse < margin), "margin flag against its threshold, " + at);
+          checks.expect(expected.margin_entry == (expected.mse < entry), "entry flag against its threshold, " + at);
+          ++flag_checks;
+          // The two flags differ where the MSE lies between the thresholds.
+          if (entry < margin) ++entry_apart[expected.margin_ok && !expected.margin_entry];
+        }
         checks.equal(dut->o_echo_conv, expected.echo_conv, "echo converged, " + at);
         checks.equal(dut->o_los, expected.los, "loss of signal, " + at);
         checks.equal(dut->o_suspect, expected.suspect, "suspect, " + at);
@@ -103,6 +139,7 @@ int main(int argc, char** argv) {
         cfg.mon.burst_count = pick(0, 20);
         cfg.mon.burst_limit = pick(0, 60);
         cfg.common.data_const = pick(0, 7);
+        cfg.mon.entry_guard = static_cast<int>(next_settings / 15000 % 4);  // every guard in turn, off the random stream
 
         // Mostly a threshold near the present MSE for the chosen constellation, so the flag moves
         if (pick(0, 2) != 0) {
@@ -187,6 +224,9 @@ int main(int argc, char** argv) {
     checks.expect(bursts > 0 && snaps > 0, "bursts detected and snapshots taken");
     checks.expect(snr_after_reset > 0, "SNR compared right after a reset");
     checks.expect(releases > 0 && release_tails > 0, "gain releases, some held past their burst by the margin flag");
+    std::printf("result: both margin flags checked against their thresholds in %llu cycles, %llu of them with the MSE between the two\n",
+                (unsigned long long)flag_checks, (unsigned long long)entry_apart[1]);
+    checks.expect(entry_apart[0] > 0 && entry_apart[1] > 0, "entry flag below and between the thresholds");
     for (int constellation = 0; constellation < 5; ++constellation)
       checks.expect(margin_seen[constellation][0] && margin_seen[constellation][1],
                     "margin flag both ways with constellation code " + std::to_string(constellation));

@@ -26,6 +26,7 @@ class FarEnd {
   bool complement = false;
   int position = 0;
   int marker_left = 0;
+  int broken_bit = -1;  // marker bit sent inverted, -1 for none
 
   int next(std::mt19937_64& rng) {
     int b = 0;
@@ -39,6 +40,7 @@ class FarEnd {
     } else {
       if (marker_left > 8) {
         b = (kMarkerWord >> (marker_left - 9)) & 1;
+        if (marker_left - 9 == broken_bit) b ^= 1;
       } else if (marker_left > 0) {
         b = 1;
       } else {
@@ -64,6 +66,9 @@ int main(int argc, char** argv) {
   bool mid_resets = true;  // +mid_resets=0 leaves out the resets in traffic
   bool late_marker = false;  // +late_marker=1 holds the far marker, so the ready count decides
   bool far_apart = false;    // +far_apart=1 makes the two ends ready far apart, in both orders
+  // +missed_marker=1 runs 3B sessions of five kinds: as before, a far marker with one bit broken, the
+  // far words lost for 440 or 520 symbols, and far words changing quickly while the own flag flickers.
+  bool missed_marker = false;
   for (int i = 1; i < argc; ++i) {
     if (plusarg(argv[i], "package", value)) package_file = value;
     if (plusarg(argv[i], "seed", value)) seed = std::stoull(value);
@@ -71,6 +76,7 @@ int main(int argc, char** argv) {
     if (plusarg(argv[i], "mid_resets", value)) mid_resets = value != "0";
     if (plusarg(argv[i], "late_marker", value)) late_marker = value != "0";
     if (plusarg(argv[i], "far_apart", value)) far_apart = value != "0";
+    if (plusarg(argv[i], "missed_marker", value)) missed_marker = value != "0";
   }
   VerilatedContext context;
   context.commandArgs(argc, argv);
@@ -87,7 +93,7 @@ int main(int argc, char** argv) {
     cfg.seq.p1_limit = 500;
     cfg.seq.p2_limit = 500;
     cfg.seq.p3a_time = 40;
-    cfg.seq.p3b_limit = far_apart ? 1000 : 400;
+    cfg.seq.p3b_limit = missed_marker ? 1500 : (far_apart ? 1000 : 400);
     cfg.seq.agc_time = 10;
     cfg.seq.gear_time_1 = 5;
     cfg.seq.gear_time_2 = 15;
@@ -107,7 +113,7 @@ int main(int argc, char** argv) {
     FarEnd far;
     bool started = false;
     int spacing = 32, slot = 0, rx_idx = 0, marker_ticks = 0, phase_ticks = 0, last_phase = 0;
-    bool echo_conv = false, margin_ok = false, los = true, tx_active = false;
+    bool echo_conv = false, margin_ok = false, margin_entry = false, los = true, tx_active = false;
     bool beta_settled = false, dither_done = false;
     int eq_ticks = 0, dither_ticks = 0, settle_after = 10, dither_after = 20;
     // Ready exchange in 3B: order 0 as scripted below, 1 this end ready long before the far end,
@@ -119,6 +125,20 @@ int main(int argc, char** argv) {
     uint64_t data_ups = 0, retrains = 0, switches = 0, bits_idx = 0;
     uint64_t phase_seen[6] = {0, 0, 0, 0, 0, 0};
     uint64_t markers_on_count = 0;  // own marker started before the far marker
+    // Missed far marker: the symbol of its first bit, and the retrains that follow
+    constexpr int kOpenLimit = 512;  // SEQ_OPEN_LIMIT
+    constexpr int kReadyHold = 64;   // SEQ_READY_HOLD
+    constexpr int kLossStart = 60;   // 3B tick after which the far words are lost
+    constexpr int kLateMarker = 800;
+    enum Kind { kNormal = 0, kBroken, kLossShort, kLossLong, kQuickWords };
+    const int loss_length[5] = {0, 0, 440, 520, 0};
+    int kind = kNormal, quick_word = kPatReady, quick_left = 0;
+    int64_t far_marker_symbol = -1, loss_symbol = -1;
+    int64_t open_delay_min = -1, open_delay_max = -1;
+    uint64_t kind_sessions[5] = {0, 0, 0, 0, 0}, kind_retrains[5] = {0, 0, 0, 0, 0};
+    // Own ready word: ticks in a row, and the ends of a run checked against the hold
+    int ready_run = 0;
+    uint64_t ready_ends = 0, ready_ends_flag = 0;
     const int marker_after_master = late_marker ? 200 : 30;
     const int marker_after_slave = late_marker ? 200 : 25;
     // Frequency estimate stand-in: noisy stretches and quiet ones, moving at any cycle
@@ -133,7 +153,8 @@ int main(int argc, char** argv) {
     int64_t symbol = 0, margin_first = -1;
     uint64_t slave_exits = 0, late_sessions = 0, late_exits = 0;
 
-    for (uint64_t cycle = 0; cycle < 900000; ++cycle) {
+    const uint64_t cycles = missed_marker ? 2400000 : 900000;
+    for (uint64_t cycle = 0; cycle < cycles; ++cycle) {
       if (max_cycles && cycle >= max_cycles) {
         std::printf("FAIL: watchdog\n");
         return 1;
@@ -151,6 +172,23 @@ int main(int argc, char** argv) {
         checks.equal(dut->o_retrain_evt, expected.retrain_evt, "retrain event, " + at);
         checks.equal(dut->o_data_up_evt, expected.data_up_evt, "data up event, " + at);
         if (checks.failed > 0) break;
+        if (expected.retrain_evt && expected.cause == SeqModel::kCauseMissedMarker) {
+          ++kind_retrains[kind];
+          if (kind == kBroken) {
+            // The words end within the marker's 32 bits, and the count needs the limit and a tick more.
+            // It runs from the entry to 3B where no far word was present before the marker.
+            const int64_t delay = far_marker_symbol >= 0 ? symbol - far_marker_symbol : -1;
+            checks.expect(delay >= 0 && delay <= kOpenLimit + 32 + 3 && phase_ticks >= kOpenLimit,
+                          "missed marker found within its bound, " + at);
+            open_delay_min = open_delay_min < 0 ? delay : std::min(open_delay_min, delay);
+            open_delay_max = std::max(open_delay_max, delay);
+          } else if (kind == kLossLong) {
+            const int64_t delay = symbol - loss_symbol;
+            checks.expect(delay >= kOpenLimit && delay <= kOpenLimit + 16, "lost words found within the limit, " + at);
+          } else {
+            checks.expect(false, "missed-marker retrain with the far words intact, " + at);
+          }
+        }
         data_ups += expected.data_up_evt;
         retrains += expected.retrain_evt;
         switches += expected.slice_switch;
@@ -223,8 +261,12 @@ int main(int argc, char** argv) {
               high = std::max(high, freq_ticks[k]);
             }
             checks.expect(high - low <= cfg.seq.freq_band, "frequency estimate in its band before the handover, " + at);
+            // The band may start on an estimate at the bound, so only the window's later ticks are held inside it.
             const int64_t bound = static_cast<int64_t>(cfg.tloop.freq_limit) << 8;
-            checks.expect(high < bound && low > -bound, "frequency estimate inside its bound before the handover, " + at);
+            bool inside = true;
+            for (size_t k = freq_ticks.size() - need + 1; k + 2 < freq_ticks.size(); ++k)
+              inside = inside && freq_ticks[k] < bound && freq_ticks[k] > -bound;
+            checks.expect(inside, "frequency estimate inside its bound before the handover, " + at);
             ++handovers_checked;
           }
           ++handovers_steady;
@@ -252,6 +294,12 @@ int main(int argc, char** argv) {
           order = far_apart ? static_cast<int>(sessions_3b++ % 3) : 0;
           apart = cfg.seq.ready_count + pick(100, 200);
           own_marker_at = -1;
+          kind = missed_marker ? pick(0, 4) : kNormal;
+          ++kind_sessions[kind];
+          far.broken_bit = kind == kBroken ? pick(0, 31) : -1;
+          far_marker_symbol = loss_symbol = -1;
+          quick_left = 0;
+          ready_run = 0;
         }
         bool own_marker = (m.tx_src == kTxPattern && m.tx_pattern == kPatMarker) || m.tx_src == kTxData;
         if (phase == kPhase3b && own_marker && own_marker_at < 0) own_marker_at = phase_ticks;
@@ -264,7 +312,7 @@ int main(int argc, char** argv) {
             los = phase_ticks < 5 || pick(0, 300) == 0;
           } else if (phase == kPhase3a) {
             far.send(2, kPatNotReady);
-          } else if (phase == kPhase3b) {
+          } else if (phase == kPhase3b && kind < kLossShort) {
             far.send(phase_ticks > marker_after_master ? 3 : 2, kPatReady);
           }
         } else {
@@ -277,7 +325,7 @@ int main(int argc, char** argv) {
             los = false;
           } else if (phase == kPhase3a) {
             far.send(2, kPatNotReady);
-          } else if (phase == kPhase3b) {
+          } else if (phase == kPhase3b && kind < kLossShort) {
             far.send(phase_ticks > marker_after_slave ? 3 : 2, kPatReady);
           }
         }
@@ -286,10 +334,44 @@ int main(int argc, char** argv) {
         } else if (phase == kPhase3b && order == 2) {
           far.send(own_marker_at >= 0 && phase_ticks > own_marker_at + 30 ? 3 : 2, kPatReady);
         }
+        if (phase == kPhase3b && (kind == kLossShort || kind == kLossLong || kind == kQuickWords)) {
+          const int lost = loss_length[kind];
+          if (phase_ticks > kLateMarker) {
+            far.send(3);
+          } else if (lost > 0 && phase_ticks > kLossStart && phase_ticks <= kLossStart + lost) {
+            far.send(0);
+            if (loss_symbol < 0) loss_symbol = symbol;
+          } else if (kind == kQuickWords) {
+            // The ready word at least for the hold, the not-ready word for less than a detection
+            if (quick_left == 0) {
+              quick_word = quick_word == kPatReady ? kPatNotReady : kPatReady;
+              quick_left = quick_word == kPatReady ? pick(kReadyHold, 100) : pick(1, 47);
+            }
+            --quick_left;
+            far.send(2, quick_word);
+          } else {
+            far.send(2, kPatReady);
+          }
+        }
+        if (phase == kPhase3b && far.source == 3 && far_marker_symbol < 0) far_marker_symbol = symbol;
+        if (phase != kPhase3b) {
+          kind = kNormal;
+          far.broken_bit = -1;
+        }
+
+        // A ready word that ends without the marker, data or a phase change has run for the hold.
+        const bool ready_now = phase == kPhase3b && m.tx_src == kTxPattern && m.tx_pattern == kPatReady;
+        const bool not_ready_now = phase == kPhase3b && m.tx_src == kTxPattern && m.tx_pattern == kPatNotReady;
+        if (not_ready_now && ready_run > 0) {
+          checks.expect(ready_run >= kReadyHold, "ready word held for its hold time, " + at);
+          ++ready_ends;
+        }
+        ready_run = ready_now ? ready_run + 1 : 0;
         int marker_after = m.master ? marker_after_master : marker_after_slave;
         if (phase == kPhase3b && phase_ticks <= marker_after && m.tx_src == kTxPattern && m.tx_pattern == kPatMarker)
           ++markers_on_count;
         if (phase >= kPhase3a) los = pick(0, 400) == 0;
+        if (missed_marker && phase == kPhase3b) los = false;
         echo_conv = phase_ticks > 15 ? pick(0, 30) != 0 : pick(0, 3) == 0;
         margin_ok = phase_ticks > 10 ? pick(0, 40) != 0 : pick(0, 2) == 0;
         if (!m.master && phase == kPhase1 && late_margin) margin_ok = phase_ticks > 78;
@@ -299,8 +381,14 @@ int main(int argc, char** argv) {
         } else if (margin_ok && margin_first < 0) {
           margin_first = symbol;
         }
+        margin_entry = margin_ok && pick(0, 5) != 0;
+        if (phase == kPhase3b && kind == kQuickWords && phase_ticks < kLateMarker) {
+          echo_conv = margin_ok = true;
+          margin_entry = pick(0, 1) == 0;
+          ready_ends_flag += ready_run > 0 && !margin_entry;
+        }
         if (phase == kPhase3b && order != 0) {
-          echo_conv = margin_ok = order == 1 ? phase_ticks > 2 : phase_ticks > apart;
+          echo_conv = margin_ok = margin_entry = order == 1 ? phase_ticks > 2 : phase_ticks > apart;
           los = false;
         }
         if (phase == kPhase4 && phase_ticks == 1 && order != 0) {
@@ -321,6 +409,7 @@ int main(int argc, char** argv) {
       }
       in.echo_conv = echo_conv;
       in.margin_ok = margin_ok;
+      in.margin_entry = margin_entry;
       in.los = los;
       in.tx_data_active = tx_active;
       in.tx_drained = pick(0, 20) == 0;
@@ -329,7 +418,7 @@ int main(int argc, char** argv) {
       in.freq = freq;
       if (!reset) {
         // Fewer retrain causes where whole ready exchanges must complete
-        const int rare = far_apart ? 10 : 1;
+        const int rare = far_apart || missed_marker ? 10 : 1;
         in.retrain_cmd = pick(0, 60000 * rare) == 0;
         in.apply = pick(0, 80000 * rare) == 0;
         in.const_apply = pick(0, 30000 * rare) == 0;
@@ -357,6 +446,7 @@ int main(int argc, char** argv) {
       dut->i_rx_bits_idx = in.bits_idx;
       dut->i_echo_conv = in.echo_conv;
       dut->i_margin_ok = in.margin_ok;
+      dut->i_margin_entry = in.margin_entry;
       dut->i_los = in.los;
       dut->i_burst_limit = in.burst_limit;
       dut->i_realign_overrun = in.realign_overrun;
@@ -401,6 +491,21 @@ int main(int argc, char** argv) {
                   (unsigned long long)order_bad[2]);
       checks.expect(order_ok[1] > 0 && order_ok[2] > 0, "data mode with the ends ready far apart in both orders");
       checks.expect(order_bad[1] == 0 && order_bad[2] == 0, "marker timing with the ends ready far apart");
+    }
+    std::printf("result: %llu ready words ended, each after its hold, %llu ticks with the entry flag low in a ready run\n",
+                (unsigned long long)ready_ends, (unsigned long long)ready_ends_flag);
+    if (missed_marker) {
+      std::printf("result: 3B sessions as before, broken marker, words lost 440 and 520, quick words: %llu %llu %llu %llu %llu\n",
+                  (unsigned long long)kind_sessions[0], (unsigned long long)kind_sessions[1],
+                  (unsigned long long)kind_sessions[2], (unsigned long long)kind_sessions[3],
+                  (unsigned long long)kind_sessions[4]);
+      std::printf("result: missed-marker retrains in them: %llu %llu %llu %llu %llu, %lld to %lld symbols after a broken marker's first bit\n",
+                  (unsigned long long)kind_retrains[0], (unsigned long long)kind_retrains[1],
+                  (unsigned long long)kind_retrains[2], (unsigned long long)kind_retrains[3],
+                  (unsigned long long)kind_retrains[4], (long long)open_delay_min, (long long)open_delay_max);
+      checks.expect(kind_retrains[kBroken] > 0 && kind_retrains[kLossLong] > 0, "retrains on a missed marker and on lost words");
+      checks.expect(kind_sessions[kLossShort] > 0 && kind_sessions[kQuickWords] > 0, "short losses and quick words run");
+      checks.expect(ready_ends_flag > 0, "ready words held against a low entry flag");
     }
     if (late_marker) {
       std::printf("result: %llu ticks of own marker before the far marker\n", (unsigned long long)markers_on_count);
