@@ -443,6 +443,9 @@ It retrains earlier when no word was present since it entered 3B, because the co
 Before, such an end waited for ``p3b_limit``.
 At 4 MBd the bound is about 137 us, and at 0.5 MBd about 1.1 ms.
 The far end then hears the quiet line and retrains on loss of signal as after any retrain.
+In ``make model-link MODEL_LINK_ARGS="+miss_marker=slave"`` on loop 1 with PAM-4 (seed 1), the slave missed the master's marker at symbol 143,107, retrained with this cause 488 symbols later, and the master, in data mode since 143,164, retrained on loss of signal 2,655 symbols after that, so the master sent data for 3,086 symbols that no receiver took.
+With ``+miss_marker=master`` the figures were 486 and 2,723 symbols.
+Both ends then trained again, and the end that missed the marker reached data mode at 295,084 and 298,634 symbols from reset.
 
 In an exchange that works, the gaps between present words last at most 48 symbols where the far end changes its word or the detector is cleared at a phase change, and at most 47 + 48 where a not-ready word shorter than a detection sits between two ready words, which the ready hold limits to one such gap per 64 ticks.
 A burst in 3B that hides the words for about ``OPEN_LIMIT`` - 48 symbols (464) also retrains with this cause, because the words return only 48 symbols after it ends.

@@ -167,10 +167,11 @@ Each is written after the role, before the link leaves phase 1.
 ``+level_step=master`` (or ``slave``) raises the far-end signal at that end by 3 dB for the first half of the window and sets it back for the second, as the AGC step tests do.
 ``+crossed=1`` negates the far-end path at both ends, as the crossed-pair link tests do.
 
-Two switches exist in the model link alone and are never set in a bit-exact run.
+Three switches exist in the model link alone and are never set in a bit-exact run.
 ``+echo_scale`` scales the hybrid's echo at both ends.
 ``+ideal_canceller=1`` (or ``master`` or ``slave``) hands the equalizer the canceller's input less its exact echo part instead of the residual, through the instance model's ``equalizer_input`` hook, while the canceller, the AGC and the monitor go on with the real residual.
 The echo part is the echo alone rounded to an ADC word and run through its own copy of the front end model, so the ideal canceller leaves that rounding.
+``+miss_marker=master`` (or ``slave``) inverts, at that end's sequencer input alone, the bit that would complete the far end's first marker in phase 3B, so the end misses it.
 
 With seed 1 and the link testbench's settings, the model link and the fast link harness (``link-fast-build``, ``+test=link_cold_start``) gave the same figures to the last printed digit and the same count of clock cycles, 12,613,754:
 

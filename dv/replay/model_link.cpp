@@ -66,6 +66,7 @@ struct Options {
   double echo_scale = 1.0;  // model only: scales the hybrid's echo
   double far_gain[2] = {1.0, 1.0};  // far-end level at each end over the first half of the window
   bool ideal_canceller[2] = {false, false};  // model only: the equalizer takes the input less its exact echo
+  int miss_marker = -1;  // model only: the end whose sequencer misses the far end's first marker
   uint64_t trace = 0;
   int level_step = -1;  // end whose far-end level steps 3 dB up and back in the window, as agc_step
   bool crossed = false;  // far-end path negated at both ends, as the crossed-pair link tests
@@ -339,6 +340,23 @@ Link::Link(const Options& link_options) : options(link_options), names(link_opti
     end.model.equalizer_input = [&end](int64_t residual) {
       if (end.ec_inputs.empty()) return residual;
       return end.ec_inputs.front().first - end.ec_inputs.front().second;
+    };
+  }
+  if (options.miss_marker >= 0) {
+    // The bit that would complete the far end's first marker reaches the sequencer inverted.
+    End& end = *ends[options.miss_marker];
+    auto window = std::make_shared<uint32_t>(0);
+    auto hidden = std::make_shared<bool>(false);
+    end.model.sequencer_bits = [this, &end, window, hidden](int bits) {
+      const uint32_t next = (*window << 1) | static_cast<uint32_t>(bits & 1);
+      const bool marker = next == gdf_tlm::kMarkerWord || next == ~gdf_tlm::kMarkerWord;
+      if (marker && !*hidden && end.model.seq_out().mode.phase == gdf_tlm::kPhase3b) {
+        *hidden = true;
+        bits ^= 1;
+        log(end.name + ": far marker hidden from the sequencer");
+      }
+      *window = (*window << 1) | static_cast<uint32_t>(bits & 1);
+      return bits;
     };
   }
   std::string error;
@@ -985,6 +1003,7 @@ bool parse(int argc, char** argv, Options& options) {
     if (plusarg(argv[i], "trace", value)) options.trace = std::stoull(value);
     if (plusarg(argv[i], "crossed", value)) options.crossed = value != "0";
     if (plusarg(argv[i], "level_step", value)) options.level_step = value == "master" ? 0 : value == "slave" ? 1 : -1;
+    if (plusarg(argv[i], "miss_marker", value)) options.miss_marker = value == "master" ? 0 : (value == "slave" ? 1 : -1);
     if (plusarg(argv[i], "ideal_canceller", value)) {
       options.ideal_canceller[0] = value == "1" || value == "master";
       options.ideal_canceller[1] = value == "1" || value == "slave";

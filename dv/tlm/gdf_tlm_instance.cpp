@@ -259,7 +259,7 @@ InstanceOut InstanceModel::clock(const InstanceIn& in) {
     seq_in.rx_valid = rx_now;
     seq_in.rx_idx = rx.idx;
     seq_in.bits_valid = bits.rx_bits_valid;
-    seq_in.bits = bits.rx_bits;
+    seq_in.bits = sequencer_bits && bits.rx_bits_valid ? sequencer_bits(bits.rx_bits) : bits.rx_bits;
     seq_in.bits_idx = bits.rx_bits_idx;
     seq_in.echo_conv = mon_out_.echo_conv;
     seq_in.margin_ok = mon_out_.margin_ok;

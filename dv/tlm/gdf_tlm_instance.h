@@ -101,6 +101,8 @@ class InstanceModel {
   // Model only, never set in a bit-exact run: the equalizer takes this function of the residual
   // instead of the residual, so a harness can stand in an ideal canceller.
   std::function<int64_t(int64_t)> equalizer_input;
+  // Model only: the sequencer takes this function of each decoded bits word instead of the word.
+  std::function<int(int)> sequencer_bits;
 
  private:
   template <typename T>
