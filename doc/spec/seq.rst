@@ -360,7 +360,7 @@ A marker counts as the far end's ready.
 So an end that becomes ready long after the far end, and whose ready count is then already complete, sends its marker at once, and the far end, which sees that marker but never the ready word, still sends its own.
 It also lets an end whose flags dropped while the far end switched send its own marker once it is ready again.
 
-No end therefore sends its marker for PAM-8 or larger, which commits its transmit to that constellation, unless its MSE is below the entry threshold.
+For PAM-8 and larger no end sends its marker, which commits its transmit to that constellation, unless its MSE is below the entry threshold.
 The receive direction switches on the far marker alone, and phase 4 and the margin retrain read ``i_margin_ok``, so an end whose MSE rises between the two thresholds after its marker still enters phase 4.
 The hold can keep the ready pattern on the line for up to 63 ticks after the end stopped being ready to open, and the far end may answer with its marker meanwhile. The own marker still waits for the entry flag.
 

@@ -53,7 +53,7 @@ The covers of data mode described below take about 6 minutes each on a loaded ma
    * - ``seq``
      - ``gdf_seq`` with its four sub-modules, 20-bit timers
      - 12
-     - 35
+     - 37
      - proved by k-induction
    * - ``seq_pair``
      - two ``gdf_seq``, a master and a slave, with a stand-in pattern detector
@@ -98,6 +98,7 @@ Their environments are narrower than those of the proofs, but every trace they a
   The shortest traces are 107 and 113 steps, two more than before the receive-alone handover and the master's dither stage, so both skips still lie below them.
 * ``seq_cover_missed`` runs the master's harness with ``OPEN_LIMIT`` at 20 ticks, so that the absence count runs out within the depth of 150, and covers a retrain with ``CAUSE_MISSED_MARKER`` before any other retrain.
   The shipped limit of 512 ticks would need a depth above 1,000 cycles.
+  The shortest trace is 107 steps, and ``make formal-seq_cover_missed`` took 140 s on the shared machine.
 * ``stream_rx_cover`` (``gdf_stream_rx_cover_harness.sv``) runs ``gdf_stream_rx`` in data mode with a decision every other cycle, PAM-4, and the levels, suspect flag and ready free.
   The cover is the first beat offered with its first mark (``tuser[1]``).
   The beat leaves the 64-decision delay line only after 64 decisions, which bounds the trace from below at 130 cycles.
