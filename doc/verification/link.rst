@@ -373,6 +373,12 @@ On this design ``link_crossed_pam8`` failed on the RTL: only 6,973 of the first 
 The other RTL tests ran on the design before the equalizer's rounding change.
 There ``link_pam8`` failed, because the master's margin flag fell at the dips after its own phase steps and only 1,219 of the first 10,000 beats from the slave arrived unmarked, while ``link_pam16`` and ``link_crossed_pam16`` passed (41.12 and 41.22 dB, 41.17 and 41.05 dB).
 On loop 1 the RTL and the model link of that design gave the same cycle count and every printed figure to its last digit.
+
+With the entry flag of PAM-8 and larger (Monitor specification, section Flags), ``make test-link_pam8`` passed on the RTL.
+It reached data mode at 148,895 and 148,841 symbols, with 33.15 and 33.87 dB of slicer SNR and 45.6 and 49.1 dB of echo return loss enhancement over its 50,000-symbol window, and 9,456 of the first 10,000 beats from the slave arrived unmarked (482 marked suspect, none wrong).
+The model link at seed 1 gave the same link-up symbols and the same 482 suspect beats.
+At the reset entry guard PAM-32 on loop 5 reaches no data mode: in the model link (``+loop=loop5 +const=4``) the slave timed out in 3B at symbol 166,060, and the master followed with the missed-marker cause.
+With ``+cfg=CFG_MON0.ENTRY_GUARD=0`` it reached data mode at 144,883 and 144,797 symbols and marked beats suspect at its margin dips as before, and ``link_pam32`` was not run on the RTL.
 On loop 5 the RTL reached data mode 15 symbols before the model link at both ends, straight and crossed, and its figures differed by up to 0.6 dB of SNR and 0.9 dB of echo return loss enhancement (see the known issues).
 
 Running
