@@ -377,6 +377,7 @@ On loop 1 the RTL and the model link of that design gave the same cycle count an
 With the entry flag of PAM-8 and larger (Monitor specification, section Flags), ``make test-link_pam8`` passed on the RTL.
 It reached data mode at 148,895 and 148,841 symbols, with 33.15 and 33.87 dB of slicer SNR and 45.6 and 49.1 dB of echo return loss enhancement over its 50,000-symbol window, and 9,456 of the first 10,000 beats from the slave arrived unmarked (482 marked suspect, none wrong).
 The model link at seed 1 gave the same link-up symbols and the same 482 suspect beats.
+``make test-link_crossed_pam8`` passed on the same RTL: data mode at 152,014 and 151,960 symbols with ``STATUS.RX_INVERT`` set at both ends, 33.01 and 33.50 dB and 44.4 and 47.1 dB over its 20,000-symbol window, and no beat marked suspect or wrong.
 At the reset entry guard PAM-32 on loop 5 reaches no data mode: in the model link (``+loop=loop5 +const=4``) the slave timed out in 3B at symbol 166,060, and the master followed with the missed-marker cause.
 With ``+cfg=CFG_MON0.ENTRY_GUARD=0`` it reached data mode at 144,883 and 144,797 symbols and marked beats suspect at its margin dips as before, and ``link_pam32`` was not run on the RTL.
 On loop 5 the RTL reached data mode 15 symbols before the model link at both ends, straight and crossed, and its figures differed by up to 0.6 dB of SNR and 0.9 dB of echo return loss enhancement (see the known issues).
