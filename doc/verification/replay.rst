@@ -183,10 +183,11 @@ The far-end symbol of every beat formed at the other end is found from the lag a
 It prints how many decisions after the first such beat the monitor's silence detector rose, and where the first marked beat lies against the far end's last real symbol.
 In every run the window also gives the silence detector's lowest fast over reference power while the far end is in data mode, and a rise of the detector there fails the run.
 
-Two switches exist in the model link alone and are never set in a bit-exact run.
+Three switches exist in the model link alone and are never set in a bit-exact run.
 ``+echo_scale`` scales the hybrid's echo at both ends.
 ``+ideal_canceller=1`` (or ``master`` or ``slave``) hands the equalizer the canceller's input less its exact echo part instead of the residual, through the instance model's ``equalizer_input`` hook, while the canceller, the AGC and the monitor go on with the real residual.
 The echo part is the echo alone rounded to an ADC word and run through its own copy of the front end model, so the ideal canceller leaves that rounding.
+``+miss_marker=master`` (or ``slave``) inverts, at that end's sequencer input alone, the bit that would complete the far end's first marker in phase 3B, so the end misses it.
 
 With seed 1 and the link testbench's settings, the model link and the fast link harness (``link-fast-build``, ``+test=link_cold_start``) gave the same figures to the last printed digit and the same count of clock cycles, 12,613,754:
 

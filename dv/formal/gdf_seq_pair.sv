@@ -74,6 +74,7 @@ module gdf_seq_pair
       .i_rx_bits_idx     (bits_idx[0]),
       .i_echo_conv       (i_echo_conv[0]),
       .i_margin_ok       (i_margin_ok[0]),
+      .i_margin_entry    (i_margin_ok[0]),
       .i_los             (i_los[0]),
       .i_burst_limit     (1'b0),
       .i_realign_overrun (1'b0),
@@ -105,6 +106,7 @@ module gdf_seq_pair
       .i_rx_bits_idx     (bits_idx[1]),
       .i_echo_conv       (i_echo_conv[1]),
       .i_margin_ok       (i_margin_ok[1]),
+      .i_margin_entry    (i_margin_ok[1]),
       .i_los             (i_los[1]),
       .i_burst_limit     (1'b0),
       .i_realign_overrun (1'b0),
@@ -365,8 +367,8 @@ module gdf_seq_pair
     if (i_rst_n) begin
       cover (data_mode[0] && data_mode[1]);
       // The end that became ready last sends its marker without ever sending the ready pattern.
-      cover ((&switched_r) && !u_master.ready_seen_r && u_master.marker_seen_r);
-      cover ((&switched_r) && !u_slave.ready_seen_r && u_slave.marker_seen_r);
+      cover ((&switched_r) && !u_master.u_ready.ready_seen_r && u_master.u_ready.marker_seen_r);
+      cover ((&switched_r) && !u_slave.u_ready.ready_seen_r && u_slave.u_ready.marker_seen_r);
     end
   end
 `else

@@ -33,6 +33,7 @@ struct MonOut {
   int snr = 0;
   int input_power = 0, resid_power = 0;
   bool margin_ok = false, echo_conv = false, los = false, los_below = true, suspect = true;
+  bool margin_entry = false;  // MSE below the entry threshold
   bool burst_active = false, burst_start = false, burst_limit = false;
   bool g_release = false;
   bool silent = false;
@@ -59,6 +60,7 @@ class MonModel {
   bool armed() const { return armed_; }
   // SILENT_LOS_TIME, a parameter of the unit
   void set_silent_los_time(int residuals) { silent_los_time_ = residuals; }
+  static int entry_threshold(const Cfg& cfg);
   // A snapshot word was written since the model started; the RAM starts unknown.
   bool word_known(int address) const { return known_[address & 1023]; }
 
