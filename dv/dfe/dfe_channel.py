@@ -18,7 +18,6 @@ import receiver  # noqa: E402
 PAM2_SYMBOLS = 20000
 DATA_GEAR2_SYMBOLS = 10000
 PAM2_LEVELS = np.array([-16.0, 16.0])
-PAM4_LEVELS = np.array([-24.0, -8.0, 8.0, 24.0])
 NORM_MEAN_SQUARE = 2048.0 * 2.0**14  # the AGC's reset normalization target
 
 
@@ -43,6 +42,9 @@ def main(argv=None):
     parser.add_argument("--noise-scale", type=float, default=1.0, help="amplitude factor on the line noise")
     parser.add_argument("--norm-scale", type=float, default=1.0, help="mean-square factor on the normalized input")
     parser.add_argument("--white", action="store_true", help="white noise of the same power instead")
+    parser.add_argument("--constellation", type=int, choices=(4, 8, 16, 32), default=4, help="data constellation")
+    parser.add_argument("--pam2-gear3", type=int, default=0, help="2-PAM symbols at gear 3 before the switch")
+    parser.add_argument("--data-gear2", type=int, default=DATA_GEAR2_SYMBOLS, help="data symbols at gear 2")
     parser.add_argument("driver_args", nargs="*")
     args = parser.parse_args(argv)
 
@@ -69,8 +71,11 @@ def main(argv=None):
     # FAR-END SYMBOLS AND LINE SAMPLES
     rng = np.random.default_rng(args.seed)
     count = args.symbols
+    pam2_symbols = PAM2_SYMBOLS + args.pam2_gear3
+    points = args.constellation
+    data_levels = (2.0 * np.arange(points) - points + 1.0) * 32.0 / points
     levels = np.where(
-        np.arange(count) < PAM2_SYMBOLS, rng.choice(PAM2_LEVELS, count), rng.choice(PAM4_LEVELS, count)
+        np.arange(count) < pam2_symbols, rng.choice(PAM2_LEVELS, count), rng.choice(data_levels, count)
     )
     per_level = h / np.sqrt(noise.level_power(1))
     samples = np.convolve(levels, per_level)[before : before + count]
@@ -84,9 +89,11 @@ def main(argv=None):
     with tempfile.TemporaryDirectory() as folder:
         path = os.path.join(folder, "residuals.bin")
         np.stack((residuals, levels.astype(np.int32)), axis=1).tofile(path)
-        run = subprocess.run([args.driver, path] + args.driver_args, capture_output=True, text=True)
+        code = int(np.log2(points)) - 1
+        schedule = [f"const={code}", f"pam2_gear3={args.pam2_gear3}", f"data_gear2={args.data_gear2}"]
+        run = subprocess.run([args.driver, path] + schedule + args.driver_args, capture_output=True, text=True)
     print(f"loop {args.loop} {args.scenario} phase {best.phase} mmse_snr_dB {best.snr_db:.3f} c_m1 {best.c_m1:.5f}")
-    print(f"x_rms_data {np.sqrt(np.mean(residuals[PAM2_SYMBOLS:].astype(float) ** 2)):.0f}")
+    print(f"x_rms_data {np.sqrt(np.mean(residuals[pam2_symbols:].astype(float) ** 2)):.0f}")
     print(run.stdout.strip())
     if run.returncode != 0:
         print(run.stderr.strip())
