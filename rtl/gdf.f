@@ -16,6 +16,7 @@ rtl/dfe/gdf_dfe_slicer.sv
 rtl/dfe/gdf_dfe_ffe.sv
 rtl/dfe/gdf_dfe_fbf.sv
 rtl/dfe/gdf_dfe_snap.sv
+rtl/dfe/gdf_dfe_ctrl.sv
 rtl/dfe/gdf_dfe.sv
 rtl/ted/gdf_ted.sv
 rtl/tloop/gdf_tloop.sv

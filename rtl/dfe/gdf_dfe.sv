@@ -52,7 +52,6 @@ module gdf_dfe
 );
 
   localparam int CYCLE_W = 5;
-  localparam int FILL_W = 5;
   localparam int GAP_W = 6;
   localparam int NORM_W = LINE_W + (1 << NORM_SHIFT_W);
   localparam int NORM_DOWN = 4;
@@ -139,196 +138,61 @@ module gdf_dfe
     slot  = DFE_SLOT_W'(cycle_r - CYCLE_W'(CYC_ISSUE_FIRST));
   end
 
-  // START AFTER RESET
-  logic [FILL_W-1:0] fill_r;
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      fill_r <= '0;
-    end else if (i_res_valid && fill_r != FILL_W'(FFE_TAPS - 1)) begin
-      fill_r <= fill_r + FILL_W'(1);
-    end
-  end
-
-  // PREVIOUS DECISION
-  logic       err_valid_r;  // the previous pass made a decision
-
-  // LEAK COUNTER
-  logic [7:0] leak_count_r;
-  logic [7:0] leak_count_nxt;
-  logic       leak_nxt;
-  logic       quiet;
-
-  always_comb begin
-    quiet          = i_mode.phase == PHASE_QUIET;
-    leak_nxt       = 1'b0;
-    leak_count_nxt = '0;
-    if (!quiet && i_cfg.dfe.leak_interval != '0) begin
-      if ({1'b0, leak_count_r} + 9'd1 >= {1'b0, i_cfg.dfe.leak_interval}) begin
-        leak_nxt = 1'b1;
-      end else begin
-        leak_count_nxt = leak_count_r + 8'd1;
-      end
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      leak_count_r <= '0;
-    end else if (i_res_valid) begin
-      leak_count_r <= leak_count_nxt;
-    end
-  end
-
-  // DATA-MODE SETTLING
-  // The settle shift slows the FBF step in data mode. It counts allowed passes only, so a freeze or
-  // a snapshot hold neither advances nor restarts it.
-  localparam int SETTLE_COUNT_W = 8 + DFE_SETTLE_UNIT + (1 << DFE_SETTLE_W) - 1;
-
-  logic [  DFE_SETTLE_W-1:0] settle_r;
-  logic [SETTLE_COUNT_W-1:0] settle_count_r;
-  logic                      upd_base;
-  logic                      settle_pass;
-  logic                      settle_counting;
-  logic                      settle_up;
-  logic [SETTLE_COUNT_W-1:0] settle_count;
-  logic [SETTLE_COUNT_W-1:0] settle_limit;
-  logic [       SHIFT_W-1:0] pass_mu_ffe_nxt;
-  logic [         SHIFT_W:0] mu_fbf_sum;
-
-  always_comb begin
-    settle_pass     = upd_base && i_mode.phase == PHASE_4 && i_mode.dfe_gear == GEAR_W'(3);
-    settle_count    = settle_count_r + 1'b1;
-    settle_limit    = SETTLE_COUNT_W'(i_cfg.dfe.settle_time) << (DFE_SETTLE_UNIT + 32'(settle_r));
-    settle_counting = settle_pass && settle_r < i_cfg.dfe.settle_max;
-    settle_up       = settle_counting && settle_count >= settle_limit;
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      settle_r       <= '0;
-      settle_count_r <= '0;
-    end else if (i_res_valid) begin
-      if (quiet || (upd_base && !settle_pass)) begin
-        settle_r       <= '0;
-        settle_count_r <= '0;
-      end else if (settle_up) begin
-        settle_r       <= settle_r + 1'b1;
-        settle_count_r <= '0;
-      end else if (settle_counting) begin
-        settle_count_r <= settle_count;
-      end
-    end
-  end
-
   // PASS CONTROL
-  // Sampled with the residual and held for the whole pass.
-  logic               pass_dec_r;
-  logic               pass_clear_r;
-  logic               pass_upd_ffe_r;
-  logic               pass_upd_fbf_r;
-  logic               pass_upd_g_r;
-  logic               pass_err_neg_r;
-  logic               pass_err_zero_r;
-  logic               pass_leak_r;
-  logic [SHIFT_W-1:0] pass_leak_shift_r;
-  logic [SHIFT_W-1:0] pass_mu_ffe_r;
-  logic [SHIFT_W-1:0] pass_mu_fbf_r;
-  logic [SHIFT_W-1:0] pass_mu_g_r;
-  logic               pass_data_ok_r;
-  idx_t               pass_regr_idx_r;
-  logic               pass_g_relative_r;
-  logic               pass_g_steer_r;
-  logic               pass_g_steer_up_r;
-  logic               upd_release;
-  logic               upd_steer;
+  logic               err_valid_r;  // the previous pass made a decision
   logic               err_outside_r;  // z of the last decision beyond the outer decision boundary
+  logic               pass_dec;
+  logic               pass_clear;
+  logic               pass_upd_ffe;
+  logic               pass_upd_fbf;
+  logic               pass_upd_g;
+  logic               pass_g_relative;
+  logic               pass_g_steer;
+  logic               pass_g_steer_up;
+  logic               pass_err_neg;
+  logic               pass_err_zero;
+  logic               pass_leak;
+  logic [SHIFT_W-1:0] pass_leak_shift;
+  logic [SHIFT_W-1:0] pass_mu_ffe;
+  logic [SHIFT_W-1:0] pass_mu_fbf;
+  logic [SHIFT_W-1:0] pass_mu_g;
+  logic               pass_data_ok;
+  idx_t               pass_regr_idx;
 
-  // STEP SHIFTS
-  function automatic logic [SHIFT_W-1:0] shift_clamp(input logic [SHIFT_W:0] value);
-    return value[SHIFT_W] ? '1 : value[SHIFT_W-1:0];
-  endfunction
-
-  always_comb begin
-    case (i_mode.dfe_gear)
-      2'd0: begin
-        pass_mu_ffe_nxt = i_cfg.dfe.ffe_mu_shift_0;
-        mu_fbf_sum      = {1'b0, i_cfg.dfe.fbf_mu_shift_0};
-      end
-      2'd1: begin
-        pass_mu_ffe_nxt = i_cfg.dfe.ffe_mu_shift_1;
-        mu_fbf_sum      = {1'b0, i_cfg.dfe.fbf_mu_shift_1};
-      end
-      2'd2: begin
-        pass_mu_ffe_nxt = i_cfg.dfe.ffe_mu_shift_2;
-        mu_fbf_sum      = {1'b0, i_cfg.dfe.fbf_mu_shift_2};
-      end
-      default: begin
-        pass_mu_ffe_nxt = i_cfg.dfe.ffe_mu_shift_3;
-        mu_fbf_sum      = {1'b0, i_cfg.dfe.fbf_mu_shift_3};
-      end
-    endcase
-    if (settle_pass) begin
-      mu_fbf_sum = mu_fbf_sum + (SHIFT_W + 1)'(settle_r);
-    end
-  end
-
-  // A released g adapts through the burst on large errors as well. It skips a decision beyond the
-  // grid, because clipped impulse samples there would pull g down.
-  always_comb begin
-    upd_base    = err_valid_r && !quiet && !i_freeze && !i_snap_hold && !(i_mode.burst_arm && o_err_large);
-    upd_release = err_valid_r && !quiet && !i_snap_hold && i_g_release && !err_outside_r;
-    upd_steer = err_valid_r && !quiet && !i_snap_hold && i_g_steer;
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      pass_dec_r        <= 1'b0;
-      pass_clear_r      <= 1'b0;
-      pass_upd_ffe_r    <= 1'b0;
-      pass_upd_fbf_r    <= 1'b0;
-      pass_upd_g_r      <= 1'b0;
-      pass_g_relative_r <= 1'b0;
-      pass_g_steer_r    <= 1'b0;
-      pass_g_steer_up_r <= 1'b0;
-      pass_err_neg_r    <= 1'b0;
-      pass_err_zero_r   <= 1'b0;
-      pass_leak_r       <= 1'b0;
-      pass_leak_shift_r <= '0;
-      pass_mu_ffe_r     <= '0;
-      pass_mu_fbf_r     <= '0;
-      pass_mu_g_r       <= '0;
-      pass_data_ok_r    <= 1'b0;
-      pass_regr_idx_r   <= '0;
-    end else if (i_res_valid) begin
-      pass_dec_r        <= fill_r == FILL_W'(FFE_TAPS - 1);
-      pass_clear_r      <= quiet;
-      pass_upd_ffe_r    <= upd_base && !i_g_steer && i_mode.ffe_adapt;
-      pass_upd_fbf_r    <= upd_base && !i_g_steer && i_mode.fbf_adapt;
-      pass_upd_g_r      <= (upd_base || upd_release || upd_steer) && i_mode.g_adapt;
-      pass_g_relative_r <= i_g_release || i_g_steer;
-      pass_g_steer_r    <= i_g_steer;
-      pass_g_steer_up_r <= i_g_steer_up;
-      pass_err_neg_r    <= o_err < 0;
-      pass_err_zero_r   <= o_err == '0;
-      pass_leak_r       <= leak_nxt;
-      pass_leak_shift_r <= i_cfg.dfe.leak_shift;
-      pass_mu_ffe_r     <= pass_mu_ffe_nxt;
-      pass_mu_fbf_r     <= shift_clamp(mu_fbf_sum);
-      if (i_g_release || i_g_steer) begin
-        pass_mu_g_r <= '0;
-      end else begin
-        case (i_mode.dfe_gear)
-          2'd0:    pass_mu_g_r <= i_cfg.dfe.g_mu_shift_0;
-          2'd1:    pass_mu_g_r <= i_cfg.dfe.g_mu_shift_1;
-          2'd2:    pass_mu_g_r <= i_cfg.dfe.g_mu_shift_2;
-          default: pass_mu_g_r <= i_cfg.dfe.g_mu_shift_3;
-        endcase
-      end
-      pass_data_ok_r  <= (i_mode.phase == PHASE_3B) || (i_mode.phase == PHASE_4);
-      pass_regr_idx_r <= cursor_idx;
-    end
-  end
+  gdf_dfe_ctrl u_ctrl (
+      .i_clk        (i_clk),
+      .i_rst_n      (i_rst_n),
+      .i_cfg        (i_cfg),
+      .i_mode       (i_mode),
+      .i_res_valid  (i_res_valid),
+      .i_cursor_idx (cursor_idx),
+      .i_freeze     (i_freeze),
+      .i_g_release  (i_g_release),
+      .i_g_steer    (i_g_steer),
+      .i_g_steer_up (i_g_steer_up),
+      .i_snap_hold  (i_snap_hold),
+      .i_err_valid  (err_valid_r),
+      .i_err        (o_err),
+      .i_err_large  (o_err_large),
+      .i_err_outside(err_outside_r),
+      .o_dec        (pass_dec),
+      .o_clear      (pass_clear),
+      .o_upd_ffe    (pass_upd_ffe),
+      .o_upd_fbf    (pass_upd_fbf),
+      .o_upd_g      (pass_upd_g),
+      .o_g_relative (pass_g_relative),
+      .o_g_steer    (pass_g_steer),
+      .o_g_steer_up (pass_g_steer_up),
+      .o_err_neg    (pass_err_neg),
+      .o_err_zero   (pass_err_zero),
+      .o_leak       (pass_leak),
+      .o_leak_shift (pass_leak_shift),
+      .o_mu_ffe     (pass_mu_ffe),
+      .o_mu_fbf     (pass_mu_fbf),
+      .o_mu_g       (pass_mu_g),
+      .o_data_ok    (pass_data_ok),
+      .o_regr_idx   (pass_regr_idx)
+  );
 
   // FFE AND GAIN
   logic signed [DFE_GAIN_PROD_W-1:0]          gain_product;
@@ -343,18 +207,18 @@ module gdf_dfe
       .i_rst_n       (i_rst_n),
       .i_g_init      (i_cfg.dfe.g_init),
       .i_window      (window_r),
-      .i_clear       (pass_clear_r),
-      .i_upd_ffe     (pass_upd_ffe_r),
-      .i_upd_g       (pass_upd_g_r),
-      .i_g_relative  (pass_g_relative_r),
-      .i_g_steer     (pass_g_steer_r),
-      .i_g_steer_up  (pass_g_steer_up_r),
-      .i_step_neg    (pass_err_neg_r),
-      .i_step_zero   (pass_err_zero_r),
-      .i_mu_ffe      (pass_mu_ffe_r),
-      .i_mu_g        (pass_mu_g_r),
-      .i_leak        (pass_leak_r),
-      .i_leak_shift  (pass_leak_shift_r),
+      .i_clear       (pass_clear),
+      .i_upd_ffe     (pass_upd_ffe),
+      .i_upd_g       (pass_upd_g),
+      .i_g_relative  (pass_g_relative),
+      .i_g_steer     (pass_g_steer),
+      .i_g_steer_up  (pass_g_steer_up),
+      .i_step_neg    (pass_err_neg),
+      .i_step_zero   (pass_err_zero),
+      .i_mu_ffe      (pass_mu_ffe),
+      .i_mu_g        (pass_mu_g),
+      .i_leak        (pass_leak),
+      .i_leak_shift  (pass_leak_shift),
       .i_issue       (issue),
       .i_slot        (slot),
       .i_gain_go     (cycle_r == CYCLE_W'(CYC_GAIN)),
@@ -376,13 +240,13 @@ module gdf_dfe
   gdf_dfe_fbf u_fbf (
       .i_clk       (i_clk),
       .i_rst_n     (i_rst_n),
-      .i_clear     (pass_clear_r),
-      .i_upd       (pass_upd_fbf_r),
-      .i_step_neg  (!pass_err_neg_r),
-      .i_step_zero (pass_err_zero_r),
-      .i_mu        (pass_mu_fbf_r),
-      .i_leak      (pass_leak_r),
-      .i_leak_shift(pass_leak_shift_r),
+      .i_clear     (pass_clear),
+      .i_upd       (pass_upd_fbf),
+      .i_step_neg  (!pass_err_neg),
+      .i_step_zero (pass_err_zero),
+      .i_mu        (pass_mu_fbf),
+      .i_leak      (pass_leak),
+      .i_leak_shift(pass_leak_shift),
       .i_issue     (issue),
       .i_slot      (slot),
       .i_newest_go (cycle_r == CYCLE_W'(CYC_NEWEST)),
@@ -437,9 +301,9 @@ module gdf_dfe
   always_comb begin
     switch_distance = cursor_idx - switch_idx_r;
     switch_hit      = switch_armed_r && !switch_distance[IDX_W-1];
-    use_data        = pass_data_ok_r && (data_r || switch_hit);
+    use_data        = pass_data_ok && (data_r || switch_hit);
     slice_const     = use_data ? data_const_r : CONST_PAM2;
-    dec_push        = (cycle_r == CYCLE_W'(CYC_SLICE)) && pass_dec_r;
+    dec_push        = (cycle_r == CYCLE_W'(CYC_SLICE)) && pass_dec;
   end
 
   gdf_dfe_slicer u_slicer (
@@ -462,7 +326,7 @@ module gdf_dfe
     end else begin
       if (dec_push) begin
         data_r <= use_data;
-        if (!pass_data_ok_r || switch_hit) begin
+        if (!pass_data_ok || switch_hit) begin
           switch_armed_r <= 1'b0;
         end
       end
@@ -546,7 +410,7 @@ module gdf_dfe
       o_sat_fbf   <= dec_push && seen_fbf_r;
       o_sat_g     <= dec_push && seen_g_r;
       if (cycle_r == CYCLE_W'(CYC_SLICE)) begin
-        err_valid_r <= pass_dec_r;
+        err_valid_r <= pass_dec;
       end
       if (dec_push) begin
         o_dec_level      <= slice_level;
@@ -618,16 +482,16 @@ module gdf_dfe
   end
 
   logic pass_upd_any;
-  assign pass_upd_any = pass_upd_ffe_r || pass_upd_fbf_r || pass_upd_g_r;
+  assign pass_upd_any = pass_upd_ffe || pass_upd_fbf || pass_upd_g;
 
   // Every update pairs the error with the regressors of the same symbol
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       cycle_r == CYCLE_W'(CYC_UPDATE_FIRST) && pass_upd_any |->
-      pass_regr_idx_r == o_dec_idx && u_idx_r == o_dec_idx && hist_idx_r == o_dec_idx);
+      pass_regr_idx == o_dec_idx && u_idx_r == o_dec_idx && hist_idx_r == o_dec_idx);
 
   // The FBF of decision n sees decisions up to n - 1 only
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      cycle_r == CYCLE_W'(CYC_NEWEST) && pass_dec_r && hist_valid_r |->
+      cycle_r == CYCLE_W'(CYC_NEWEST) && pass_dec && hist_valid_r |->
       hist_idx_r == cursor_idx - IDX_W'(1));
 
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
@@ -641,13 +505,9 @@ module gdf_dfe
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       i_res_valid && seen_res_r |-> gap_r >= GAP_W'(RES_SPACING_MIN));
 
-  // Only a data-mode pass at gear 3 keeps the settle shift
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      i_res_valid && (quiet || (upd_base && !settle_pass)) |=> settle_r == '0);
-
   // An update needs the decision of the previous pass
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      cycle_r == CYCLE_W'(CYC_UPDATE_FIRST) && pass_upd_any |-> err_valid_r && pass_dec_r);
+      cycle_r == CYCLE_W'(CYC_UPDATE_FIRST) && pass_upd_any |-> err_valid_r && pass_dec);
 `endif
 
 endmodule

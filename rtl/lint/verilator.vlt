@@ -21,6 +21,8 @@ lint_off -rule UNUSEDSIGNAL -file "*rtl/agc/gdf_agc_level.sv" -match "*'i_cfg'*"
 // The equalizer takes the whole configuration and mode vector and reads only its own fields
 lint_off -rule UNUSEDSIGNAL -file "*rtl/dfe/gdf_dfe.sv" -match "*'i_cfg'*"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/dfe/gdf_dfe.sv" -match "*'i_mode'*"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/dfe/gdf_dfe_ctrl.sv" -match "*'i_cfg'*"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/dfe/gdf_dfe_ctrl.sv" -match "*'i_mode'*"
 
 // The echo canceller takes the whole configuration and mode vector and reads only its own fields
 lint_off -rule UNUSEDSIGNAL -file "*rtl/ec/gdf_ec.sv" -match "*'i_cfg'*"
