@@ -127,20 +127,20 @@ Formats
      - unsigned Q4.20
      - g visible is g stored >> 8
    * - b visible
-     - 18
-     - 2 fractional bits, quarter z LSB per level unit
+     - 20
+     - 4 fractional bits, a sixteenth of a z LSB per level unit
      - used by the filter, snapshot
    * - b stored
      - 28
-     - 10 fractional bits below b visible
-     - b visible is b stored >> 10
+     - 8 fractional bits below b visible
+     - b visible is b stored >> 8
    * - FFE accumulator
      - 36
      - 14 fractional bits below x LSB
      - internal
    * - F (FBF sum)
-     - 30, then 28
-     - quarter z LSB, then integer z LSB after rounding
+     - 32, then 28
+     - a sixteenth of a z LSB, then integer z LSB after rounding
      - internal
    * - z, e
      - 16
@@ -153,11 +153,12 @@ Formats
 
 In this section ``>>`` is an arithmetic shift right, which is floor division by a power of two (truncation toward minus infinity).
 sat16(v) clamps v to -32768 .. 32767.
-Every visible coefficient is the upper 16 bits (18 for b) of its stored word, so the filter truncates toward minus infinity.
+Every visible coefficient is the upper 16 bits (20 for b) of its stored word, so the filter truncates toward minus infinity.
 
-b keeps two bits below the z LSB because the FBF's resolution sets a floor under the slicer error.
-Rounding the receiver model's MMSE FBF on reference loop 1 (white and NEXT noise) to whole z LSB costs 0.35 dB of slicer SNR, and rounding it to quarter LSB costs 0.02 dB.
-The stored b carries 10 bits below the visible b, so that the FBF step R(a * 2^12, mu) stays exact down to mu = 13 on PAM-4 and mu = 11 on PAM-32.
+b keeps four bits below the z LSB, because the FBF's resolution sets a floor under the slicer error that matters more the higher the SNR.
+Each tap's truncation adds about LSB^2/12 times the mean square level to the error power, so at a quarter z LSB the 96 taps add about 170 z LSB^2 on PAM-16, which is 6 % of the error at the 45 dB of reference loop5.
+On loop5 with PAM-16 the double-precision LMS of the equalizer's channel run lost 0.39 dB with b truncated to a quarter z LSB and 0.02 dB at a sixteenth, and on reference loop 1 with PAM-4 a quarter LSB cost 0.02 dB.
+The stored b keeps its width and its LSB of 2^-12 z LSB a level unit, so that the FBF step R(a * 2^12, mu) stays exact down to mu = 13 on PAM-4 and mu = 11 on PAM-32.
 
 Datapath
 --------
@@ -180,8 +181,8 @@ FFE and gain:
 
 FBF:
 
-- F = (2 + sum over j = 1..96 of b[j] * a[n-j]) >> 2, with b[j] visible. The sum is exact in 30 bits, and the shift rounds it half up into z LSB.
-- The 95 older terms (j = 2..96) are summed first, starting from the 2. b[1] * a[n-1] is added last, so the newest decision enters three clocks before a[n] is ready.
+- F = (8 + sum over j = 1..96 of b[j] * a[n-j]) >> 4, with b[j] visible. The sum is exact in 32 bits, and the shift rounds it half up into z LSB.
+- The 95 older terms (j = 2..96) are summed first, starting from the 8. b[1] * a[n-1] is added last, so the newest decision enters three clocks before a[n] is ready.
 
 Equalizer output:
 
@@ -422,7 +423,7 @@ The monitor presents a unit-local address, which is the snapshot word address mi
      - visible Q2.14, sign-extended
    * - 23 .. 118
      - b[1] .. b[96]
-     - visible in quarter z LSB, sign-extended
+     - visible in sixteenths of a z LSB, sign-extended
    * - 119
      - g
      - visible unsigned Q4.12, zero-extended

@@ -1019,6 +1019,10 @@ Equalizer against the model
 The far end sends 2-PAM for 20,000 symbols (gears 0, 1 and 2 for 4,000, 4,000 and 12,000 symbols), then PAM-4 at gear 2 for 10,000 symbols and at gear 3 to the end.
 The input is scaled so that its 2-PAM mean square is the reset normalization target (2048 times 2^14), and the noise has the model's own autocorrelation at the sampling phase.
 The run fails on any wrong decision in its window.
+``--loop`` and ``--constellation`` pick another reference loop and data constellation, ``--pam2-gear3`` adds 2-PAM symbols at gear 3 in phase 3B before the switch, as the link has them, and ``--data-gear2`` sets the data symbols at gear 2.
+After ``--`` the driver's ``reference=sign`` (or ``reference=full,K``) runs a double-precision LMS of the same structure, steps, leakage and settle shift beside the model and prints its SNR on the same symbols.
+It takes ``reference_quant=C,G,B`` (fraction bits of the c, g and b that its filter reads), ``reference_settle=ffe`` (``ffe-cm1`` to keep c[-1] out, ``ffe,g`` for g as well) and ``reference_train=1`` (the sent symbols in place of its decisions).
+With full error the gear 3 steps are scaled by e/K in place of sign(e), and the earlier gears keep the sign.
 
 On loop 1 at 4 MBd with the reference noise and no residual echo the MMSE optimum is at -25/128 UI with 34.01 dB.
 Each row below ran 1,000,000 symbols with seed 1 and measured the last 200,000, and the SNR is the PAM-4 symbol power over the mean square slicer error.
@@ -1087,11 +1091,185 @@ Leakage shift 18 and 20 held data mode with no retrain on this design.
 
 The rounded steps and the leakage move the settled c[-1] at -25/128 UI from -4002 to -4043 in Q2.14 (``g cm1`` line of the driver), so the beta table has to be generated again with this equalizer.
 
-The remaining 0.28 dB is a known difference from the model, which takes exact MMSE coefficients where the block adapts by sign-error LMS with fixed steps.
+The remaining 0.28 dB is a known difference from the model, which takes exact MMSE coefficients where the block adapts by sign-error LMS with fixed steps (section Equalizer at high SNR).
 The target stays as it is.
 
 The monitor's SNR and the SNR from the decision words measure the same error over the same symbols.
 The driver's two figures agree within 0.02 dB, but in the model link the monitor reads 0.15 to 0.18 dB above the decision words with the ideal canceller, and more at the master with the real one, so part of the monitor's figure comes from its own arithmetic.
+
+Equalizer at high SNR
+~~~~~~~~~~~~~~~~~~~~~
+
+On loop5 at 4 MBd with the reference noise and no residual echo the MMSE optimum is at +8/128 UI with 45.12 dB, 11 dB above loop 1, so losses that are small against the noise of loop 1 show here.
+We ran the driver on loop5 with 30,000 2-PAM symbols at gear 3 and the data constellation from then on at gear 3, 400,000 symbols with seed 1, and measured the last 100,000.
+Every row has ``DFE_CHANNEL_ARGS="--loop loop5 --constellation 16 --symbols 400000 --pam2-gear3 30000 --data-gear2 0 -- window=100000"`` followed by the listed options, with ``--constellation 32`` for PAM-32.
+The first group ran the equalizer as it stood before this change, with b at a quarter z LSB.
+The double-precision rows are the ``reference`` figure of the same runs.
+
+.. list-table::
+   :header-rows: 1
+
+   * - equalizer
+     - PAM-16, dB
+     - PAM-32, dB
+     - options
+   * - receiver model, MMSE bound
+     - 45.12
+     - 45.12
+     -
+   * - bit-exact, reset registers
+     - 44.35
+     - 44.34
+     -
+   * - FFE gear 3 shift 8
+     - 44.61
+     -
+     - ``ffe=1,1,2,8``
+   * - g gear 3 shift 12
+     - 44.31
+     -
+     - ``g=4,5,6,12``
+   * - leakage off
+     - 44.33
+     -
+     - ``leak=0``
+   * - settling up to 5
+     - 44.42
+     -
+     - ``settle=5,16``
+   * - FFE shift 8 and g shift 12
+     - 44.58
+     -
+     - ``ffe=1,1,2,8 g=4,5,6,12``
+   * - the same, settling up to 5
+     - 44.66
+     -
+     - ``ffe=1,1,2,8 g=4,5,6,12 settle=5,16``
+   * - double precision, sign error
+     - 44.72
+     - 44.72
+     - ``reference=sign``
+   * - double precision, full error at gear 3 (K = 55 z LSB)
+     - 44.79
+     -
+     - ``reference=full,55``
+   * - double precision, sent symbols in place of decisions
+     - 44.72
+     -
+     - ``reference=sign reference_train=1``
+   * - double precision, c in Q2.14 and g in Q4.12
+     - 44.71
+     -
+     - ``reference=sign reference_quant=14,12,0``
+   * - double precision, b at a quarter z LSB
+     - 44.33
+     -
+     - ``reference=sign reference_quant=0,0,2``
+   * - double precision, c, g and b as the block reads them
+     - 44.32
+     -
+     - ``reference=sign reference_quant=14,12,2``
+   * - double precision, b at 2^-3, 2^-4, 2^-5 and 2^-6 z LSB
+     - 44.65, 44.70, 44.71, 44.72
+     - 44.70 at 2^-4
+     - ``reference=sign reference_quant=0,0,4``
+   * - double precision, FFE settled
+     - 45.06
+     -
+     - ``reference=sign reference_settle=ffe``
+   * - double precision, FFE settled but c[-1]
+     - 45.04
+     -
+     - ``reference=sign reference_settle=ffe-cm1``
+   * - double precision, FFE and g settled
+     - 44.93
+     -
+     - ``reference=sign reference_settle=ffe,g``
+
+Two longer runs (1,000,000 symbols, last 200,000) with slower gear 3 steps did worse, 44.56 dB with ``ffe=1,1,2,10`` and 44.00 dB with ``ffe=1,1,2,10 g=4,5,6,14 settle=6,16``.
+At shift 14 the g step R(u, 14) is 0 for abs(u) below 8,192, and at shift 10 the FFE step is 0 for abs(x) below 512, so these steps no longer follow the error.
+
+We read the table as follows:
+
+* With no wrong decision in the window, the sent symbols and the decisions are the same, so decision errors play no part.
+* The double-precision LMS with the block's own steps comes within 0.40 dB of the bound, and full error gains only 0.07 dB over sign error, so the sign-error LMS itself is not the loss.
+* The bit-exact equalizer stays 0.37 dB below the double-precision LMS, and the whole of that difference comes back when the double-precision filter reads b at a quarter z LSB. c and g at their visible widths cost 0.01 dB.
+* Each of the 96 b taps adds its truncation, about LSB^2/12 times the level power, to the error. That is 170 z LSB^2 on PAM-16, 6 % of the error at 45 dB, and on loop 1 the same floor is 0.5 % of the error at 34 dB, which is why it cost only 0.02 dB there.
+* Four fraction bits of b leave 0.02 dB of the 0.39 dB, and the equalizer keeps its stored b and its step as they are.
+* Of what the double-precision LMS still loses, the FFE's gear 3 steps take 0.34 dB. Settling them with the FBF recovers it, and keeping c[-1] at its gear 3 step gives back 0.02 dB of that. Settling g as well costs 0.13 dB.
+* Leakage, the g step and more settling levels of the FBF change less than 0.1 dB.
+
+The equalizer now reads b with four fraction bits (Decision feedback equalizer, section Formats).
+With it the same runs gave:
+
+.. list-table::
+   :header-rows: 1
+
+   * - equalizer
+     - loop5 PAM-16, dB
+     - loop5 PAM-32, dB
+     - loop 1 PAM-4, dB
+   * - receiver model, MMSE bound
+     - 45.12
+     - 45.12
+     - 34.01
+   * - bit-exact, reset registers
+     - 44.70
+     - 44.70
+     - 33.75
+   * - double precision, sign error
+     - 44.72
+     - 44.72
+     - 33.74
+   * - FFE gear 3 shift 8
+     - 44.99
+     -
+     -
+
+The loop 1 rows ran ``DFE_CHANNEL_ARGS="--symbols 1000000 -- window=200000"``, with ``reference=sign`` for the double-precision LMS.
+The bit-exact equalizer is within 0.02 dB of the double-precision LMS on both loops.
+
+In the two-end model link (``make model-link``, seed 1, crystals +20 and -30 ppm, 100,000 symbols from 10,000 symbols after data mode) the monitor read the following, master and slave, with the SNR from the decision words in parentheses.
+No run retrained.
+
+.. list-table::
+   :header-rows: 1
+
+   * - run
+     - b at a quarter z LSB
+     - b at a sixteenth of a z LSB
+   * - loop 1, PAM-4, model 33.93 dB
+     - 33.34 (33.36) and 33.66 (33.60) dB
+     - 33.39 (33.41) and 33.73 (33.64) dB
+   * - loop5, PAM-16, model 44.65 dB, ``+loop=loop5 +const=3 +traffic=100000``
+     - 43.02 (42.85) and 42.99 (42.74) dB, no beat marked suspect
+     - 43.23 (43.09) and 43.08 (42.93) dB, no beat marked suspect
+   * - loop5, PAM-32, ``+loop=loop5 +const=4 +traffic=100000``
+     - 43.10 (42.91) and 42.87 (42.67) dB, 27,302 and 35,248 beats marked suspect
+     - 43.25 (43.05) and 43.12 (42.93) dB, 24,535 and 25,481 beats marked suspect
+   * - loop5, PAM-32, ideal canceller, ``... +ideal_canceller=1``
+     -
+     - 43.58 (43.29) and 43.66 (43.32) dB, 15,703 and 14,739 beats marked suspect
+
+The link stays about 1.4 dB below the equalizer alone on loop5 even with the ideal canceller, and its 10,000-symbol blocks spread over 0.7 dB.
+The master's loop 1 figure is set by its echo return loss enhancement (47.8 dB), as before.
+On loop5 the canceller reaches only 39 to 42 dB on an echo 387 symbols long, and the ADC clips about 4,000 samples at the slave and 424 at the master in each window.
+These parts of the loss lie outside the equalizer and are not bisected here.
+
+Settling the FFE
+~~~~~~~~~~~~~~~~
+
+The FFE's gear 3 steps are the largest loss left in the equalizer alone, 0.34 dB on loop5 in the double-precision LMS.
+We tried settling c[-2] .. c[-23] with the FBF, while c[-1] kept its gear 3 step so that the timing loop's detector kept its speed, in a copy of the bit-exact model.
+In the equalizer alone it gave 45.03 and 45.02 dB on loop5 (PAM-16 and PAM-32) and 33.87 dB on loop 1.
+In the model link on loop 1 it read 33.36 (33.35) and 33.92 (33.74) dB, with the master's RMS jitter at 0.93/128 UI and 3 net master steps as before.
+On loop5 it read 43.57 (43.29) and 43.44 (43.31) dB with PAM-16 and 43.74 (43.37) and 43.48 (43.20) dB with PAM-32, where 17,547 and 19,848 beats were still marked suspect.
+An earlier trial that settled c[-1] as well had taken the master on loop 1 to 32.50 dB and its jitter to 1.85/128 UI.
+
+We did not adopt it.
+A phase step moves every FFE tap, and with the other taps slow c[-1] first moves only to its optimum given their old values, which on a long loop can be a small part of its full move.
+The detector's zero then lags by the rest for the settled taps' time constant, so the master's loop on loops 2 to 4 would see much of the delay that the earlier trial showed, and none of the runs above covers those loops.
+The change passes neither the master's loop 1 target nor the PAM-32 target in the model link, so it is left for a design that holds the FFE's settling after each own phase step.
 
 Checks
 ------
@@ -1137,6 +1315,6 @@ Limits
 * Beta and the optima are for the reset values of the transmit gain, the constellation and the AGC power target. ``--tx-gain`` and ``--constellation`` rerun the model for other settings.
 * The residual echo floor assumes the required 50 dB of echo return loss enhancement. A canceller that does better sees less.
 * The SNR is the MMSE bound of the block's equalizer structure, with exact coefficients.
-  The block rounds its coefficients (c in Q2.14, b in quarter z LSB) and adapts them by sign-error LMS, and both count against the 0.5 dB window (section Equalizer against the model).
+  The block rounds its coefficients (c in Q2.14, b in sixteenths of a z LSB) and adapts them by sign-error LMS, and both count against the 0.5 dB window (section Equalizer against the model).
 * Feasibility takes g at the normalization that makes it largest. A phase that fails only there may still fit at the shift a given training latches.
 * The path uses the MMSE solution at each step, not an LMS equalizer that follows the phase as it moves.

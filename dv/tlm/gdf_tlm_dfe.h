@@ -10,8 +10,8 @@
 
 namespace gdf_tlm {
 
-constexpr int kFbfFrac = 2;       // visible b bits below one z LSB
-constexpr int kFbfStored = 10;    // stored b bits below the visible b
+constexpr int kFbfFrac = 4;       // visible b bits below one z LSB
+constexpr int kFbfStored = 8;     // stored b bits below the visible b
 constexpr int kFbfStepShift = 12;  // the FBF step is formed from a * 2^12
 
 struct DfeDecision {

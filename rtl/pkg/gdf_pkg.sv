@@ -72,8 +72,8 @@ package gdf_pkg;
   localparam int Z_FRAC = 9;
   typedef logic signed [Z_W-1:0] z_t;
 
-  // FBF coefficients in quarter z LSB per level unit.
-  localparam int DFE_FBF_FRAC = 2;  // b bits below one z LSB
+  // FBF coefficients in sixteenths of a z LSB per level unit.
+  localparam int DFE_FBF_FRAC = 4;  // b bits below one z LSB
   localparam int B_W = 16 + DFE_FBF_FRAC;
   typedef logic signed [B_W-1:0] fbf_coef_t;
 
