@@ -1254,7 +1254,16 @@ No run retrained.
 The link stays about 1.4 dB below the equalizer alone on loop5 even with the ideal canceller, and its 10,000-symbol blocks spread over 0.7 dB.
 The master's loop 1 figure is set by its echo return loss enhancement (47.8 dB), as before.
 On loop5 the canceller reaches only 39 to 42 dB on an echo 387 symbols long, and the ADC clips about 4,000 samples at the slave and 424 at the master in each window.
-These parts of the loss lie outside the equalizer and are not bisected here.
+These parts of the loss lie outside the equalizer.
+We looked for the rest of the loss with PAM-32 on loop5 and found its size but not its cause:
+
+* With the line noise off (``+noise=0``) the link read 44.96 and 44.95 dB from the decision words, and 45.05 and 45.34 dB with the ideal canceller as well, where the equalizer alone with the noise 30 dB down (``--noise-scale 0.03 --phase 10``) reached 47.77 dB.
+* With the crystals 5 ppm apart (``+ppm_master=20 +ppm_slave=15``, 64 slave steps in place of 640) the noise-free link with the ideal canceller read 45.34 and 45.29 dB, so the steps are not that floor.
+* Both ends ran at PGA code 0 and normalization shift 0, with g at 1.144 against 1.517 in the equalizer alone, so x was about 1.33 times the normalization target. The equalizer alone at that scale (``--norm-scale 1.77 --phase 10``) lost 0.13 dB to the clamp of x.
+
+With the loss left in the link, the margin flag of PAM-32 (threshold 42.4 dB) still falls hundreds of times in 100,000 symbols.
+On the RTL, ``make test-link_pam16`` held data mode on loop5 for 60,005 and 59,937 beats with none wrong or marked suspect, at 43.21 and 43.30 dB, and ``make test-link_pam32`` read 43.15 and 43.19 dB with 20,690 and 20,534 of its beats marked suspect.
+On loop 1 ``make test-link_cold_start`` read 33.30 dB at the master and 33.75 dB at the slave.
 
 Settling the FFE
 ~~~~~~~~~~~~~~~~
