@@ -158,7 +158,8 @@ Every visible coefficient is the upper 16 bits (20 for b) of its stored word, so
 b keeps four bits below the z LSB, because the FBF's resolution sets a floor under the slicer error that matters more the higher the SNR.
 Each tap's truncation adds about LSB^2/12 times the mean square level to the error power, so at a quarter z LSB the 96 taps add about 170 z LSB^2 on PAM-16, which is 6 % of the error at the 45 dB of reference loop5.
 On loop5 with PAM-16 the double-precision LMS of the equalizer's channel run lost 0.39 dB with b truncated to a quarter z LSB and 0.02 dB at a sixteenth, and on reference loop 1 with PAM-4 a quarter LSB cost 0.02 dB.
-The stored b keeps its width and its LSB of 2^-12 z LSB a level unit, so that the FBF step R(a * 2^12, mu) stays exact down to mu = 13 on PAM-4 and mu = 11 on PAM-32.
+The stored b keeps its width and its LSB of 2^-12 z LSB a level unit, so the FBF step R(a * 2^12, mu) is exact up to mu = 15 on PAM-4, 13 on PAM-16 and 12 on PAM-32.
+At the settled shift of 13 the PAM-32 step of an odd level a is (abs(a) + 1) / 2 in place of a / 2, and the equalizer's channel run on loop5 gave 44.70 dB with PAM-32 and with PAM-16 alike.
 
 Datapath
 --------
