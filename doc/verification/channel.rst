@@ -1023,6 +1023,7 @@ The run fails on any wrong decision in its window.
 After ``--`` the driver's ``reference=sign`` (or ``reference=full,K``) runs a double-precision LMS of the same structure, steps, leakage and settle shift beside the model and prints its SNR on the same symbols.
 It takes ``reference_quant=C,G,B`` (fraction bits of the c, g and b that its filter reads), ``reference_settle=ffe`` (``ffe-cm1`` to keep c[-1] out, ``ffe,g`` for g as well) and ``reference_train=1`` (the sent symbols in place of its decisions).
 With full error the gear 3 steps are scaled by e/K in place of sign(e), and the earlier gears keep the sign.
+``--step-ratio`` prints, in place of a run, how far c[-1] moves after a phase step while slower taps hold (section Settling the FFE).
 
 On loop 1 at 4 MBd with the reference noise and no residual echo the MMSE optimum is at -25/128 UI with 34.01 dB.
 Each row below ran 1,000,000 symbols with seed 1 and measured the last 200,000, and the SNR is the PAM-4 symbol power over the mean square slicer error.
@@ -1275,10 +1276,12 @@ In the model link on loop 1 it read 33.36 (33.35) and 33.92 (33.74) dB, with the
 On loop5 it read 43.57 (43.29) and 43.44 (43.31) dB with PAM-16 and 43.74 (43.37) and 43.48 (43.20) dB with PAM-32, where 17,547 and 19,848 beats were still marked suspect.
 An earlier trial that settled c[-1] as well had taken the master on loop 1 to 32.50 dB and its jitter to 1.85/128 UI.
 
-We did not adopt it.
-A phase step moves every FFE tap, and with the other taps slow c[-1] first moves only to its optimum given their old values, which on a long loop can be a small part of its full move.
-The detector's zero then lags by the rest for the settled taps' time constant, so the master's loop on loops 2 to 4 would see much of the delay that the earlier trial showed, and none of the runs above covers those loops.
-The change passes neither the master's loop 1 target nor the PAM-32 target in the model link, so it is left for a design that holds the FFE's settling after each own phase step.
+We did not build it in this round.
+After a phase step c[-1] first moves to its optimum with the slow taps held, and the driver's ``--step-ratio`` gives that move as a share of its full move for one step, at the MMSE-optimal phase between -64 and +32/128 UI of the peak (``DFE_CHANNEL_ARGS="--loop loop1 --step-ratio"``).
+With the FBF held, as today, the share is 1.22 on loop 1, 1.05 on loop5 and 1.81 to 2.10 on loops 2 to 4, so c[-1] first overshoots.
+With c[-2] .. c[-23] held as well it is 0.70, 0.85 and 0.96 to 1.07.
+The detector's first answer to a step therefore changes most on loop 1, where the model link showed no change in the master's jitter or steps, and the slow part of the answer lasts up to 8 times longer.
+The long loops were not run with the change, settling also multiplies the bias that leakage leaves on the slow taps, and in the model link the change passes neither the master's loop 1 target nor the PAM-32 target, so it is left for a review of its own with those runs.
 
 Checks
 ------

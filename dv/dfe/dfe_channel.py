@@ -31,6 +31,46 @@ def colored_noise(acf, count, rng):
     return np.convolve(white, root, mode="valid")
 
 
+def conditional_cm1(setup, rx, phase, old, ffe_free):
+    """c[-1] that minimizes the MSE at phase with the FBF, and unless ffe_free c[-2] .. c[-23], held at old."""
+    taps = rx.ffe_taps
+    before = setup.peak // channel.POINTS_PER_SYMBOL + 2
+    after = (setup.response.size - setup.peak) // channel.POINTS_PER_SYMBOL + 2
+    h = receiver.sampled_response(setup, phase, before, after)
+    symbols = np.arange(-max(after, rx.fbf_taps), taps + before)
+    lag = np.arange(taps)[:, None] - symbols[None, :]
+    matrix = np.where((lag >= -before) & (lag <= after), h[np.clip(lag + before, 0, h.size - 1)], 0.0)
+    distance = np.abs(np.arange(taps)[:, None] - np.arange(taps)[None, :])
+    covariance = matrix @ matrix.T + setup.noise_acf[distance]
+
+    # The target is a[n] plus the held FBF's output, so the free taps make up what the old FBF misses.
+    target = (symbols == 0).astype(float)
+    for j in range(1, rx.fbf_taps + 1):
+        target[symbols == -j] += old.fbf[j - 1]
+    cross = matrix @ target
+    if ffe_free:
+        w = np.linalg.solve(covariance, cross)
+        return w[1] / w[0]
+
+    # g scales the held taps and the cursor together, and g c[-1] is free.
+    rows = np.zeros((2, taps))
+    rows[0] = old.ffe / old.ffe[0]
+    rows[0, 1] = 0.0
+    rows[1, 1] = 1.0
+    gain, scaled = np.linalg.solve(rows @ covariance @ rows.T, rows @ cross)
+    return scaled / gain
+
+
+def step_ratio(setup, rx, phase):
+    """Part of the full move of c[-1] for one later step that c[-1] makes while the slow taps hold."""
+    old = receiver.solve(setup, phase, rx)
+    new = receiver.solve(setup, phase + 1, rx)
+    full = new.c_m1 - old.c_m1
+    fbf_held = (conditional_cm1(setup, rx, phase + 1, old, True) - old.c_m1) / full
+    ffe_held = (conditional_cm1(setup, rx, phase + 1, old, False) - old.c_m1) / full
+    return full, fbf_held, ffe_held
+
+
 def main(argv=None):
     parser = argparse.ArgumentParser(description="Equalizer model alone on the receiver model's sampled loop.")
     parser.add_argument("--driver", required=True, help="dfe_channel binary")
@@ -45,6 +85,7 @@ def main(argv=None):
     parser.add_argument("--constellation", type=int, choices=(4, 8, 16, 32), default=4, help="data constellation")
     parser.add_argument("--pam2-gear3", type=int, default=0, help="2-PAM symbols at gear 3 before the switch")
     parser.add_argument("--data-gear2", type=int, default=DATA_GEAR2_SYMBOLS, help="data symbols at gear 2")
+    parser.add_argument("--step-ratio", action="store_true", help="c[-1]'s share of a step's move with slow taps held")
     parser.add_argument("driver_args", nargs="*")
     args = parser.parse_args(argv)
 
@@ -64,6 +105,11 @@ def main(argv=None):
         best = min(receiver.sweep_phases(setup, rx, phases), key=lambda s: s.mmse)
     else:
         best = receiver.solve(setup, args.phase, rx)
+    if args.step_ratio:
+        full, fbf_held, ffe_held = step_ratio(setup, rx, best.phase)
+        print(f"loop {args.loop} phase {best.phase} mmse_snr_dB {best.snr_db:.3f} c_m1 {best.c_m1:.5f} step {full:.5f}")
+        print(f"ratio_fbf_held {fbf_held:.3f} ratio_fbf_and_ffe_held {ffe_held:.3f}")
+        return 0
     before = setup.peak // channel.POINTS_PER_SYMBOL + 2
     after = (setup.response.size - setup.peak) // channel.POINTS_PER_SYMBOL + 2
     h = receiver.sampled_response(setup, best.phase, before, after)
