@@ -253,7 +253,7 @@ It takes precedence over the release and the sign-error update of g, and leakage
 The AGC raises the request in data mode from the far-end level alone (AGC specification, gain steering), so a level step is followed whatever the decisions are.
 
 sign(e) is +1 for e > 0, -1 for e < 0 and 0 for e = 0.
-mu is the filter's shift for the gear in mode.dfe_gear (for example cfg.dfe.ffe_mu_shift_2 at gear 2), plus the settle shift y for the FBF on a settling pass (see Settling below).
+mu is the filter's shift for the gear in mode.dfe_gear (for example cfg.dfe.ffe_mu_shift_2 at gear 2), plus the settle shift y for the FBF and for c[-2] .. c[-23] on a settling pass (see Settling below).
 The step d is formed from the regressor v and rounded half away from zero:
 
 - R(v, mu) = v for mu = 0,
@@ -300,16 +300,19 @@ Leakage, like the step, acts only on a filter whose update is enabled.
 An enabled update with e[n-1] = 0 still leaks.
 
 Settling.
-In data mode the gear 3 steps are the largest part of the slicer error that adaptation adds, and most of it comes from the 96 FBF taps.
+In data mode the gear 3 steps are the largest part of the slicer error that adaptation adds, most of it from the 96 FBF taps and the rest from the FFE.
 A pass is a settling pass when its update is allowed (the five conditions above, less the filter's own adapt bit), mode.phase is PHASE_4 and mode.dfe_gear is 3.
-It uses mu = cfg.dfe.fbf_mu_shift_3 + y for the FBF, where y is the settle shift.
+It uses mu = cfg.dfe.fbf_mu_shift_3 + y for the FBF and mu = cfg.dfe.ffe_mu_shift_3 + y for c[-2] .. c[-23], where y is the settle shift.
 While y is below cfg.dfe.settle_max the pass then counts up by one, and when the count reaches 256 cfg.dfe.settle_time 2^y, y goes up by one and the count returns to 0.
 Each level therefore lasts twice as long as the one before, in step with the doubling time constant.
 With settle_time = 0 the limit is 0, so y rises on every settling pass until it reaches settle_max.
 Any other allowed pass sets y and its count to 0, and so does a clearing pass, so the shift starts again from gear 3 whenever the sequencer leaves data mode or lowers the gear.
 A pass whose update is not allowed (a freeze, a snapshot hold or a large error under burst_arm) leaves both unchanged, and so does a pass in which only the gain release updates g.
 A shift above 31 is taken as 31.
-The FFE and g keep their gear 3 shifts, because the tracking loop reads c[-1] and must not see it follow the phase more slowly, and because g must follow a step of the far-end level.
+c[-1] and g keep their gear 3 shifts in every pass.
+The timing loop reads c[-1], and a c[-1] that follows each phase step more slowly delays the master's loop, whose jitter on loop 1 rose from about 0.9 to 1.85/128 UI when c[-1] settled with the other taps.
+With c[-1] at its gear 3 step the master's jitter and steps on loop 1 stayed as they were.
+g must follow a step of the far-end level.
 
 Each of o_sat_ffe, o_sat_fbf and o_sat_g pulses once in a pass in which the clamp acted on at least one coefficient of that filter.
 These three and o_sat_u, o_sat_z and o_sat_err pulse in the o_dec_valid cycle, so a pass without a decision pulses none of them.
@@ -401,9 +404,9 @@ The reset values were set by replaying residuals recorded from the loop1 link te
 
 * ``ffe_mu_shift`` = 1, 1, 2, 6, ``fbf_mu_shift`` = 4, 5, 6, 10 and ``g_mu_shift`` = 4, 5, 6, 10 open the eye from a cold start within about 20,000 symbols, and the last gear leaves the slicer error about 1 dB above the least-squares equalizer's.
   A faster FBF or g at gear 0 lets the FBF take over the decisions and drives g to zero.
-  The FFE's step at gear 3 also settles well on its own, but a slower FFE makes the master's loop see c[-1] follow each of its steps later, and its slicer SNR fell by up to 1.1 dB in the two-end model of loop 1.
+  A slower c[-1] makes the master's loop see c[-1] follow each of its steps later, and its slicer SNR fell by up to 1.1 dB in the two-end model of loop 1, so c[-1] keeps the gear 3 step in data mode while the other FFE taps settle.
 * ``leak_shift`` = 18 at ``leak_interval`` = 64 pulls back every c above 1/16, every b above 1/8 of a level per level and g, and costs 0.01 dB of slicer SNR in the equalizer's channel run on loop 1, where shift 16 costs 0.32 dB against the settled FBF step.
-* ``settle_max`` = 3 and ``settle_time`` = 16 take the FBF's gear 3 shift from 10 to 13 in data mode, in levels of 4,096, 8,192 and 16,384 passes, and recover the 0.39 dB that the FBF's gear 3 steps cost on loop 1. A fourth level gains 0.02 dB more.
+* ``settle_max`` = 3 and ``settle_time`` = 16 take the FBF's gear 3 shift from 10 to 13 and that of c[-2] .. c[-23] from 6 to 9 in data mode, in levels of 4,096, 8,192 and 16,384 passes. The FBF's part recovers the 0.39 dB that its gear 3 steps cost on loop 1, and a fourth level gains 0.02 dB more. The FFE's part gains 0.12 dB on loop 1 and 0.33 dB on loop5 in the equalizer alone.
 * ``g_init`` = 2.0 starts g near its final value on the short reference loops (the AGC specification gives the range).
   With 1.5 the master's equalizer stalled from some starting phases of phase 2 on loop1, because g has to climb while the eye is still closed.
 * ``err_large`` = 8 levels is half the 2-PAM half spacing, so the burst detector marks impulse errors in the 2-PAM phases and not the ordinary errors of phase 3B, where the echo canceller is still converging on this error.

@@ -39,6 +39,7 @@ module gdf_dfe_parts_reset_tb;
       .i_step_neg    (1'b0),
       .i_step_zero   (1'b1),
       .i_mu_ffe      ('0),
+      .i_mu_cm1      ('0),
       .i_mu_g        ('0),
       .i_leak        (1'b0),
       .i_leak_shift  ('0),

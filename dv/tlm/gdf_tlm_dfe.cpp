@@ -135,8 +135,9 @@ DfeModel::Start DfeModel::residual(int64_t cycle, int64_t r, int idx, int norm_s
     const int leak_shift = cfg.dfe.leak_shift;
 
     if (out.ffe_update) {
-      const int mu = cfg.dfe.ffe_mu_shift[gear];
       for (int i = 1; i < kFfeTaps; ++i) {
+        // c[-1] keeps the gear's step, because the timing loop reads it
+        const int mu = i == 1 ? cfg.dfe.ffe_mu_shift[gear] : std::min(cfg.dfe.ffe_mu_shift[gear] + settle, 31);
         int64_t step = round_step(window_[i - 1], mu);  // x[n - 1 + i]
         int64_t leak = out.leak ? leak_of(c_[i], leak_shift) : 0;
         bool hit = false;

@@ -154,6 +154,7 @@ module gdf_dfe
   logic               pass_leak;
   logic [SHIFT_W-1:0] pass_leak_shift;
   logic [SHIFT_W-1:0] pass_mu_ffe;
+  logic [SHIFT_W-1:0] pass_mu_cm1;
   logic [SHIFT_W-1:0] pass_mu_fbf;
   logic [SHIFT_W-1:0] pass_mu_g;
   logic               pass_data_ok;
@@ -188,6 +189,7 @@ module gdf_dfe
       .o_leak       (pass_leak),
       .o_leak_shift (pass_leak_shift),
       .o_mu_ffe     (pass_mu_ffe),
+      .o_mu_cm1     (pass_mu_cm1),
       .o_mu_fbf     (pass_mu_fbf),
       .o_mu_g       (pass_mu_g),
       .o_data_ok    (pass_data_ok),
@@ -216,6 +218,7 @@ module gdf_dfe
       .i_step_neg    (pass_err_neg),
       .i_step_zero   (pass_err_zero),
       .i_mu_ffe      (pass_mu_ffe),
+      .i_mu_cm1      (pass_mu_cm1),
       .i_mu_g        (pass_mu_g),
       .i_leak        (pass_leak),
       .i_leak_shift  (pass_leak_shift),

@@ -36,6 +36,7 @@ module gdf_dfe_ctrl
     output logic               o_leak,
     output logic [SHIFT_W-1:0] o_leak_shift,
     output logic [SHIFT_W-1:0] o_mu_ffe,
+    output logic [SHIFT_W-1:0] o_mu_cm1,
     output logic [SHIFT_W-1:0] o_mu_fbf,
     output logic [SHIFT_W-1:0] o_mu_g,
     output logic               o_data_ok,
@@ -83,7 +84,7 @@ module gdf_dfe_ctrl
   end
 
   // DATA-MODE SETTLING
-  // The settle shift slows the FBF step in data mode. It counts allowed passes only, so a freeze or
+  // The settle shift slows the FBF step and the FFE step of every tap but c[-1] in data mode. It counts allowed passes only, so a freeze or
   // a snapshot hold neither advances nor restarts it.
   localparam int SETTLE_COUNT_W = 8 + DFE_SETTLE_UNIT + (1 << DFE_SETTLE_W) - 1;
 
@@ -96,6 +97,7 @@ module gdf_dfe_ctrl
   logic [SETTLE_COUNT_W-1:0] settle_count;
   logic [SETTLE_COUNT_W-1:0] settle_limit;
   logic [       SHIFT_W-1:0] mu_ffe_nxt;
+  logic [         SHIFT_W:0] mu_ffe_sum;
   logic [         SHIFT_W:0] mu_fbf_sum;
 
   always_comb begin
@@ -147,7 +149,9 @@ module gdf_dfe_ctrl
         mu_fbf_sum = {1'b0, i_cfg.dfe.fbf_mu_shift_3};
       end
     endcase
+    mu_ffe_sum = {1'b0, mu_ffe_nxt};
     if (settle_pass) begin
+      mu_ffe_sum = mu_ffe_sum + (SHIFT_W + 1)'(settle_r);
       mu_fbf_sum = mu_fbf_sum + (SHIFT_W + 1)'(settle_r);
     end
   end
@@ -180,6 +184,7 @@ module gdf_dfe_ctrl
       o_leak       <= 1'b0;
       o_leak_shift <= '0;
       o_mu_ffe     <= '0;
+      o_mu_cm1     <= '0;
       o_mu_fbf     <= '0;
       o_mu_g       <= '0;
       o_data_ok    <= 1'b0;
@@ -197,7 +202,8 @@ module gdf_dfe_ctrl
       o_err_zero   <= i_err == '0;
       o_leak       <= leak_nxt;
       o_leak_shift <= i_cfg.dfe.leak_shift;
-      o_mu_ffe     <= mu_ffe_nxt;
+      o_mu_ffe     <= shift_clamp(mu_ffe_sum);
+      o_mu_cm1     <= mu_ffe_nxt;
       o_mu_fbf     <= shift_clamp(mu_fbf_sum);
       if (i_g_release || i_g_steer) begin
         o_mu_g <= '0;

@@ -19,6 +19,7 @@ module gdf_dfe_ffe
     input logic               i_step_neg,
     input logic               i_step_zero,
     input logic [SHIFT_W-1:0] i_mu_ffe,
+    input logic [SHIFT_W-1:0] i_mu_cm1,
     input logic [SHIFT_W-1:0] i_mu_g,
     input logic               i_leak,
     input logic [SHIFT_W-1:0] i_leak_shift,
@@ -117,6 +118,15 @@ module gdf_dfe_ffe
   end
 
   // UPDATE STAGE
+  // c[-1] keeps the gear's step while the other taps settle, because the timing loop reads it.
+  logic [SHIFT_W-1:0] lms_mu[LANES];
+
+  always_comb begin
+    for (int l = 0; l < LANES; l++) begin
+      lms_mu[l] = (rd_tap_r[l] == TAP_IDX_W'(PRECURSORS - 1)) ? i_mu_cm1 : i_mu_ffe;
+    end
+  end
+
   logic [DFE_COEF_ACC_W-1:0] lms_coef  [LANES];
   logic [         LANES-1:0] lms_sat;
   logic [DFE_COEF_ACC_W-1:0] new_coef  [LANES];
@@ -135,7 +145,7 @@ module gdf_dfe_ffe
         .i_enable    (i_upd_ffe),
         .i_step_neg  (i_step_neg),
         .i_step_zero (i_step_zero),
-        .i_mu_shift  (i_mu_ffe),
+        .i_mu_shift  (lms_mu[l]),
         .i_leak      (i_leak),
         .i_leak_shift(i_leak_shift),
         .o_coef      (lms_coef[l]),
