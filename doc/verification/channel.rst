@@ -1267,7 +1267,7 @@ We looked for the rest of the loss with PAM-32 on loop5 and found its size but n
 * Both ends ran at PGA code 0 and normalization shift 0, with g at 1.144 against 1.517 in the equalizer alone, so x was about 1.33 times the normalization target. The equalizer alone at that scale (``--norm-scale 1.77 --phase 10``) lost 0.13 dB to the clamp of x.
 
 With the loss left in the link, the margin flag of PAM-32 (threshold 42.4 dB) still falls hundreds of times in 100,000 symbols.
-On the RTL, ``make test-link_pam16`` held data mode on loop5 for 60,005 and 59,937 beats with none wrong or marked suspect, at 43.21 and 43.30 dB, and ``make test-link_pam32`` read 43.15 and 43.19 dB with 20,690 and 20,534 of its beats marked suspect.
+On the RTL with the wider b and the FFE not yet settled, ``make test-link_pam16`` held data mode on loop5 for 60,005 and 59,937 beats with none wrong or marked suspect, at 43.21 and 43.30 dB, and ``make test-link_pam32`` read 43.15 and 43.19 dB with 20,690 and 20,534 of its beats marked suspect.
 On loop 1 ``make test-link_cold_start`` read 33.30 dB at the master and 33.75 dB at the slave.
 
 Settling the FFE
@@ -1297,6 +1297,10 @@ With the FBF held, as before this change, the share is 1.22 on loop 1, 1.05 on l
 With c[-2] .. c[-23] held as well, as now, it is 0.70, 0.85 and 0.96 to 1.07.
 The detector's first answer to a step therefore changes most on loop 1, where the model link showed no change in the master's jitter or steps, and the slow part of the answer lasts up to 8 times longer.
 The long loops were not run with this change, because their loop runs take about an hour and loops 2 to 4 do not yet hold data mode reliably on this design.
+
+On the RTL with this change ``make test-link_cold_start`` read 33.54 dB at the master and 33.74 dB at the slave on loop 1, both within 0.5 dB of the model's 33.93 dB, with the master's RMS jitter at 0.92/128 UI and 3 net master steps, and 110,017 and 109,936 beats in order with none wrong or marked suspect.
+The master's echo return loss enhancement (48.1 dB) still misses its target.
+``make test-link_pam16`` held data mode on loop5 for 60,005 and 59,938 beats with none wrong or marked suspect, at 43.73 and 43.59 dB, and ``make test-link_pam32`` read 43.73 and 43.38 dB with 17,535 and 17,664 of its beats marked suspect.
 
 Checks
 ------
