@@ -84,8 +84,8 @@ module gdf_dfe_ctrl
   end
 
   // DATA-MODE SETTLING
-  // The settle shift slows the FBF step and the FFE step of every tap but c[-1] in data mode. It counts allowed passes only, so a freeze or
-  // a snapshot hold neither advances nor restarts it.
+  // The settle shift slows the FBF step, and the FFE step of every tap but c[-1], in data mode.
+  // It counts allowed passes only, so a freeze or a snapshot hold neither advances nor restarts it.
   localparam int SETTLE_COUNT_W = 8 + DFE_SETTLE_UNIT + (1 << DFE_SETTLE_W) - 1;
 
   logic [  DFE_SETTLE_W-1:0] settle_r;
