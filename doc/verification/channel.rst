@@ -1301,6 +1301,24 @@ The long loops were not run with this change, because their loop runs take about
 On the RTL with this change ``make test-link_cold_start`` read 33.54 dB at the master and 33.74 dB at the slave on loop 1, both within 0.5 dB of the model's 33.93 dB, with the master's RMS jitter at 0.92/128 UI and 3 net master steps, and 110,017 and 109,936 beats in order with none wrong or marked suspect.
 The master's echo return loss enhancement (48.1 dB) still misses its target.
 ``make test-link_pam16`` held data mode on loop5 for 60,005 and 59,938 beats with none wrong or marked suspect, at 43.73 and 43.59 dB, and ``make test-link_pam32`` read 43.73 and 43.38 dB with 17,535 and 17,664 of its beats marked suspect.
+Crossed, ``make test-link_crossed_pam16`` passed (30,005 and 29,938 beats, none marked suspect, 43.30 and 43.44 dB) and ``make test-link_crossed_pam32`` marked 11,284 and 14,292 beats suspect (43.11 and 43.48 dB).
+
+PAM-8 on loop 1 fails with and without the settled FFE, because the master marks thousands of the slave's beats suspect in the first 10,000 symbols of data, and the settled FFE costs the master some SNR there:
+
+.. list-table::
+   :header-rows: 1
+
+   * - test
+     - FFE not settled
+     - FFE settled but c[-1]
+   * - ``make test-link_pam8``
+     - 32.59 and 33.86 dB, 4,734 beats in order of 10,000, 5,885 marked suspect
+     - 32.36 and 33.87 dB, 4,762 beats in order of 10,000, 5,733 marked suspect
+   * - ``make test-link_crossed_pam8``
+     - 32.18 and 33.67 dB, 5,613 beats in order of 10,000, 4,800 marked suspect
+     - 31.74 and 33.96 dB, 5,252 beats in order of 10,000, 5,635 marked suspect
+
+No beat arrived wrong in these runs.
 
 Checks
 ------
