@@ -56,3 +56,12 @@ $(DFE_CHANNEL_DIR)/dfe_channel: $(DFE_CHANNEL_SRC) $(wildcard dv/tlm/*.h) dv/rep
 
 dfe-channel: $(DFE_CHANNEL_DIR)/dfe_channel
 	@python3 dv/dfe/dfe_channel.py --driver $(DFE_CHANNEL_DIR)/dfe_channel $(DFE_CHANNEL_ARGS)
+
+# BISECTION ON A REFERENCE LOOP
+# Every stage of the receive-alone bisection at the M&M lock, the tracking optimum and the MMSE-optimal phase.
+DFE_BISECT_LOOP ?= loop3
+
+.PHONY: dfe-bisect
+
+dfe-bisect: $(DFE_CHANNEL_DIR)/dfe_channel
+	@python3 dv/dfe/dfe_channel.py --driver $(DFE_CHANNEL_DIR)/dfe_channel --loop $(DFE_BISECT_LOOP) --bisect

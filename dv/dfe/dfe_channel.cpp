@@ -1,4 +1,5 @@
 // Runs the bit-exact equalizer model alone on residuals from a file and prints its slicer figures.
+#include <array>
 #include <cmath>
 #include <cstdint>
 #include <cstdio>
@@ -18,6 +19,93 @@ struct Schedule {
   int pam2_gear[3] = {4000, 4000, 12000};  // symbols at gears 0 to 2 in 2-PAM
   int data_gear2 = 10000;                  // symbols at gear 2 after the switch
   int window = 100000;                     // symbols measured at the end
+  bool receive_alone = false;              // 2-PAM throughout at the sequencer's gear times
+  int gear_time[3] = {4000, 12000, 32000};
+  int64_t train = 0;                       // decisions replaced by the sent levels, -1 for every one
+};
+
+// The far end's scrambler run on its own predictions, loaded from the decisions and checked against
+// them in windows of 256, as the planned reference training would do.
+class Reference {
+ public:
+  static constexpr int kWindow = 256;
+  static constexpr int kLockMost = 64;
+  static constexpr int kGuardRun = 24;
+
+  bool locked() const { return locked_; }
+  bool inverted() const { return inverted_; }
+  int64_t loads() const { return loads_; }
+  int64_t unlocks() const { return unlocks_; }
+
+  // Level expected for the next symbol, +-16
+  int predict() const {
+    const int bit = (word_ >> 15) & 1;
+    const int scrambled = bit ^ (run_ == kGuardRun) ^ taps(history_);
+    return (scrambled ^ inverted_) ? 16 : -16;
+  }
+
+  // Called with every 2-PAM decision once the stage loads; enabled opens loading.
+  void decided(int level, bool enabled) {
+    const int received = level > 0;
+
+    // GENERATOR
+    if (loaded_) {
+      const int expected = predict() > 0;
+      if (expected != received) ++disagree_;
+      advance(word_, history_, run_, previous_);
+    }
+
+    // DESCRAMBLER ON THE DECISIONS
+    const int guard = decided_run_ == kGuardRun;
+    const int bit = received ^ guard ^ taps(decided_history_);
+    decided_run_ = (guard || received != decided_previous_) ? 1 : decided_run_ + 1;
+    decided_previous_ = received;
+    decided_history_ = ((decided_history_ << 1) | static_cast<uint32_t>(received)) & 0x7fffff;
+    descrambled_ = ((descrambled_ << 1) | static_cast<uint32_t>(bit)) & 0xffff;
+
+    // WINDOW
+    if (++count_ < kWindow) return;
+    count_ = 0;
+    if (loaded_ && !locked_ && disagree_ <= kLockMost) locked_ = true;
+    else if (loaded_ && !locked_ && disagree_ >= kWindow - kLockMost) locked_ = inverted_ = true;
+    else if (locked_ && disagree_ > kLockMost) {
+      locked_ = inverted_ = false;
+      ++unlocks_;
+    }
+    disagree_ = 0;
+    if (!locked_ && enabled) {
+      history_ = decided_history_;
+      run_ = decided_run_;
+      previous_ = decided_previous_;
+      word_ = descrambled_;
+      loaded_ = true;
+      ++loads_;
+    }
+  }
+
+ private:
+  static int taps(uint32_t history) {
+    int out = 0;
+    for (int tap : {2, 5, 8, 16, 21, 23}) out ^= (history >> (tap - 1)) & 1;
+    return out;
+  }
+
+  void advance(uint32_t& word, uint32_t& history, int& run, int& previous) const {
+    const int bit = (word >> 15) & 1;
+    const int guard = run == kGuardRun;
+    const int scrambled = bit ^ guard ^ taps(history);
+    run = (guard || scrambled != previous) ? 1 : run + 1;
+    previous = scrambled;
+    history = ((history << 1) | static_cast<uint32_t>(scrambled)) & 0x7fffff;
+    word = ((word << 1) | static_cast<uint32_t>(bit)) & 0xffff;
+  }
+
+  uint32_t history_ = 0, decided_history_ = 0;  // bit 0 is the previous scrambled bit
+  uint32_t word_ = 0, descrambled_ = 0;         // bit 0 is the newest input bit
+  int run_ = 0, previous_ = 0, decided_run_ = 0, decided_previous_ = 0;
+  int count_ = 0, disagree_ = 0;
+  bool loaded_ = false, locked_ = false, inverted_ = false;
+  int64_t loads_ = 0, unlocks_ = 0;
 };
 
 bool option(const char* arg, const char* name, std::string& value) {
@@ -42,13 +130,15 @@ void shifts(const std::string& text, std::array<int, 4>& out) {
 
 int main(int argc, char** argv) {
   if (argc < 2) {
-    std::fprintf(stderr, "usage: dfe_channel FILE [ffe=a,b,c,d] [fbf=...] [g=...] [leak=interval,shift] [settle=max,time] [window=N]\n");
+    std::fprintf(stderr, "usage: dfe_channel FILE [ffe=a,b,c,d] [fbf=...] [g=...] [leak=interval,shift] [settle=max,time] [window=N] [alone=1] [train=N] [unbounded=1] [reference=1] [ginit=G] [gears=t1,t2,t3]\n");
     return 2;
   }
 
   // REGISTER RESET VALUES
   Cfg cfg = replay::RegShadow().cfg();
   Schedule schedule;
+  bool unbounded = false;
+  bool reference = false;
 
   for (int i = 2; i < argc; ++i) {
     std::string value;
@@ -68,6 +158,20 @@ int main(int argc, char** argv) {
       if (comma) cfg.dfe.settle_time = std::atoi(comma + 1);
     } else if (option(argv[i], "window", value)) {
       schedule.window = std::atoi(value.c_str());
+    } else if (option(argv[i], "ginit", value)) {
+      cfg.dfe.g_init = std::atoi(value.c_str());
+    } else if (option(argv[i], "gears", value)) {
+      std::array<int, 4> times{};
+      shifts(value, times);
+      for (int gear = 0; gear < 3; ++gear) schedule.gear_time[gear] = times[gear];
+    } else if (option(argv[i], "alone", value)) {
+      schedule.receive_alone = std::atoi(value.c_str()) != 0;
+    } else if (option(argv[i], "train", value)) {
+      schedule.train = std::atoll(value.c_str());
+    } else if (option(argv[i], "reference", value)) {
+      reference = std::atoi(value.c_str()) != 0;
+    } else if (option(argv[i], "unbounded", value)) {
+      unbounded = std::atoi(value.c_str()) != 0;
     } else {
       std::fprintf(stderr, "dfe_channel: unknown option %s\n", argv[i]);
       return 2;
@@ -91,7 +195,8 @@ int main(int argc, char** argv) {
   const int64_t symbols = static_cast<int64_t>(words.size() / 2);
   const int64_t pam2_end = schedule.pam2_gear[0] + schedule.pam2_gear[1] + schedule.pam2_gear[2];
   const int64_t gear3_start = pam2_end + schedule.data_gear2;
-  if (symbols < gear3_start + schedule.window + kFfeTaps) {
+  const int64_t needed = schedule.receive_alone ? schedule.window : gear3_start + schedule.window;
+  if (symbols < needed + kFfeTaps) {
     std::fprintf(stderr, "dfe_channel: %lld symbols are too few for the schedule\n",
                  static_cast<long long>(symbols));
     return 1;
@@ -100,15 +205,18 @@ int main(int argc, char** argv) {
   // RUN
   DfeModel model;
   model.reset(cfg.dfe.g_init);
+  model.set_unbounded(unbounded);
   Mode mode;
   mode.ffe_adapt = mode.fbf_adapt = mode.g_adapt = 1;
   const int64_t spacing = 24;
-  double error_sum = 0.0, decided_sum = 0.0;
+  double error_sum = 0.0, decided_sum = 0.0, sent_sum = 0.0;
   int64_t measured = 0, wrong = 0;
   const int64_t window_start = symbols - kFfeTaps - schedule.window;
+  Reference generator;
+  int64_t lock_symbol = -1;
 
-  // PAM-4 on the level grid has a mean square of 320 level units, 512 z LSB each
-  const double symbol_power = 320.0 * 512.0 * 512.0;
+  // PAM-4 on the level grid has a mean square of 320 level units, 512 z LSB each, and 2-PAM 256
+  const double symbol_power = (schedule.receive_alone ? 256.0 : 320.0) * 512.0 * 512.0;
   double block_error = 0.0;
   int64_t block_wrong = 0, block_count = 0;
 
@@ -117,6 +225,9 @@ int main(int argc, char** argv) {
     const int64_t cycle = (k + 1) * spacing;
     if (k == 0) {
       mode.phase = kPhaseQuiet;
+    } else if (schedule.receive_alone) {
+      mode.phase = kPhase2;
+      mode.dfe_gear = n < schedule.gear_time[0] ? 0 : n < schedule.gear_time[1] ? 1 : n < schedule.gear_time[2] ? 2 : 3;
     } else if (n < pam2_end - 8) {
       mode.phase = kPhase2;
       mode.dfe_gear = n < schedule.pam2_gear[0] ? 0 : n < schedule.pam2_gear[0] + schedule.pam2_gear[1] ? 1 : 2;
@@ -126,13 +237,19 @@ int main(int argc, char** argv) {
     }
 
     // The slicer switch is armed only by passes in phase 4, so the phase changes a few symbols ahead.
-    if (n == pam2_end - 4) model.slice_switch(cycle, static_cast<int>(pam2_end & 0xff), kPam4);
+    if (!schedule.receive_alone && n == pam2_end - 4) model.slice_switch(cycle, static_cast<int>(pam2_end & 0xff), kPam4);
 
     auto start = model.residual(cycle, words[2 * k], static_cast<int>(k & 0xff), 4, mode, cfg, false, false);
     if (!start.decides) continue;
+    if (schedule.train < 0 || n < schedule.train) model.force_level(words[2 * n + 1]);
+    if (reference && generator.locked()) model.force_level(generator.predict());
     DfeDecision decision = model.take();
+    if (reference) {
+      generator.decided(decision.slicer_level, n >= schedule.gear_time[0]);
+      if (generator.locked() && lock_symbol < 0) lock_symbol = n;
+    }
     block_error += static_cast<double>(decision.err) * static_cast<double>(decision.err);
-    if (decision.level != words[2 * n + 1]) ++block_wrong;
+    if (decision.slicer_level != words[2 * n + 1]) ++block_wrong;
     if (++block_count == 10000) {
       std::printf("to %lld gear %d settle %d snr_dB %.2f wrong %lld g %lld cm1 %lld\n", static_cast<long long>(n),
                   mode.dfe_gear, decision.settle_shift,
@@ -146,18 +263,25 @@ int main(int argc, char** argv) {
       error_sum += error * error;
       const double decided = static_cast<double>(decision.z + decision.err);
       decided_sum += decided * decided;
-      if (decision.level != words[2 * n + 1]) ++wrong;
+      if (decision.slicer_level != words[2 * n + 1]) ++wrong;
+      const double sent = static_cast<double>(words[2 * n + 1]) * 512.0 - static_cast<double>(decision.z);
+      sent_sum += sent * sent;
       ++measured;
     }
   }
 
   // FIGURES
+  if (reference)
+    std::printf("reference locked %d inverted %d at %lld loads %lld unlocks %lld\n", generator.locked(),
+                generator.inverted(), static_cast<long long>(lock_symbol),
+                static_cast<long long>(generator.loads()), static_cast<long long>(generator.unlocks()));
   const double mse = error_sum / static_cast<double>(measured);
   std::printf("symbols %lld window %lld wrong %lld\n", static_cast<long long>(symbols),
               static_cast<long long>(measured), static_cast<long long>(wrong));
-  std::printf("snr_nominal_dB %.3f snr_decided_dB %.3f\n", 10.0 * std::log10(symbol_power / mse),
-              10.0 * std::log10(decided_sum / error_sum));
-  std::printf("g %lld cm1 %lld\n", static_cast<long long>(model.g_visible()),
-              static_cast<long long>(model.c_visible(1)));
+  std::printf("snr_nominal_dB %.3f snr_decided_dB %.3f snr_sent_dB %.3f\n", 10.0 * std::log10(symbol_power / mse),
+              10.0 * std::log10(decided_sum / error_sum),
+              10.0 * std::log10(symbol_power * static_cast<double>(measured) / sent_sum));
+  std::printf("g %lld cm1 %lld clamp_hits %llu\n", static_cast<long long>(model.g_visible()),
+              static_cast<long long>(model.c_visible(1)), static_cast<unsigned long long>(model.clamp_hits()));
   return wrong == 0 ? 0 : 3;
 }

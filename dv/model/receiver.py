@@ -460,6 +460,85 @@ def absolute_phase(setup, phase):
     return (setup.peak + FINE_PER_STEP * phase) / channel.POINTS_PER_SYMBOL
 
 
+# DOUBLE-PRECISION LMS
+@dataclass
+class LmsRun:
+    blocks: list  # (last symbol, slicer SNR in dB, wrong decisions) a block
+    snr_db: float  # over the window at the end, error against the sent level
+    decided_db: float  # the same against the decided level
+    wrong: int
+    c_m1: float
+    gain: float
+
+
+LMS_BLOCK = 10000
+LMS_ERROR_SCALE = 8.0 * 512.0  # a full error of 8 levels steps as far as a sign error
+
+
+def lms_equalize(x, sent, gear_of, shifts, g_init, full_error=False, train=0, window=20000, points=2):
+    """The block's equalizer structure in doubles: sign-error or full-error LMS on its step sizes.
+
+    x is the equalizer input in x LSB, sent the far-end levels on the level grid, gear_of(n) the gear
+    of the pass that decides n and shifts the FFE, FBF and g shifts a gear. Steps are those of the
+    stored words (c Q2.22, g Q4.20, b 2^-12 z LSB) without rounding, clamps or leakage.
+    """
+    taps = 24
+    feedback = 96
+    c = np.zeros(taps - 1)
+    b = np.zeros(feedback)
+    g = float(g_init)
+    history = np.zeros(feedback)  # a[n-1], a[n-2], ...
+    half = 32 // points
+    blocks = []
+    block_error = 0.0
+    block_wrong = 0
+    tail_error = 0.0
+    tail_decided = 0.0
+    tail_wrong = 0
+    previous = None
+    count = x.size - taps + 1
+    for n in range(count):
+        gear = gear_of(n)
+        if previous is not None:
+            error, u_before, window_before, history_before = previous
+            step = error / LMS_ERROR_SCALE if full_error else float(np.sign(error))
+            c += step * window_before[1:] * 2.0 ** -(shifts[0][gear] + 22)
+            g += step * u_before * 2.0 ** -(shifts[2][gear] + 20)
+            b -= step * history_before * 2.0 ** -shifts[1][gear]
+        span = x[n : n + taps]
+        u = span[0] + float(c @ span[1:])
+        z = g * u - float(b @ history)
+        level = min(max(np.floor(z / (512.0 * 2 * half)), -points // 2), points // 2 - 1)
+        decided = (2.0 * level + 1.0) * half
+        target = float(sent[n]) if train < 0 or n < train else decided
+        error = target * 512.0 - z
+        wrong = int(decided != sent[n])
+        previous = (error, u, span, history.copy())
+        history = np.roll(history, 1)
+        history[0] = target
+        truth = float(sent[n]) * 512.0 - z
+        block_error += truth * truth
+        block_wrong += wrong
+        if n >= count - window:
+            tail_error += truth * truth
+            tail_decided += (decided * 512.0 - z) ** 2
+            tail_wrong += wrong
+        if (n + 1) % LMS_BLOCK == 0:
+            power = noise.level_power(int(np.log2(points)) - 1) * 512.0**2
+            blocks.append((n, 10.0 * np.log10(power * LMS_BLOCK / block_error), block_wrong))
+            block_error = 0.0
+            block_wrong = 0
+    power = noise.level_power(int(np.log2(points)) - 1) * 512.0**2
+    return LmsRun(
+        blocks=blocks,
+        snr_db=10.0 * np.log10(power * window / tail_error),
+        decided_db=10.0 * np.log10(power * window / tail_decided),
+        wrong=tail_wrong,
+        c_m1=float(c[0]),
+        gain=g,
+    )
+
+
 # BETA TABLE
 def to_coef(value, rx):
     scaled = int(np.round(value * (1 << rx.coef_frac)))

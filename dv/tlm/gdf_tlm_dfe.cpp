@@ -27,6 +27,19 @@ int64_t leak_of(int64_t value, int shift) {
 
 }  // namespace
 
+int64_t DfeModel::bound(int64_t value, int64_t low, int64_t high, bool& hit) {
+  bool acted = false;
+  const int64_t out = clamp(value, low, high, acted);
+  if (acted) ++clamp_hits_;
+  hit = hit || (acted && !unbounded_);
+  return unbounded_ ? value : out;
+}
+
+int64_t DfeModel::bound_signed(int64_t value, int bits, bool& hit) {
+  const int64_t limit = int64_t{1} << (bits - 1);
+  return bound(value, -limit, limit - 1, hit);
+}
+
 void DfeModel::reset(int g_init) {
   c_.fill(0);
   b_.fill(0);
@@ -47,6 +60,8 @@ void DfeModel::reset(int g_init) {
   armed_ = false;
   arm_idx_ = 0;
   data_flag_ = false;
+  forced_ = false;
+  clamp_hits_ = 0;
   pending_ = false;
   decision_ = DfeDecision();
   switch_const_ = kPam2;
@@ -78,7 +93,7 @@ DfeModel::Start DfeModel::residual(int64_t cycle, int64_t r, int idx, int norm_s
   Start start;
 
   // NORMALIZE
-  int64_t x = sat_signed(asr(r * (int64_t{1} << norm_shift) + 8, 4), 16, out.sat_x);
+  int64_t x = bound_signed(asr(r * (int64_t{1} << norm_shift) + 8, 4), 16, out.sat_x);
   window_.pop_front();
   window_.push_back(x);
   idx_window_.pop_front();
@@ -140,7 +155,7 @@ DfeModel::Start DfeModel::residual(int64_t cycle, int64_t r, int idx, int norm_s
         int64_t step = round_step(window_[i - 1], mu);  // x[n - 1 + i]
         int64_t leak = out.leak ? leak_of(c_[i], leak_shift) : 0;
         bool hit = false;
-        c_[i] = clamp(c_[i] + s * step - leak, kCoefLow, kCoefHigh, hit);
+        c_[i] = bound(c_[i] + s * step - leak, kCoefLow, kCoefHigh, hit);
         out.sat_ffe = out.sat_ffe || hit;
       }
     }
@@ -154,7 +169,7 @@ DfeModel::Start DfeModel::residual(int64_t cycle, int64_t r, int idx, int norm_s
         step = prev_u_ < 0 ? -(g_ >> kGainRelativeShift) : g_ >> kGainRelativeShift;
       }
       int64_t leak = out.leak ? leak_of(g_, leak_shift) : 0;
-      g_ = clamp(g_ + direction * step - leak, 0, kGainHigh, out.sat_g);
+      g_ = bound(g_ + direction * step - leak, 0, kGainHigh, out.sat_g);
     }
     if (out.fbf_update) {
       const int mu = std::min(cfg.dfe.fbf_mu_shift[gear] + settle, 31);
@@ -162,7 +177,7 @@ DfeModel::Start DfeModel::residual(int64_t cycle, int64_t r, int idx, int norm_s
         int64_t step = round_step(int64_t{decisions_[j]} * (int64_t{1} << kFbfStepShift), mu);  // a[n - 1 - j]
         int64_t leak = out.leak ? leak_of(b_[j], leak_shift) : 0;
         bool hit = false;
-        b_[j] = clamp(b_[j] - s * step - leak, kFbfLow, kFbfHigh, hit);
+        b_[j] = bound(b_[j] - s * step - leak, kFbfLow, kFbfHigh, hit);
         out.sat_fbf = out.sat_fbf || hit;
       }
     }
@@ -177,7 +192,7 @@ DfeModel::Start DfeModel::residual(int64_t cycle, int64_t r, int idx, int norm_s
   // FFE AND GAIN
   int64_t acc = window_[0] * (int64_t{1} << 14) + (int64_t{1} << 13);
   for (int i = 1; i < kFfeTaps; ++i) acc += c_visible(i) * window_[i];
-  int64_t u = sat_signed(asr(acc, 14), 16, out.sat_u);
+  int64_t u = bound_signed(asr(acc, 14), 16, out.sat_u);
   int64_t gain = g_visible();
   int64_t gu = asr(gain * u + 2048, 12);
 
@@ -185,7 +200,7 @@ DfeModel::Start DfeModel::residual(int64_t cycle, int64_t r, int idx, int norm_s
   int64_t feedback = int64_t{1} << (kFbfFrac - 1);
   for (int j = 1; j <= kFbfTaps; ++j) feedback += b_visible(j) * decisions_[j - 1];
   feedback = asr(feedback, kFbfFrac);
-  int64_t z = sat_signed(gu - feedback, 16, out.sat_z);
+  int64_t z = bound_signed(gu - feedback, 16, out.sat_z);
 
   out.valid = true;
   out.idx = idx_window_[0];
@@ -240,7 +255,12 @@ void DfeModel::slice() {
   if (q < -size / 2) q = -size / 2;
   if (q > size / 2 - 1) q = size / 2 - 1;
   int level = static_cast<int>((2 * q + 1) * (int64_t{1} << (h - 10)));
-  int64_t e = sat_signed(int64_t{level} * 512 - out.z, 16, out.sat_err);
+  out.slicer_level = level;
+  if (forced_) {
+    level = forced_level_;
+    forced_ = false;
+  }
+  int64_t e = bound_signed(int64_t{level} * 512 - out.z, 16, out.sat_err);
   int64_t magnitude = e < 0 ? -e : e;
 
   out.level = level;

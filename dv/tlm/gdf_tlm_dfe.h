@@ -32,6 +32,7 @@ struct DfeDecision {
   bool leak = false;
   bool ffe_update = false, fbf_update = false, g_update = false;
   int settle_shift = 0;
+  int slicer_level = 0;  // the slicer's own level when a forced one replaced it
 };
 
 // Calls come in cycle order; cycle is the clock count. A slicer switch pulse
@@ -64,6 +65,16 @@ class DfeModel {
   bool data_flag() const { return data_flag_; }
   int settle_shift() const { return settle_shift_; }
   uint64_t residuals() const { return residuals_; }
+
+  // Bisection hooks of the channel runs, never used by the link
+  // The next decision takes this level in place of the slicer's.
+  void force_level(int level) {
+    forced_ = true;
+    forced_level_ = level;
+  }
+  // Drops every clamp of the datapath and the coefficients.
+  void set_unbounded(bool on) { unbounded_ = on; }
+  uint64_t clamp_hits() const { return clamp_hits_; }
 
  private:
   struct Pulse {
@@ -99,6 +110,12 @@ class DfeModel {
   bool armed_ = false;
   int arm_idx_ = 0;
   bool data_flag_ = false;
+  bool forced_ = false;
+  int forced_level_ = 0;
+  bool unbounded_ = false;
+  uint64_t clamp_hits_ = 0;
+  int64_t bound(int64_t value, int64_t low, int64_t high, bool& hit);
+  int64_t bound_signed(int64_t value, int bits, bool& hit);
 };
 
 }  // namespace gdf_tlm
