@@ -1093,6 +1093,204 @@ The target stays as it is.
 The monitor's SNR and the SNR from the decision words measure the same error over the same symbols.
 The driver's two figures agree within 0.02 dB, but in the model link the monitor reads 0.15 to 0.18 dB above the decision words with the ideal canceller, and more at the master with the real one, so part of the monitor's figure comes from its own arithmetic.
 
+Receive-alone bisection on the long loops
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Loop3 at 1 MBd reaches no data mode in the model link, because both receive-alone equalizers stall at a slicer SNR of 12 to 13 dB.
+We bisect that stage with ``make dfe-bisect DFE_BISECT_LOOP=loopN``, which runs the equalizer driver on the receiver model's receive-alone setup of one loop at its own rate.
+The far end sends scrambled idle from the transmitter's scrambler and guard, and there is no echo.
+The noise is the reference noise (background and NEXT from one disturber), the input is scaled to the reset normalization target, and every run starts from c = 0, b = 0 and g = 2.0.
+The gears follow the sequencer's reset times (gear 1 at 4,000, gear 2 at 12,000 and gear 3 at 32,000 symbols) at the reset step shifts.
+The phase is held at the M&M lock, at the tracking optimum and at the MMSE-optimal phase of the results table with NEXT.
+Each run is 60,000 symbols, and the SNR is the 2-PAM symbol power over the mean square error against the sent symbol in the last 20,000.
+
+The stages are:
+
+* a double-precision LMS of the block's structure with the block's step sizes and no rounding, clamp or leakage, on its own decisions with the error sign, with the full error (scaled so that an error of 8 levels steps as far as its sign), and with the error sign on the sent symbols,
+* the bit-exact model on its decisions and with the sent symbols in place of its decisions (``train=-1``),
+* the bit-exact model with every clamp of the datapath and the coefficients removed (``unbounded=1``), on its decisions and on the sent symbols,
+* the bit-exact model with a regenerated reference (``reference=1``), a copy of the far end's scrambler that loads from 23 decisions and the last 16 descrambled input bits every 256 decisions from gear 1 on, locks when at most 64 of the next 256 decisions differ from its prediction, and then stands in for the decisions.
+
+A cell that reads "a symbol late" gives the SNR against the equalizer's own decisions, which are the sent symbols one symbol late.
+
+.. list-table::
+   :header-rows: 1
+
+   * - loop
+     - phase (steps)
+     - model (dB)
+     - double, sign error
+     - double, full error
+     - double, sent levels
+     - bit-exact
+     - bit-exact, sent levels
+     - unbounded
+     - unbounded, sent levels
+     - regenerated reference
+   * - loop3
+     - M&M lock (6)
+     - 24.62
+     - 17.42
+     - 14.88
+     - 19.04
+     - 17.25
+     - 19.00
+     - 17.25
+     - 19.00
+     - 17.25
+   * - loop3
+     - tracking optimum (-53)
+     - 27.28
+     - 3.74 (2364 wrong)
+     - 2.81 (3423 wrong)
+     - 22.44
+     - 15.15
+     - 22.32
+     - 15.15
+     - 22.32
+     - 15.19
+   * - loop3
+     - MMSE-optimal (-158)
+     - 28.30
+     - 22.14, a symbol late
+     - 17.91, a symbol late
+     - 27.67
+     - 22.24, a symbol late
+     - 27.67
+     - 22.24, a symbol late
+     - 27.67
+     - 22.24, a symbol late
+   * - loop2
+     - M&M lock (13)
+     - 21.38
+     - 12.88
+     - 11.91
+     - 13.90
+     - 12.88
+     - 13.84
+     - 12.88
+     - 13.84
+     - 12.95
+   * - loop2
+     - tracking optimum (-62)
+     - 27.12
+     - 2.11 (4023 wrong)
+     - 15.53, a symbol late
+     - 22.18
+     - 12.23
+     - 22.07
+     - 12.23
+     - 22.07
+     - 12.61
+   * - loop2
+     - MMSE-optimal (-169)
+     - 27.98
+     - 19.97, a symbol late
+     - 17.46, a symbol late
+     - 27.35
+     - 21.87, a symbol late
+     - 27.32
+     - 21.87, a symbol late
+     - 27.32
+     - 21.87, a symbol late
+   * - loop4
+     - M&M lock (-5)
+     - 29.55
+     - 29.01
+     - 27.55
+     - 29.05
+     - 28.96
+     - 29.00
+     - 28.96
+     - 29.00
+     - 28.96
+   * - loop4
+     - tracking optimum (-23)
+     - 29.80
+     - 29.08
+     - 26.60
+     - 29.21
+     - 29.00
+     - 29.15
+     - 29.00
+     - 29.15
+     - 29.00
+   * - loop4
+     - MMSE-optimal (-131)
+     - 30.75
+     - 28.91, a symbol late
+     - 27.55, a symbol late
+     - 29.53
+     - 28.89, a symbol late
+     - 29.52
+     - 28.89, a symbol late
+     - 29.52
+     - 28.89, a symbol late
+   * - loop1
+     - M&M lock (15)
+     - 31.46
+     - 31.01
+     - 22.77
+     - 31.04
+     - 31.01
+     - 31.01
+     - 31.01
+     - 31.01
+     - 31.01
+   * - loop1
+     - tracking optimum (-26)
+     - 33.35
+     - 32.83
+     - 29.24
+     - 32.83
+     - 32.81
+     - 32.81
+     - 32.81
+     - 32.81
+     - 32.81
+
+We read the bisection as follows.
+
+* Word lengths and saturation take no part. The unbounded model gives the bounded model's figure to the last digit, and the bit-exact model is within 0.2 dB of the double-precision sign-error LMS at every point.
+* Decision errors are the stall. At the tracking optimum of loop2 and loop3 the decision-directed start makes 20% to 40% wrong decisions for tens of thousands of symbols and settles on a wrong solution at 12 to 15 dB with c[-1] of the wrong sign, which is the 12 to 13 dB of the link. With the sent symbols the same bit-exact equalizer makes no wrong decision after 10,000 symbols and reaches 22 dB.
+* At the MMSE-optimal phase the decision-directed start settles one symbol late on loops 2 to 4. On the sent symbols it holds the right symbol there and reaches 27.3, 27.7 and 29.5 dB.
+* At the M&M lock the decision-directed start opens the eye on every loop, with no wrong decision after gear 1, so a reference that loads from the decisions locks there at its first load (symbol 4,351 on loop3) and then changes nothing. At the tracking optimum of loops 2 and 3 it never loads from a correct run.
+* The step schedule is the rest of the gap. On loops 2 and 3, g must climb from 2.0 to about 2.9 (the MMSE solution's g at the driver's normalization), which the gear 3 step does over hundreds of thousands of symbols, and the FFE follows it. Even on the sent symbols the equalizer at the M&M lock is 5.6 and 7.5 dB below the model after 60,000 symbols.
+* Loop4 at a fixed phase comes within 0.6 to 0.8 dB of the model on its decisions, so its 1.7 to 3 dB in the link come from the closed loop and full duplex rather than from the receive-alone equalizer. Loop1 is within 0.5 dB at both phases.
+* The full-error LMS at this scale is slower than the sign-error LMS everywhere, so the sign-error update is not the cause.
+
+Runs at 100,000 symbols on loop3 at the tracking optimum separate the start of g (``make dfe-channel DFE_CHANNEL_ARGS="--loop loop3 --receive-alone --phase tracking --symbols 100000 -- ..."``):
+
+.. list-table::
+   :header-rows: 1
+
+   * - driver options
+     - SNR (dB)
+   * - ``train=-1``
+     - 22.69
+   * - ``train=-1 g=4,5,6,6``
+     - 24.82
+   * - ``train=-1 g=4,5,6,6 ffe=1,1,2,4 fbf=4,5,6,8``
+     - 25.70
+   * - ``train=-1 ginit=11796`` (g from 2.88)
+     - 26.78
+   * - ``g=4,5,6,6``, on the decisions
+     - 19.63
+   * - ``ginit=11796``, on the decisions
+     - one symbol late, 5,132 of the last 10,000 decisions wrong
+
+The model gives 27.28 dB at that phase, so the sent symbols and the right start of g bring the equalizer within 0.5 dB in 100,000 symbols, while g at 2.0 leaves it 4.6 dB short.
+On the decisions the right g alone does not help, because the start at that phase still settles on the wrong symbol.
+
+With the regenerated reference on loop3 (``--receive-alone --idle --phase N --symbols 60000 -- reference=1``) the reference locked at symbol 4,351 at phases +6 and -26 (17.25 and 22.49 dB), at symbol 13,311 at +38 (9.24 dB), never at -58, and at -90 it locked on decisions one symbol late and trained that slip.
+From the M&M lock with g from 2.88 it gave 23.47 dB over the last 20,000 of 100,000 symbols, against 18.60 dB from 2.0.
+
+In the model link on loop3 (seed 1, the rate's beta table, ``CFG_SEQ.MASTER_LOOP_GEAR`` at 1) the slave's equalizer in phase 1 reads 9.5 to 11.75 dB while its phase moves 265 steps in 60,000 symbols, and no data mode is reached in 300,000 symbols.
+With ``CFG_DFE.G_INIT`` at 11,796 (2.88) at both ends the slave's phase 1 climbs to 17.5 dB, where g settles near 3.17 at normalization shift 3, and the slave enters phase 2 at 65,878 symbols.
+The master's phase 2 then climbs to 17.75 dB by 140,000 symbols, times out at its limit, and the link retrains without data mode.
+The same setting on loop2 made the slave's M&M pull on wrong decisions in phase 1 (1,139 steps by symbol 20,000), and the master's phase 2 timed out.
+So the start of g alone is not a fix, and the gap between 17.5 dB in the link and 23 dB at a held phase is the closed loop's.
+
 Checks
 ------
 
