@@ -23,6 +23,8 @@ struct Schedule {
   bool receive_alone = false;              // 2-PAM throughout at the sequencer's gear times
   int gear_time[3] = {4000, 12000, 32000};
   int64_t train = 0;                       // decisions replaced by the sent levels, -1 for every one
+  int64_t release_from = 0;                // the gain release is held high from this symbol
+  int64_t release = 0;                     // to this one
 };
 
 bool option(const char* arg, const char* name, std::string& value) {
@@ -47,7 +49,7 @@ void shifts(const std::string& text, std::array<int, 4>& out) {
 
 int main(int argc, char** argv) {
   if (argc < 2) {
-    std::fprintf(stderr, "usage: dfe_channel FILE [ffe=a,b,c,d] [fbf=...] [g=...] [leak=interval,shift] [settle=max,time] [window=N] [alone=1] [train=N] [unbounded=1] [reference=1] [ginit=G] [gears=t1,t2,t3]\n");
+    std::fprintf(stderr, "usage: dfe_channel FILE [ffe=a,b,c,d] [fbf=...] [g=...] [leak=interval,shift] [settle=max,time] [window=N] [alone=1] [train=N] [unbounded=1] [reference=1] [ginit=G] [gears=t1,t2,t3] [release=from,to]\n");
     return 2;
   }
 
@@ -75,6 +77,13 @@ int main(int argc, char** argv) {
       if (comma) cfg.dfe.settle_time = std::atoi(comma + 1);
     } else if (option(argv[i], "window", value)) {
       schedule.window = std::atoi(value.c_str());
+    } else if (option(argv[i], "release", value)) {
+      schedule.release = std::atoll(value.c_str());
+      const char* comma = std::strchr(value.c_str(), ',');
+      if (comma) {
+        schedule.release_from = schedule.release;
+        schedule.release = std::atoll(comma + 1);
+      }
     } else if (option(argv[i], "ginit", value)) {
       cfg.dfe.g_init = std::atoi(value.c_str());
     } else if (option(argv[i], "gears", value)) {
@@ -156,7 +165,8 @@ int main(int argc, char** argv) {
     // The slicer switch is armed only by passes in phase 4, so the phase changes a few symbols ahead.
     if (!schedule.receive_alone && n == pam2_end - 4) model.slice_switch(cycle, static_cast<int>(pam2_end & 0xff), kPam4);
 
-    auto start = model.residual(cycle, words[2 * k], static_cast<int>(k & 0xff), 4, mode, cfg, false, false);
+    const bool release = n >= schedule.release_from && n < schedule.release;
+    auto start = model.residual(cycle, words[2 * k], static_cast<int>(k & 0xff), 4, mode, cfg, false, false, release);
     if (!start.decides) continue;
     if (schedule.train < 0 || n < schedule.train) model.force_level(words[2 * n + 1]);
     if (reference && generator.locked()) model.force_level(generator.predict());

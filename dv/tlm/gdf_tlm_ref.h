@@ -6,7 +6,7 @@
 namespace gdf_tlm {
 
 // The far end's scrambler run on its own predictions, loaded from the decisions and checked against
-// them in windows of 256, as the planned reference training would do.
+// them in windows of 256.
 class ReferenceModel {
  public:
   static constexpr int kWindow = 256;
