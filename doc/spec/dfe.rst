@@ -250,6 +250,15 @@ A steered update ignores the error, the decision, i_freeze, the large-error flag
 It takes precedence over the release and the sign-error update of g, and leakage applies as to any other update of g.
 The AGC raises the request in data mode from the far-end level alone (AGC specification, gain steering), so a level step is followed whatever the decisions are.
 
+In a pass with mode.dfe_gear = 2 in which i_g_release and i_g_steer are low, the update of g is an acquisition update.
+It is enabled as a released update is, and it takes the released step d = sign(u[n-1]) * (G >> 9).
+After the clamp, g is raised to cfg.dfe.g_init * 2^7 stored LSB (half of g_init) if it lies below that.
+Gear 2 occurs only in the receive-alone stages of the sequencer, where g has to move from g_init to a value set by the loop and by the normalization shift, between 2.0 and about 4.2 on the reference loops.
+The sign-error step R(u, mu) is proportional to the input scale, so on reference loops 2 and 3 it took g hundreds of thousands of symbols to get there, and the FFE and FBF converged behind it.
+The relative step covers that range in a few hundred agreeing decisions at any input scale.
+Without the floor, an equalizer that starts with most decisions wrong let the FBF take over the decisions and drove g toward 0 (the master of reference loop 3 in the model link, from g = 2.0 to 0.004).
+Gear 1 keeps R(u, mu), because the relative step there settled the equalizer one symbol late on loop 2 at its tracking phase.
+
 sign(e) is +1 for e > 0, -1 for e < 0 and 0 for e = 0.
 mu is the filter's shift for the gear in mode.dfe_gear (for example cfg.dfe.ffe_mu_shift_2 at gear 2), plus the settle shift y for the FBF on a settling pass (see Settling below).
 The step d is formed from the regressor v and rounded half away from zero:
@@ -398,6 +407,7 @@ Settings
 The reset values were set by replaying residuals recorded from the loop1 link test through the bit-exact model of this unit, and against a least-squares equalizer fitted to the same samples.
 
 * ``ffe_mu_shift`` = 1, 1, 2, 6, ``fbf_mu_shift`` = 4, 5, 6, 10 and ``g_mu_shift`` = 4, 5, 6, 10 open the eye from a cold start within about 20,000 symbols, and the last gear leaves the slicer error about 1 dB above the least-squares equalizer's.
+  ``g_mu_shift_2`` is not used, because gear 2 acquires g by the relative step.
   A faster FBF or g at gear 0 lets the FBF take over the decisions and drives g to zero.
   The FFE's step at gear 3 also settles well on its own, but a slower FFE makes the master's loop see c[-1] follow each of its steps later, and its slicer SNR fell by up to 1.1 dB in the two-end model of loop 1.
 * ``leak_shift`` = 18 at ``leak_interval`` = 64 pulls back every c above 1/16, every b above 1/8 of a level per level and g, and costs 0.01 dB of slicer SNR in the equalizer's channel run on loop 1, where shift 16 costs 0.32 dB against the settled FBF step.

@@ -142,7 +142,10 @@ DfeModel::Start DfeModel::residual(int64_t cycle, int64_t r, int idx, int norm_s
     // The FFE and FBF hold while g is steered, so they do not follow decisions taken at a wrong gain.
     out.ffe_update = allowed && g_steer == 0 && mode.ffe_adapt;
     out.fbf_update = allowed && g_steer == 0 && mode.fbf_adapt;
-    const bool released = prev_decided_ && !snap_hold && g_release && !prev_outside_;
+    // Gear 2 acquires g by the release's relative step, with g held at or above half its start.
+    const bool acquire = mode.dfe_gear == 2 && !g_release && g_steer == 0;
+    const bool relative = g_release || acquire;
+    const bool released = prev_decided_ && !snap_hold && relative && !prev_outside_;
     const bool steered = prev_decided_ && !snap_hold && g_steer != 0;
     out.g_update = (allowed || released || steered) && mode.g_adapt;
     const int s = sign(prev_err_);
@@ -165,11 +168,12 @@ DfeModel::Start DfeModel::residual(int64_t cycle, int64_t r, int idx, int norm_s
       if (g_steer != 0) {
         step = g_ >> kGainRelativeShift;
         direction = g_steer;
-      } else if (g_release) {
+      } else if (relative) {
         step = prev_u_ < 0 ? -(g_ >> kGainRelativeShift) : g_ >> kGainRelativeShift;
       }
       int64_t leak = out.leak ? leak_of(g_, leak_shift) : 0;
       g_ = bound(g_ + direction * step - leak, 0, kGainHigh, out.sat_g);
+      if (acquire) g_ = std::max(g_, int64_t{cfg.dfe.g_init} << kGainFloorShift);
     }
     if (out.fbf_update) {
       const int mu = std::min(cfg.dfe.fbf_mu_shift[gear] + settle, 31);

@@ -103,6 +103,7 @@ class DfeModel {
   bool prev_large_ = false;
   bool prev_outside_ = false;  // z of the last decision beyond the outer decision boundary
   static constexpr int kGainRelativeShift = 9;  // a released g steps by 2^-9 of itself
+  static constexpr int kGainFloorShift = 7;     // g_init / 2 in stored LSB is g_init << 7
   int64_t prev_u_ = 0;
   int leak_count_ = 0;
   int settle_shift_ = 0;  // added to the gear 3 shifts in data mode

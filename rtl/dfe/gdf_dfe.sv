@@ -238,8 +238,11 @@ module gdf_dfe
   logic               pass_data_ok_r;
   idx_t               pass_regr_idx_r;
   logic               pass_g_relative_r;
+  logic               pass_g_floor_r;
   logic               pass_g_steer_r;
   logic               pass_g_steer_up_r;
+  logic               g_acquire;
+  logic               g_relative;
   logic               upd_release;
   logic               upd_steer;
   logic               err_outside_r;  // z of the last decision beyond the outer decision boundary
@@ -274,10 +277,14 @@ module gdf_dfe
   end
 
   // A released g adapts through the burst on large errors as well. It skips a decision beyond the
-  // grid, because clipped impulse samples there would pull g down.
+  // grid, because clipped impulse samples there would pull g down. Gear 2 acquires g by the same
+  // relative step, which reaches the loop's g at any input scale, and the floor in gdf_dfe_ffe keeps
+  // an FBF that has taken over the decisions from driving g to zero.
   always_comb begin
+    g_acquire = i_mode.dfe_gear == 2'd2 && !i_g_release && !i_g_steer;
+    g_relative = i_g_release || g_acquire;
     upd_base    = err_valid_r && !quiet && !i_freeze && !i_snap_hold && !(i_mode.burst_arm && o_err_large);
-    upd_release = err_valid_r && !quiet && !i_snap_hold && i_g_release && !err_outside_r;
+    upd_release = err_valid_r && !quiet && !i_snap_hold && g_relative && !err_outside_r;
     upd_steer = err_valid_r && !quiet && !i_snap_hold && i_g_steer;
   end
 
@@ -289,6 +296,7 @@ module gdf_dfe
       pass_upd_fbf_r    <= 1'b0;
       pass_upd_g_r      <= 1'b0;
       pass_g_relative_r <= 1'b0;
+      pass_g_floor_r    <= 1'b0;
       pass_g_steer_r    <= 1'b0;
       pass_g_steer_up_r <= 1'b0;
       pass_err_neg_r    <= 1'b0;
@@ -306,7 +314,8 @@ module gdf_dfe
       pass_upd_ffe_r    <= upd_base && !i_g_steer && i_mode.ffe_adapt;
       pass_upd_fbf_r    <= upd_base && !i_g_steer && i_mode.fbf_adapt;
       pass_upd_g_r      <= (upd_base || upd_release || upd_steer) && i_mode.g_adapt;
-      pass_g_relative_r <= i_g_release || i_g_steer;
+      pass_g_relative_r <= g_relative || i_g_steer;
+      pass_g_floor_r    <= g_acquire;
       pass_g_steer_r    <= i_g_steer;
       pass_g_steer_up_r <= i_g_steer_up;
       pass_err_neg_r    <= o_err < 0;
@@ -315,7 +324,7 @@ module gdf_dfe
       pass_leak_shift_r <= i_cfg.dfe.leak_shift;
       pass_mu_ffe_r     <= pass_mu_ffe_nxt;
       pass_mu_fbf_r     <= shift_clamp(mu_fbf_sum);
-      if (i_g_release || i_g_steer) begin
+      if (g_relative || i_g_steer) begin
         pass_mu_g_r <= '0;
       end else begin
         case (i_mode.dfe_gear)
@@ -347,6 +356,7 @@ module gdf_dfe
       .i_upd_ffe     (pass_upd_ffe_r),
       .i_upd_g       (pass_upd_g_r),
       .i_g_relative  (pass_g_relative_r),
+      .i_g_floor     (pass_g_floor_r),
       .i_g_steer     (pass_g_steer_r),
       .i_g_steer_up  (pass_g_steer_up_r),
       .i_step_neg    (pass_err_neg_r),

@@ -14,6 +14,7 @@ module gdf_dfe_ffe
     input logic               i_upd_ffe,
     input logic               i_upd_g,
     input logic               i_g_relative,
+    input logic               i_g_floor,
     input logic               i_g_steer,
     input logic               i_g_steer_up,
     input logic               i_step_neg,
@@ -185,9 +186,20 @@ module gdf_dfe_ffe
       .o_sat       (lms_g_sat)
   );
 
+  // An acquisition update holds g at or above half of its start value.
+  logic [DFE_COEF_ACC_W-1:0] g_floor;
+  logic [DFE_COEF_ACC_W-1:0] new_g;
+
   always_comb begin
     for (int l = 0; l < LANES; l++) begin
       new_coef[l] = i_clear ? '0 : lms_coef[l];
+    end
+    g_floor = {1'b0, i_g_init, (DFE_COEF_EXT - 1)'(0)};
+    new_g   = lms_g;
+    if (i_clear) begin
+      new_g = {i_g_init, DFE_COEF_EXT'(0)};
+    end else if (i_upd_g && i_g_floor && lms_g < g_floor) begin
+      new_g = g_floor;
     end
   end
 
@@ -206,7 +218,7 @@ module gdf_dfe_ffe
         end
       end
       if (rd_valid_r && rd_first_r) begin
-        g_r <= i_clear ? {i_g_init, DFE_COEF_EXT'(0)} : lms_g;
+        g_r <= new_g;
       end
     end
   end
@@ -369,6 +381,11 @@ module gdf_dfe_ffe
 
   // The accumulator is seeded exactly once a pass
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_issue && i_slot == '0 |-> !rd_valid_r);
+
+  // An acquisition update never leaves g below its floor
+  logic floor_write;
+  assign floor_write = rd_valid_r && rd_first_r && !i_clear && i_upd_g && i_g_floor;
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) floor_write |=> g_r >= $past(g_floor));
 `endif
 
 endmodule
