@@ -1087,6 +1087,7 @@ Rounding c to Q2.14 costs 0.00 dB against the MMSE solution, twice the input mea
 
 Half the input mean square (``--norm-scale 0.5``) converges far more slowly, because g must climb from 2.0 to about 3.1 and the FFE follows it.
 At the reset registers it gave 25.9 dB over symbols 90,000 to 100,000, 31.1 dB at 200,000 and 33.6 dB at 400,000, and 33.73 dB over the last 200,000 of 1,000,000. Settling off is no faster.
+With the acquisition of g at gear 2 (equalizer specification, coefficient update) the same run (``--norm-scale 0.5 --symbols 1000000``) gives 33.47 dB over symbols 90,000 to 100,000 and 33.76 dB over the last 100,000, because the driver's gear 2 (symbols 8,000 to 30,000) brings g to its value, and the run at the reset input scale still gives 33.73 dB over the last 200,000 of 1,000,000.
 
 In the model link on loop 1 at the reset registers (``make model-link``, seed 1) the monitor read 33.00 dB at the master and 33.80 dB at the slave, against 32.76 and 33.09 dB before the symmetric rounding, the FBF fraction bits and settling.
 With the ideal canceller (``+ideal_canceller=1``) it read 33.20 and 33.72 dB.
