@@ -1,4 +1,4 @@
-// Model of a regenerated far-end reference for the receive-alone stages.
+// Far-end scrambler regenerated from the decisions, for the equalizer driver's training runs.
 #pragma once
 
 #include <cstdint>
