@@ -262,14 +262,49 @@ A symbol at 0.5 MBd takes eight times the clocks of one at 4 MBd.
      - 0.5 mm, 4,000 m, 0.5 MBd (192 clocks a symbol)
      - 28 minutes (1,689 s at 68,000 cycles a second)
 
-These are the times of runs that use the whole 300,000-symbol budget without reaching data mode, which is every run so far.
+These are the times of runs that used the whole 300,000-symbol budget without reaching data mode, before the equalizer acquired g at gear 2.
 A run that reaches data mode adds 110,000 symbols of data, so ``make link-loops`` takes from 45 minutes to a little over an hour, depending on the load.
+With the acquisition every loop reached data mode, and ``make link-loop2``, ``link-loop3`` and ``link-loop4`` took 399, 671 and 1,216 s (66,000 to 79,000 cycles a second).
 
 Results on loops 2 to 4
 ~~~~~~~~~~~~~~~~~~~~~~~
 
-We ran ``make link-loop2``, ``make link-loop3`` and ``make link-loop4`` to their ends.
-No loop reaches data mode, so no SNR, echo or phase figure was measured at these rates.
+With the equalizer's acquisition of g at gear 2 and the beta tables generated again with it, ``make link-loop2``, ``make link-loop3`` and ``make link-loop4`` (seed 1) reach data mode in the first activation and hold it through the 110,000 symbols of data with no retrain and no beat wrong without the suspect mark.
+
+.. list-table::
+   :header-rows: 1
+
+   * - run
+     - data mode, master and slave (symbols)
+     - slicer SNR, master and slave (model)
+     - echo return loss enhancement
+     - beats marked suspect in the window, master to slave and slave to master
+     - checks failed
+   * - loop2 at 2 MBd
+     - 164,015 and 160,851
+     - 25.54 and 25.44 dB (28.65 dB)
+     - 46.2 and 52.9 dB
+     - 1,378 and 4,944 (3,710 and 2,104 beats in order in the 10,000 symbols before)
+     - 7 of 38
+   * - loop3 at 1 MBd
+     - 154,231 and 151,644
+     - 25.95 and 27.17 dB (28.47 dB)
+     - 50.6 and 54.8 dB
+     - 0 and 1,331
+     - 3 of 38
+   * - loop4 at 0.5 MBd
+     - 139,782 and 139,734
+     - 29.22 and 29.48 dB (29.59 dB)
+     - 53.2 and 55.3 dB
+     - 0 and 1,095
+     - 1 of 38
+
+On loop4 every target is met but the suspect count of the beats from the slave, which the harness asks to be zero in steady traffic.
+On loop3 the SNR of both ends misses its target, and on loop2 the SNR of both ends and the master's echo return loss enhancement.
+The harness puts the sampling phase 27 to 30/128 UI before the model's MMSE-optimal phase at both ends of every loop, with an RMS jitter of 0.46 to 3.37/128 UI, and it does not gate the phase at these rates.
+Over the same design ``make test-link_cold_start`` on loop1 gave data mode at 143,481 and 143,427 symbols, 33.58 and 33.61 dB and 48.9 and 50.3 dB, and failed on the master's echo return loss enhancement alone.
+
+The rest of this section describes the runs of an earlier design, on which no loop reached data mode.
 
 .. list-table::
    :header-rows: 1
