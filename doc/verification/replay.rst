@@ -139,7 +139,7 @@ The rows of ``replay_slave`` and ``replay_master`` are from ``make test-replay_s
 
 The simulation times were taken on a machine loaded by the rest of the run.
 With the equalizer's acquisition of g at gear 2, ``make test-replay_slave test-replay_master`` passed again: the slave reached data mode at symbol 142,307 (145,434 received symbols, 69,123,314 checks, 277 s) and the master ran its 130,000 symbols (61,762,497 checks, 248 s).
-``replay_reset`` and ``replay_retrain`` were not run on that design.
+``make test-replay_reset test-replay_retrain`` passed on it as well, with 28,541,706 checks over 60,000 symbols (103 s) and, for the retrain, data mode again at symbol 306,049 and 146,943,372 checks over 309,176 symbols (379 s).
 
 The equalizer's data-mode settling reaches its last level only after 28,672 settling passes, past the 3,000 data decisions of ``replay_slave``.
 ``make test-replay_slave REPLAY_ARGS=+data_symbols=40000`` ran 40,128 decisions in data mode (183,154 received symbols) and passed with 87,136,956 checks, and ``make test-replay_master`` passed with 61,763,048 checks on the same design, which stops before data mode.
