@@ -269,7 +269,7 @@ With the acquisition every loop reached data mode, and ``make link-loop2``, ``li
 Results on loops 2 to 4
 ~~~~~~~~~~~~~~~~~~~~~~~
 
-With the equalizer's acquisition of g at gear 2 and the beta tables generated again with it, ``make link-loop2``, ``make link-loop3`` and ``make link-loop4`` (seed 1) reach data mode in the first activation and hold it through the 110,000 symbols of data with no retrain and no beat wrong without the suspect mark.
+With the equalizer's acquisition of g at gear 2 and the beta tables generated again with it, ``make link-loop2``, ``make link-loop3`` and ``make link-loop4`` (seed 1, the table below) reach data mode in the first activation and hold it through the 110,000 symbols of data with no retrain and no beat wrong without the suspect mark.
 
 .. list-table::
    :header-rows: 1
@@ -298,6 +298,9 @@ With the equalizer's acquisition of g at gear 2 and the beta tables generated ag
      - 53.2 and 55.3 dB
      - 0 and 1,095
      - 1 of 38
+
+With ``LINK_SEED=2`` loop2 reached data mode at 174,300 and 169,659 symbols and held it with no retrain and no wrong beat, at 25.23 and 25.30 dB and 49.3 and 52.8 dB, with 693 and 3,886 beats marked suspect (7 of 38 checks failed).
+Loop3 with ``LINK_SEED=2`` reached no data mode in 300,000 symbols: the slave's phase 1 timed out at 104,250 and 208,250 symbols and the master's phase 2 at 144,250 and 288,250.
 
 On loop4 every target is met but the suspect count of the beats from the slave, which the harness asks to be zero in steady traffic.
 On loop3 the SNR of both ends misses its target, and on loop2 the SNR of both ends and the master's echo return loss enhancement.
