@@ -301,6 +301,7 @@ With the equalizer's acquisition of g at gear 2 and the beta tables generated ag
 
 With ``LINK_SEED=2`` loop2 reached data mode at 174,300 and 169,659 symbols and held it with no retrain and no wrong beat, at 25.23 and 25.30 dB and 49.3 and 52.8 dB, with 693 and 3,886 beats marked suspect (7 of 38 checks failed).
 With ``LINK_SEED=3`` loop2 reached data mode at 169,909 and 169,854 symbols, and the master retrained on its margin (cause 5) at about 174,500, the slave following on loss of signal, so no window was measured (15 of 38 checks failed).
+Loop4 with ``LINK_SEED=2`` reached data mode at 140,053 and 140,005 symbols and held it with no retrain and no wrong beat, at 28.92 and 29.60 dB and 52.3 and 55.4 dB, with 535 beats from the slave marked suspect, so it missed the master's SNR by 0.17 dB and the suspect count (2 of 38 checks failed).
 Loop3 with ``LINK_SEED=2`` reached no data mode in 300,000 symbols: the slave's phase 1 timed out at 104,250 and 208,250 symbols and the master's phase 2 at 144,250 and 288,250.
 
 On loop4 every target is met but the suspect count of the beats from the slave, which the harness asks to be zero in steady traffic.
