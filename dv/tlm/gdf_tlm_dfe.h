@@ -32,6 +32,7 @@ struct DfeDecision {
   bool leak = false;
   bool ffe_update = false, fbf_update = false, g_update = false;
   int settle_shift = 0;
+  int slicer_level = 0;  // the slicer's own level when a forced one replaced it
 };
 
 // Calls come in cycle order; cycle is the clock count. A slicer switch pulse
@@ -65,6 +66,16 @@ class DfeModel {
   int settle_shift() const { return settle_shift_; }
   uint64_t residuals() const { return residuals_; }
 
+  // Bisection hooks of the channel runs, never used by the link
+  // The next decision takes this level in place of the slicer's.
+  void force_level(int level) {
+    forced_ = true;
+    forced_level_ = level;
+  }
+  // Drops every clamp of the datapath and the coefficients.
+  void set_unbounded(bool on) { unbounded_ = on; }
+  uint64_t clamp_hits() const { return clamp_hits_; }
+
  private:
   struct Pulse {
     int64_t cycle;
@@ -92,6 +103,7 @@ class DfeModel {
   bool prev_large_ = false;
   bool prev_outside_ = false;  // z of the last decision beyond the outer decision boundary
   static constexpr int kGainRelativeShift = 9;  // a released g steps by 2^-9 of itself
+  static constexpr int kGainFloorShift = 7;     // g_init / 2 in stored LSB is g_init << 7
   int64_t prev_u_ = 0;
   int leak_count_ = 0;
   int settle_shift_ = 0;  // added to the gear 3 shifts in data mode
@@ -99,6 +111,12 @@ class DfeModel {
   bool armed_ = false;
   int arm_idx_ = 0;
   bool data_flag_ = false;
+  bool forced_ = false;
+  int forced_level_ = 0;
+  bool unbounded_ = false;
+  uint64_t clamp_hits_ = 0;
+  int64_t bound(int64_t value, int64_t low, int64_t high, bool& hit);
+  int64_t bound_signed(int64_t value, int bits, bool& hit);
 };
 
 }  // namespace gdf_tlm

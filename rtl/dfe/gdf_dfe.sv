@@ -147,6 +147,7 @@ module gdf_dfe
   logic               pass_upd_fbf;
   logic               pass_upd_g;
   logic               pass_g_relative;
+  logic               pass_g_floor;
   logic               pass_g_steer;
   logic               pass_g_steer_up;
   logic               pass_err_neg;
@@ -182,6 +183,7 @@ module gdf_dfe
       .o_upd_fbf    (pass_upd_fbf),
       .o_upd_g      (pass_upd_g),
       .o_g_relative (pass_g_relative),
+      .o_g_floor    (pass_g_floor),
       .o_g_steer    (pass_g_steer),
       .o_g_steer_up (pass_g_steer_up),
       .o_err_neg    (pass_err_neg),
@@ -213,6 +215,7 @@ module gdf_dfe
       .i_upd_ffe     (pass_upd_ffe),
       .i_upd_g       (pass_upd_g),
       .i_g_relative  (pass_g_relative),
+      .i_g_floor     (pass_g_floor),
       .i_g_steer     (pass_g_steer),
       .i_g_steer_up  (pass_g_steer_up),
       .i_step_neg    (pass_err_neg),

@@ -29,6 +29,7 @@ module gdf_dfe_ctrl
     output logic               o_upd_fbf,
     output logic               o_upd_g,
     output logic               o_g_relative,
+    output logic               o_g_floor,
     output logic               o_g_steer,
     output logic               o_g_steer_up,
     output logic               o_err_neg,
@@ -158,13 +159,19 @@ module gdf_dfe_ctrl
 
   // UPDATE ENABLES
   // A released g adapts through the burst on large errors as well. It skips a decision beyond the
-  // grid, because clipped impulse samples there would pull g down.
+  // grid, because clipped impulse samples there would pull g down. Gear 2 acquires g by the same
+  // relative step, which reaches the loop's g at any input scale, and the floor in gdf_dfe_ffe keeps
+  // an FBF that has taken over the decisions from driving g to zero.
+  logic g_acquire;
+  logic g_relative;
   logic upd_release;
   logic upd_steer;
 
   always_comb begin
+    g_acquire = i_mode.dfe_gear == 2'd2 && !i_g_release && !i_g_steer;
+    g_relative = i_g_release || g_acquire;
     upd_base    = i_err_valid && !quiet && !i_freeze && !i_snap_hold && !(i_mode.burst_arm && i_err_large);
-    upd_release = i_err_valid && !quiet && !i_snap_hold && i_g_release && !i_err_outside;
+    upd_release = i_err_valid && !quiet && !i_snap_hold && g_relative && !i_err_outside;
     upd_steer = i_err_valid && !quiet && !i_snap_hold && i_g_steer;
   end
 
@@ -177,6 +184,7 @@ module gdf_dfe_ctrl
       o_upd_fbf    <= 1'b0;
       o_upd_g      <= 1'b0;
       o_g_relative <= 1'b0;
+      o_g_floor    <= 1'b0;
       o_g_steer    <= 1'b0;
       o_g_steer_up <= 1'b0;
       o_err_neg    <= 1'b0;
@@ -195,7 +203,8 @@ module gdf_dfe_ctrl
       o_upd_ffe    <= upd_base && !i_g_steer && i_mode.ffe_adapt;
       o_upd_fbf    <= upd_base && !i_g_steer && i_mode.fbf_adapt;
       o_upd_g      <= (upd_base || upd_release || upd_steer) && i_mode.g_adapt;
-      o_g_relative <= i_g_release || i_g_steer;
+      o_g_relative <= g_relative || i_g_steer;
+      o_g_floor    <= g_acquire;
       o_g_steer    <= i_g_steer;
       o_g_steer_up <= i_g_steer_up;
       o_err_neg    <= i_err < 0;
@@ -205,7 +214,7 @@ module gdf_dfe_ctrl
       o_mu_ffe     <= shift_clamp(mu_ffe_sum);
       o_mu_cm1     <= mu_ffe_nxt;
       o_mu_fbf     <= shift_clamp(mu_fbf_sum);
-      if (i_g_release || i_g_steer) begin
+      if (g_relative || i_g_steer) begin
         o_mu_g <= '0;
       end else begin
         case (i_mode.dfe_gear)
