@@ -33,5 +33,9 @@ rtl/ec/gdf_ec_hist.sv
 rtl/ec/gdf_ec_err.sv
 rtl/ec/gdf_ec_sum.sv
 rtl/ec/gdf_ec_step.sv
+rtl/ec/gdf_ec_pass.sv
+rtl/ec/gdf_ec_update.sv
+rtl/ec/gdf_ec_learn.sv
+rtl/ec/gdf_ec_snapshot.sv
 rtl/ec/gdf_ec.sv
 rtl/top/gdf_top.sv

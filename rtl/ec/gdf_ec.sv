@@ -50,6 +50,7 @@ module gdf_ec
     output logic o_sat_err_clip
 );
 
+
   localparam int LANES = EC_LANES;
   localparam int SLOTS = EC_SLOTS;
   localparam int TAPS = EC_TAPS;
@@ -57,280 +58,17 @@ module gdf_ec
   localparam int ADDR_W = $clog2(DEPTH);
   localparam int SLOT_W = $clog2(SLOTS + 1);
   localparam int LANE_W = $clog2(LANES);
-  localparam int TAP_W = $clog2(TAPS);
   localparam int POS_W = $clog2(SLOTS);
   localparam int PROD_W = EC_COEF_W + LEVEL_W;
   localparam int ERR_W = EC_ERR_W;
-  localparam int COUNT_W = 5;  // passes since pairing, saturating
   localparam int RECORDS = 32;
   localparam int REC_W = $clog2(RECORDS);
-  localparam int RANGE = EC_REALIGN_RANGE;
-  localparam int RECIP = 171;  // floor(x * 171 / 2048) = floor(x / 12) for x < 288
-  localparam int RECIP_SHIFT = 11;
-  localparam int SPACE_W = 5;
   localparam int LEARN_W = ERR_W + EC_STEP_FRAC;
-  localparam int SETTLE_W = EC_SETTLE_W;
-  localparam int SETTLE_TIME_LSB = EC_SETTLE_UNIT;
-  localparam int SETTLE_COUNT_W = 8 + EC_SETTLE_UNIT + (1 << EC_SETTLE_W) - 1;
-  localparam int LEARN_HOLD_W = 8 + EC_LEARN_HOLD_UNIT;
 
   typedef logic signed [3:0] pos_t;
   typedef logic signed [EC_STEPS_W-1:0] steps_t;
 
-  // PASS START
-  logic                        quiet;
-  logic                        tx_seen;
-  logic   [        ADDR_W-1:0] last_addr;
-
-  logic                        paired_r;
-  logic   [        ADDR_W-1:0] pair_addr_r;
-  pos_t                        realign_pos_r;
-  logic   [       COUNT_W-1:0] pass_count_r;
-  logic                        pend_r;
-  logic                        pend_up_r;
-  logic   [               7:0] boost_r;
-  logic   [               7:0] leak_count_r;
-  logic   [               7:0] step_leak_count_r;
-  logic   [      SETTLE_W-1:0] settle_r;
-  logic   [SETTLE_COUNT_W-1:0] settle_count_r;
-  logic   [  LEARN_HOLD_W-1:0] hold_r;
-  logic   [        GEAR_W-1:0] hold_gear_r;
-  logic                        hold_dfe_r;
-  logic                        learned_r;
-  pos_t                        record_r          [RECORDS];
-  logic                        record_en_r       [RECORDS];  // the pass subtracted its estimate
-  logic                        record_ahead_r    [RECORDS];  // tap 0 of the pass was not sent yet
-
-  steps_t                      comp;
-  logic                        pend;
-  logic                        pend_up;
-  logic                        pass_clear;
-  logic                        pass_set;
-  logic                        pass_paired;
-  logic                        realign_try;
-  pos_t                        realign_next;
-  logic                        realign_ok;
-  logic                        overrun;
-  pos_t                        pos_new;
-  logic   [        ADDR_W-1:0] addr_new;
-  logic   [          ADDR_W:0] addr_sum;
-  logic   [       COUNT_W-1:0] count_new;
-  logic   [        ADDR_W-1:0] next_addr;
-  logic                        ahead;
-  logic                        boost_load;
-  logic   [               7:0] boost_eff;
-  logic                        boosted;
-  logic   [        GEAR_W-1:0] gear;
-  logic   [       SHIFT_W-1:0] mu_gear;
-  logic   [         SHIFT_W:0] mu_sum;
-  logic   [       SHIFT_W-1:0] mu_shift;
-  logic                        comp_restart;
-  logic                        learn_ok;
-  logic                        settle_pass;
-  logic                        settle_restart;
-  logic                        settle_counting;
-  logic   [SETTLE_COUNT_W-1:0] settle_count;
-  logic   [SETTLE_COUNT_W-1:0] settle_limit;
-  logic                        settle_up;
-  logic                        adapt;
-  logic                        leak_on;
-  logic                        leak_pass;
-  logic                        step_leak_on;
-  logic                        step_leak_pass;
-  logic   [               4:0] delay;
-
-  assign quiet   = i_mode.phase == PHASE_QUIET;
-  assign pend    = pend_r || i_realign;
-  assign pend_up = i_realign ? i_realign_dir : pend_up_r;
-
-  always_comb begin
-    pass_clear   = quiet || (!paired_r && !tx_seen);
-    pass_set     = !quiet && !paired_r && tx_seen;
-    pass_paired  = !quiet && paired_r;
-
-    // realign
-    realign_try  = pend && pass_paired;
-    realign_next = pend_up ? realign_pos_r + 4'sd1 : realign_pos_r - 4'sd1;
-    realign_ok   = realign_try && realign_next >= -4'(RANGE) && realign_next <= 4'(RANGE);
-    overrun      = realign_try && !realign_ok;
-
-    // pairing
-    pos_new      = '0;
-    addr_new     = pair_addr_r;
-    addr_sum     = '0;
-    count_new    = '0;
-    if (pass_set) begin
-      addr_sum  = (ADDR_W + 1)'(last_addr) + (ADDR_W + 1)'(DEPTH - EC_PAIR_MARGIN);
-      count_new = COUNT_W'(1);
-    end else if (pass_paired) begin
-      pos_new  = realign_ok ? realign_next : realign_pos_r;
-      addr_sum = (ADDR_W + 1)'(pair_addr_r) + (ADDR_W + 1)'(1);
-      if (realign_ok) begin
-        addr_sum = pend_up ? addr_sum + 1'b1 : addr_sum - 1'b1;
-      end
-      count_new = (pass_count_r == '1) ? pass_count_r : pass_count_r + 1'b1;
-    end
-    if (pass_set || pass_paired) begin
-      addr_new = (addr_sum >= (ADDR_W + 1)'(DEPTH)) ? ADDR_W'(addr_sum - (ADDR_W + 1)'(DEPTH))
-                                                    : ADDR_W'(addr_sum);
-    end
-
-    // Tap 0 may pair with the symbol after the newest one written, which was not sent when
-    // the sample was taken. That tap then multiplies zero.
-    next_addr  = (last_addr == ADDR_W'(DEPTH - 1)) ? '0 : last_addr + 1'b1;
-    ahead      = pass_paired && addr_new == next_addr;
-
-    // boost and gear
-    boost_load = i_step_done && i_mode.master;
-    boost_eff  = boost_load ? i_cfg.ec.step_boost_count : boost_r;
-    boosted    = boost_eff != '0;
-    gear       = i_mode.ec_gear;
-    if (boosted && i_cfg.ec.step_boost_gear < i_mode.ec_gear) begin
-      gear = i_cfg.ec.step_boost_gear;
-    end
-    unique case (gear)
-      2'd0: mu_gear = i_cfg.ec.mu_shift_0;
-      2'd1: mu_gear = i_cfg.ec.mu_shift_1;
-      2'd2: mu_gear = i_cfg.ec.mu_shift_2;
-      2'd3: mu_gear = i_cfg.ec.mu_shift_3;
-    endcase
-
-    // adaptation, settling and leakage
-    adapt = !pass_clear && i_mode.ec_enable && i_mode.ec_adapt && !i_freeze && !i_snap_hold;
-
-    // Until the step taps have learned, a master step restarts the settling, because the
-    // canceller has to follow the step alone.
-    comp_restart = comp != '0 && !learned_r;
-    learn_ok = hold_r >= {i_cfg.ec.step_learn_hold, EC_LEARN_HOLD_UNIT'(0)};
-    settle_pass = adapt && !boosted && !comp_restart && i_mode.ec_err_dfe &&
-        i_mode.ec_gear == GEAR_W'(3) && i_mode.phase == PHASE_4;
-    settle_restart = comp_restart || (adapt && !boosted && !settle_pass);
-    settle_count = settle_count_r + 1'b1;
-    settle_limit = SETTLE_COUNT_W'(i_cfg.ec.settle_time) << (SETTLE_TIME_LSB + 32'(settle_r));
-    settle_counting = settle_pass && settle_r < i_cfg.ec.settle_max;
-    settle_up = settle_counting && settle_count >= settle_limit;
-    mu_sum = (SHIFT_W + 1)'(mu_gear);
-    if (settle_pass) begin
-      mu_sum = mu_sum + (SHIFT_W + 1)'(settle_r);
-    end
-    mu_shift = mu_sum[SHIFT_W] ? '1 : mu_sum[SHIFT_W-1:0];
-
-    leak_on = adapt && i_cfg.ec.leak_interval != '0;
-    leak_pass = leak_on && (leak_count_r >= i_cfg.ec.leak_interval - 8'd1);
-    step_leak_on = adapt && i_cfg.ec.step_leak_interval != '0;
-    step_leak_pass = step_leak_on && (step_leak_count_r >= i_cfg.ec.step_leak_interval - 8'd1);
-
-    delay = i_mode.ec_err_dfe ? 5'(EC_DFE_ERR_DELAY) : 5'(EC_OWN_ERR_DELAY);
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      paired_r          <= 1'b0;
-      pair_addr_r       <= '0;
-      realign_pos_r     <= '0;
-      pass_count_r      <= '0;
-      pend_r            <= 1'b0;
-      pend_up_r         <= 1'b0;
-      boost_r           <= '0;
-      leak_count_r      <= '0;
-      step_leak_count_r <= '0;
-      settle_r          <= '0;
-      settle_count_r    <= '0;
-      hold_r            <= '0;
-      hold_gear_r       <= '0;
-      hold_dfe_r        <= 1'b0;
-    end else if (i_rx_valid) begin
-      hold_gear_r <= i_mode.ec_gear;
-      hold_dfe_r <= i_mode.ec_err_dfe;
-      pend_r <= 1'b0;
-      boost_r <= boosted ? boost_eff - 8'd1 : boost_eff;
-      if (pass_clear) begin
-        paired_r          <= 1'b0;
-        realign_pos_r     <= '0;
-        pass_count_r      <= '0;
-        leak_count_r      <= '0;
-        step_leak_count_r <= '0;
-        settle_r          <= '0;
-        settle_count_r    <= '0;
-        hold_r            <= '0;
-      end else begin
-        paired_r      <= 1'b1;
-        pair_addr_r   <= addr_new;
-        realign_pos_r <= pos_new;
-        pass_count_r  <= count_new;
-        if (leak_on) begin
-          leak_count_r <= leak_pass ? '0 : leak_count_r + 8'd1;
-        end
-        if (step_leak_on) begin
-          step_leak_count_r <= step_leak_pass ? '0 : step_leak_count_r + 8'd1;
-        end
-        if (settle_up || settle_restart) begin
-          settle_count_r <= '0;
-        end else if (settle_counting) begin
-          settle_count_r <= settle_count;
-        end
-        if (settle_restart) begin
-          settle_r <= '0;
-        end else if (settle_up) begin
-          settle_r <= settle_r + 1'b1;
-        end
-        if (i_mode.ec_gear != hold_gear_r || i_mode.ec_err_dfe != hold_dfe_r) begin
-          hold_r <= '0;
-        end else if (adapt && hold_r != '1) begin
-          hold_r <= hold_r + 1'b1;
-        end
-      end
-    end else begin
-      if (i_realign) begin
-        pend_r    <= 1'b1;
-        pend_up_r <= i_realign_dir;
-      end
-      if (boost_load) begin
-        boost_r <= i_cfg.ec.step_boost_count;
-      end
-    end
-  end
-
-  // MASTER STEPS
-  logic err_learn;
-  logic err_up;
-  logic pass_learns;
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      for (int r = 0; r < RECORDS; r++) begin
-        record_r[r]    <= '0;
-        record_en_r[r] <= 1'b0;
-        record_ahead_r[r] <= 1'b0;
-      end
-    end else if (i_rx_valid) begin
-      record_r[i_rx_idx[REC_W-1:0]]    <= pos_new;
-      record_en_r[i_rx_idx[REC_W-1:0]] <= i_mode.ec_enable;
-      record_ahead_r[i_rx_idx[REC_W-1:0]] <= ahead;
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      o_realign_overrun <= 1'b0;
-    end else begin
-      o_realign_overrun <= i_rx_valid && overrun;
-    end
-  end
-
-  assign o_realign_count = realign_pos_r;
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      learned_r <= 1'b0;
-    end else if (i_rx_valid && pass_clear) begin
-      learned_r <= 1'b0;
-    end else if (pass_learns) begin
-      learned_r <= 1'b1;
-    end
-  end
-
-  // STAGE 1: ERROR AND RECORD LOOKUP
+  // PASS STAGE TYPES
   typedef struct packed {
     logic               valid;
     idx_t               idx;
@@ -358,7 +96,79 @@ module gdf_ec
     logic [SHIFT_W-1:0] learn_shift;
   } stage1_t;
 
-  stage1_t s1_r;
+  stage1_t               s1_r;
+
+  // PASS CONTROL
+  logic                  tx_seen;
+  logic    [ ADDR_W-1:0] last_addr;
+  steps_t                comp;
+  logic                  pass_clear;
+  logic                  pass_set;
+  logic                  paired;
+  pos_t                  pos_new;
+  logic    [ ADDR_W-1:0] addr_new;
+  logic                  ahead;
+  logic                  realign_ok;
+  logic                  pend_up;
+  logic                  adapt;
+  logic                  leak_pass;
+  logic                  step_leak_pass;
+  logic    [SHIFT_W-1:0] mu_shift;
+  logic    [        4:0] delay;
+  logic                  count_ok;
+  logic                  learn_ok;
+  logic                  pass_learns;
+  pos_t                  realign_pos;
+  pos_t                  record_pos;
+  logic                  record_en;
+  logic                  record_ahead;
+  logic                  err_learn;
+  logic                  err_up;
+
+  gdf_ec_pass #(
+      .RECORDS(RECORDS)
+  ) u_pass (
+      .i_clk            (i_clk),
+      .i_rst_n          (i_rst_n),
+      .i_cfg            (i_cfg),
+      .i_mode           (i_mode),
+      .i_rx_valid       (i_rx_valid),
+      .i_rx_idx         (i_rx_idx),
+      .i_freeze         (i_freeze),
+      .i_snap_hold      (i_snap_hold),
+      .i_realign        (i_realign),
+      .i_realign_dir    (i_realign_dir),
+      .i_step_done      (i_step_done),
+      .i_tx_seen        (tx_seen),
+      .i_last_addr      (last_addr),
+      .i_comp           (comp),
+      .i_learns         (pass_learns),
+      .o_clear          (pass_clear),
+      .o_set            (pass_set),
+      .o_paired         (paired),
+      .o_pos            (pos_new),
+      .o_addr           (addr_new),
+      .o_ahead          (ahead),
+      .o_realign        (realign_ok),
+      .o_realign_up     (pend_up),
+      .o_adapt          (adapt),
+      .o_leak           (leak_pass),
+      .o_step_leak      (step_leak_pass),
+      .o_mu_shift       (mu_shift),
+      .o_delay          (delay),
+      .o_count_ok       (count_ok),
+      .o_learn_ok       (learn_ok),
+      .i_lookup_slot    (s1_r.err_idx[REC_W-1:0]),
+      .o_record_pos     (record_pos),
+      .o_record_en      (record_en),
+      .o_record_ahead   (record_ahead),
+      .o_realign_count  (realign_pos),
+      .o_realign_overrun(o_realign_overrun)
+  );
+
+  assign o_realign_count = realign_pos;
+
+  // STAGE 1: ERROR AND RECORD LOOKUP
 
   gdf_ec_step u_step (
       .i_clk         (i_clk),
@@ -378,7 +188,6 @@ module gdf_ec
       .o_lookup_up   (err_up)
   );
 
-
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       s1_r <= '0;
@@ -397,7 +206,7 @@ module gdf_ec
         s1_r.burst_arm       <= i_mode.burst_arm;
         s1_r.err_idx         <= i_rx_idx - idx_t'(delay);
         s1_r.delay           <= delay;
-        s1_r.count_ok        <= count_new > COUNT_W'(delay);
+        s1_r.count_ok        <= count_ok;
         s1_r.addr            <= addr_new;
         s1_r.pos             <= pos_new;
         s1_r.realign         <= realign_ok;
@@ -469,9 +278,9 @@ module gdf_ec
         s2_r.base        <= s1_r;
         // A record from before the pairing is stale, and the current position keeps the
         // regressor address in range for a pass that makes no update.
-        s2_r.err_pos     <= s1_r.count_ok ? record_r[s1_r.err_idx[REC_W-1:0]] : s1_r.pos;
-        s2_r.err_pass_en <= record_en_r[s1_r.err_idx[REC_W-1:0]];
-        s2_r.err_ahead   <= record_ahead_r[s1_r.err_idx[REC_W-1:0]];
+        s2_r.err_pos     <= s1_r.count_ok ? record_pos : s1_r.pos;
+        s2_r.err_pass_en <= record_en;
+        s2_r.err_ahead   <= record_ahead;
         s2_r.err_learn   <= err_learn;
         s2_r.err_up      <= err_up;
       end
@@ -480,52 +289,29 @@ module gdf_ec
 
   logic                     upd_en;
   logic signed [ ERR_W-1:0] step;
-  logic signed [   ERR_W:0] step_sum;
-  logic signed [ADDR_W+1:0] upd_addr_calc;
   logic        [ADDR_W-1:0] upd_addr;
-  pos_t                     zero_pos;
-  logic signed [ TAP_W+1:0] zero_tap_calc;
-  logic        [ TAP_W-1:0] zero_tap;
-  logic        [ TAP_W+7:0] zero_prod;
   logic        [SLOT_W-1:0] zero_slot;
   logic        [LANE_W-1:0] zero_lane;
 
-  always_comb begin
-    upd_en = s2_r.base.adapt && err_present && s2_r.base.count_ok && s2_r.err_pass_en;
-    pass_learns = s2_r.base.valid && upd_en && s2_r.base.step_en && s2_r.err_learn;
+  assign upd_en = s2_r.base.adapt && err_present && s2_r.base.count_ok && s2_r.err_pass_en;
+  assign pass_learns = s2_r.base.valid && upd_en && s2_r.base.step_en && s2_r.err_learn;
 
-    // round half up, exact for a shift of zero
-    if (s2_r.base.mu_shift == '0) begin
-      step     = err;
-      step_sum = '0;
-    end else if (s2_r.base.mu_shift >= SHIFT_W'(ERR_W)) begin
-      step     = '0;
-      step_sum = '0;
-    end else begin
-      step_sum = (ERR_W + 1)'(err) + ((ERR_W + 1)'(1) <<< (s2_r.base.mu_shift - 1'b1));
-      step     = ERR_W'(step_sum >>> s2_r.base.mu_shift);
-    end
-
-    // Address of the error symbol's tap 0 at the offset in force for it. A pass moves the
-    // realign position by one at most, so the address never passes the current one.
-    upd_addr_calc = (ADDR_W + 2)'(s2_r.base.addr) - (ADDR_W + 2)'(s2_r.base.delay)
-                  - (ADDR_W + 2)'(s2_r.base.pos) + (ADDR_W + 2)'(s2_r.err_pos);
-    if (upd_addr_calc < 0) begin
-      upd_addr_calc = upd_addr_calc + (ADDR_W + 2)'(DEPTH);
-    end
-    upd_addr = ADDR_W'(upd_addr_calc);
-
-    // entering tap: physical (-max(old, new position)) mod 240
-    zero_pos = s2_r.base.realign_up ? s2_r.base.pos : s2_r.base.pos + 4'sd1;
-    zero_tap_calc = -(TAP_W + 2)'(zero_pos);
-    if (zero_tap_calc < 0) begin
-      zero_tap_calc = zero_tap_calc + (TAP_W + 2)'(TAPS);
-    end
-    zero_tap  = TAP_W'(zero_tap_calc);
-    zero_prod = (TAP_W + 8)'(zero_tap) * (TAP_W + 8)'(RECIP);
-    zero_slot = SLOT_W'(zero_prod >> RECIP_SHIFT);
-    zero_lane = LANE_W'(zero_tap - TAP_W'(zero_slot) * TAP_W'(LANES));
-  end
+  gdf_ec_update u_update (
+      .i_clk       (i_clk),
+      .i_rst_n     (i_rst_n),
+      .i_valid     (s2_r.base.valid),
+      .i_mu_shift  (s2_r.base.mu_shift),
+      .i_err       (err),
+      .i_addr      (s2_r.base.addr),
+      .i_delay     (s2_r.base.delay),
+      .i_pos       (s2_r.base.pos),
+      .i_err_pos   (s2_r.err_pos),
+      .i_realign_up(s2_r.base.realign_up),
+      .o_step      (step),
+      .o_upd_addr  (upd_addr),
+      .o_zero_slot (zero_slot),
+      .o_zero_lane (zero_lane)
+  );
 
   // STAGE 3: PASS CONTEXT
   typedef struct packed {
@@ -603,45 +389,24 @@ module gdf_ec
   end
 
   // LEARNING STEP
-  // The step taps take the coefficient step 2^(EC_STEP_FRAC - learn_shift) times, exact up
-  // to a shift of EC_STEP_FRAC and rounded half away from zero above it, so that increments
-  // of opposite sign stay symmetric. A negative step adds one less than the half before the
-  // arithmetic shift, which gives that rounding without taking the magnitude.
-  logic        [  SHIFT_W:0] learn_down;
-  logic signed [  ERR_W-1:0] learn_half;
-  logic signed [    ERR_W:0] learn_sum;
   logic signed [LEARN_W-1:0] learn_step;
   logic signed [LEARN_W-1:0] learn_step_r;
   logic                      learn_up_r;
-
-  always_comb begin
-    learn_down = (SHIFT_W + 1)'(s3_learn_shift_r) - (SHIFT_W + 1)'(EC_STEP_FRAC);
-    learn_half = '0;
-    learn_sum  = '0;
-    if (learn_down[SHIFT_W] || learn_down == '0) begin
-      learn_step = LEARN_W'(s3_r.step) <<< (SHIFT_W'(EC_STEP_FRAC) - s3_learn_shift_r);
-    end else if (learn_down >= (SHIFT_W + 1)'(ERR_W)) begin
-      learn_step = '0;
-    end else begin
-      learn_half = ERR_W'(1) << (learn_down - 1'b1);
-      learn_sum  = (ERR_W + 1)'(s3_r.step) + (ERR_W + 1)'(learn_half) - (ERR_W + 1)'(s3_r.step[ERR_W-1]);
-      learn_step = LEARN_W'(learn_sum >>> learn_down);
-    end
-  end
+  logic                      learn_tap_r  [LANES];
 
   // ISSUE
-  logic              iss_active_r;
-  logic [SLOT_W-1:0] iss_slot_r;
-  logic              rd_valid_r;
-  logic [SLOT_W-1:0] rd_slot_r;
-  logic              lane_valid_r;
-  logic [SLOT_W-1:0] lane_slot_r;
-  logic              prod_valid_r;
-  logic [SLOT_W-1:0] prod_slot_r;
-  logic              part_valid_r;
-  logic [SLOT_W-1:0] part_slot_r;
-  logic              sum_valid_r;
-  logic [SLOT_W-1:0] sum_slot_r;
+  logic                      iss_active_r;
+  logic        [ SLOT_W-1:0] iss_slot_r;
+  logic                      rd_valid_r;
+  logic        [ SLOT_W-1:0] rd_slot_r;
+  logic                      lane_valid_r;
+  logic        [ SLOT_W-1:0] lane_slot_r;
+  logic                      prod_valid_r;
+  logic        [ SLOT_W-1:0] prod_slot_r;
+  logic                      part_valid_r;
+  logic        [ SLOT_W-1:0] part_slot_r;
+  logic                      sum_valid_r;
+  logic        [ SLOT_W-1:0] sum_slot_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -715,109 +480,17 @@ module gdf_ec
       .o_upd_known   (upd_known)
   );
 
-  // SNAPSHOT ADDRESS
-  // Stage A maps the logical tap to its lane and slot, stage B picks the ring position in
-  // every lane, and stage C picks the lane.
-  logic                     snap_a_valid_r;
-  logic                     snap_a_hit_r;
-  logic                     snap_a_step_r;
-  logic        [SLOT_W-1:0] snap_a_slot_r;
-  logic        [LANE_W-1:0] snap_a_lane_r;
-  logic                     snap_b_valid_r;
-  logic                     snap_b_hit_r;
-  logic                     snap_b_step_r;
-  logic        [LANE_W-1:0] snap_b_lane_r;
-  logic signed [ TAP_W+1:0] snap_tap_calc;
-  logic        [ TAP_W-1:0] snap_tap;
-  logic        [ TAP_W+7:0] snap_prod;
-  logic        [SLOT_W-1:0] snap_slot;
-  logic        [LANE_W-1:0] snap_lane;
-  logic        [ POS_W-1:0] snap_pos;
-  logic signed [SLOT_W+1:0] snap_pos_calc;
-  logic        [SLOT_W-1:0] rotations;
-  logic                     snap_step;
-  logic                     snap_hit;
-  logic        [ TAP_W-1:0] snap_addr_tap;
-
-  // Addresses 0 to 239 read the coefficients and 240 to 479 the step taps.
-  always_comb begin
-    snap_step     = i_snap_addr >= SNAP_ADDR_W'(TAPS) && i_snap_addr < SNAP_ADDR_W'(2 * TAPS);
-    snap_hit      = i_snap_addr < SNAP_ADDR_W'(2 * TAPS);
-    snap_addr_tap = snap_step ? TAP_W'(i_snap_addr - SNAP_ADDR_W'(TAPS)) : TAP_W'(i_snap_addr);
-    snap_tap_calc = (TAP_W + 2)'(snap_addr_tap) - (TAP_W + 2)'(realign_pos_r);
-    if (snap_tap_calc < 0) begin
-      snap_tap_calc = snap_tap_calc + (TAP_W + 2)'(TAPS);
-    end else if (snap_tap_calc >= (TAP_W + 2)'(TAPS)) begin
-      snap_tap_calc = snap_tap_calc - (TAP_W + 2)'(TAPS);
-    end
-    snap_tap  = TAP_W'(snap_tap_calc);
-    snap_prod = (TAP_W + 8)'(snap_tap) * (TAP_W + 8)'(RECIP);
-    snap_slot = SLOT_W'(snap_prod >> RECIP_SHIFT);
-    snap_lane = LANE_W'(snap_tap - TAP_W'(snap_slot) * TAP_W'(LANES));
-    if (!snap_hit) begin
-      snap_slot = '0;
-      snap_lane = '0;
-    end
-
-    rotations = lane_valid_r ? lane_slot_r : '0;
-    snap_pos_calc = (SLOT_W + 2)'(snap_a_slot_r) - (SLOT_W + 2)'(rotations);
-    if (snap_pos_calc < 0) begin
-      snap_pos_calc = snap_pos_calc + (SLOT_W + 2)'(SLOTS);
-    end
-    snap_pos = POS_W'(snap_pos_calc);
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      snap_a_valid_r <= 1'b0;
-      snap_a_hit_r   <= 1'b0;
-      snap_a_step_r  <= 1'b0;
-      snap_a_slot_r  <= '0;
-      snap_a_lane_r  <= '0;
-      snap_b_valid_r <= 1'b0;
-      snap_b_hit_r   <= 1'b0;
-      snap_b_step_r  <= 1'b0;
-      snap_b_lane_r  <= '0;
-    end else begin
-      snap_a_valid_r <= i_snap_rd;
-      snap_a_hit_r   <= snap_hit;
-      snap_a_step_r  <= snap_step;
-      snap_a_slot_r  <= snap_slot;
-      snap_a_lane_r  <= snap_lane;
-      snap_b_valid_r <= snap_a_valid_r;
-      snap_b_hit_r   <= snap_a_hit_r;
-      snap_b_step_r  <= snap_a_step_r;
-      snap_b_lane_r  <= snap_a_lane_r;
-    end
-  end
-
   // LEARNING REGION
-  // Only the first EC_LEARN_TAPS logical taps learn, which hold nearly all of a step's change.
-  // Logical tap j of physical tap p is (p + R) mod 240. The flag is registered from the read
-  // stage, where the pass context is already in place.
-  logic signed [TAP_W+1:0] learn_tap_calc[LANES];
-  logic                    learn_tap_r   [LANES];
-
-  always_comb begin
-    for (int l = 0; l < LANES; l++) begin
-      learn_tap_calc[l] = (TAP_W + 2)'(rd_slot_r) * (TAP_W + 2)'(LANES) + (TAP_W + 2)'(l) +
-          (TAP_W + 2)'(ctx_r.pos);
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      for (int l = 0; l < LANES; l++) begin
-        learn_tap_r[l] <= 1'b0;
-      end
-    end else begin
-      for (int l = 0; l < LANES; l++) begin
-        learn_tap_r[l] <= (learn_tap_calc[l] >= 0 &&
-            learn_tap_calc[l] < (TAP_W + 2)'(EC_LEARN_TAPS)) ||
-            learn_tap_calc[l] >= (TAP_W + 2)'(TAPS);
-      end
-    end
-  end
+  gdf_ec_learn u_learn (
+      .i_clk       (i_clk),
+      .i_rst_n     (i_rst_n),
+      .i_step      (s3_r.step),
+      .i_shift     (s3_learn_shift_r),
+      .o_learn_step(learn_step),
+      .i_slot      (rd_slot_r),
+      .i_pos       (ctx_r.pos),
+      .o_learn_tap (learn_tap_r)
+  );
 
   // LANES
   logic signed [   PROD_W-1:0] product        [LANES];
@@ -825,6 +498,7 @@ module gdf_ec
   logic signed [EC_COEF_W-1:0] snap_coef      [LANES];
   logic signed [EC_STEP_W-1:0] snap_step_tap  [LANES];
   logic                        lane_step_sat  [LANES];
+  logic        [    POS_W-1:0] snap_pos;
 
   // Logical tap 0 sits in slot 0 of lane -R for R <= 0, and in slot 19 of lane 12 - R above.
   logic        [   LANE_W-1:0] filt_tap0_lane;
@@ -889,24 +563,20 @@ module gdf_ec
     );
   end
 
-  logic signed [SNAP_W-1:0] snap_pick;
-
-  always_comb begin
-    snap_pick = '0;
-    for (int l = 0; l < LANES; l++) begin
-      if (snap_b_hit_r && snap_b_lane_r == LANE_W'(l)) begin
-        snap_pick = snap_b_step_r ? SNAP_W'(snap_step_tap[l]) : SNAP_W'(snap_coef[l]);
-      end
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      o_snap_data <= '0;
-    end else if (snap_b_valid_r) begin
-      o_snap_data <= SNAP_W'(snap_pick);
-    end
-  end
+  // SNAPSHOT
+  gdf_ec_snapshot u_snapshot (
+      .i_clk        (i_clk),
+      .i_rst_n      (i_rst_n),
+      .i_snap_rd    (i_snap_rd),
+      .i_snap_addr  (i_snap_addr),
+      .i_realign_pos(realign_pos),
+      .i_rotate     (lane_valid_r),
+      .i_slot       (lane_slot_r),
+      .o_pos        (snap_pos),
+      .i_coef       (snap_coef),
+      .i_step       (snap_step_tap),
+      .o_snap_data  (o_snap_data)
+  );
 
   // ESTIMATE AND RESIDUAL
   gdf_ec_sum u_sum (
@@ -937,30 +607,19 @@ module gdf_ec
 
   // ASSERTIONS
 `ifndef SYNTHESIS
-  // spacing of receive symbols
-  logic [SPACE_W-1:0] space_r;
-  logic               rx_seen_r;
-  idx_t               rx_last_r;
-  idx_t               tx_last_r;
-  logic               tx_last_seen_r;
-  idx_t               last_start_r;
+  // last receive and transmit indices
+  idx_t tx_last_r;
+  logic tx_last_seen_r;
+  idx_t last_start_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      space_r        <= '1;
-      rx_seen_r      <= 1'b0;
-      rx_last_r      <= '0;
       tx_last_r      <= '0;
       tx_last_seen_r <= 1'b0;
       last_start_r   <= '0;
     end else begin
       if (i_rx_valid) begin
-        space_r      <= SPACE_W'(1);
-        rx_seen_r    <= 1'b1;
-        rx_last_r    <= i_rx_idx;
         last_start_r <= i_rx_idx;
-      end else if (space_r != '1) begin
-        space_r <= space_r + 1'b1;
       end
       if (i_tx_valid) begin
         tx_last_r      <= i_tx_idx;
@@ -1040,27 +699,10 @@ module gdf_ec
                      upd_idx[l] == upd_expect);
   end
 
-  // tap 0 is at most one symbol ahead of the newest one written
-  logic [ADDR_W:0] ahead_sum;
-  logic [ADDR_W:0] ahead_dist;
-  assign ahead_sum = (ADDR_W + 1)'(addr_new) + (ADDR_W + 1)'(DEPTH) - (ADDR_W + 1)'(last_addr);
-  assign ahead_dist = (ahead_sum >= (ADDR_W + 1)'(DEPTH)) ? ahead_sum - (ADDR_W + 1)'(DEPTH)
-                                                          : ahead_sum;
-
-  a_tap0_at_most_one_ahead :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-                   i_rx_valid && pass_paired |->
-                   ahead_dist <= (ADDR_W + 1)'(1) || ahead_dist >= (ADDR_W + 1)'(DEPTH / 2));
-  a_update_addr_range :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-                   s2_r.base.valid |-> upd_addr_calc < (ADDR_W + 2)'(DEPTH));
   a_update_index_match :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
                    lane_valid_r && ctx_r.upd_en |->
                    ctx_r.err_found_idx == ctx_r.err_idx && ctx_rec_idx_r == ctx_r.err_idx);
-  a_rx_spacing :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-                   i_rx_valid && rx_seen_r |-> space_r >= SPACE_W'(EC_MIN_SPACING));
   a_rx_before_first_tap :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
                    i_rx_valid |-> !s1_r.valid && !s2_r.base.valid && !s3_valid_r);
@@ -1070,32 +712,16 @@ module gdf_ec
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
                    s3_valid_r |-> !rd_valid_r &&
                                   (!lane_valid_r || lane_slot_r == SLOT_W'(SLOTS - 1)));
-  a_realign_between_passes :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) realign_pos_r != $past(
-      realign_pos_r
-  ) |-> $past(
-      i_rx_valid
-  ) || $past(
-      !i_rst_n
-  ));
-  a_rx_index_step :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-                   i_rx_valid && paired_r |-> i_rx_idx == rx_last_r + 1'b1);
   a_tx_index_step :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
                    i_tx_valid && tx_last_seen_r |-> i_tx_idx == tx_last_r + 1'b1);
-  a_one_realign_pending :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_realign && !i_rx_valid |-> !pend_r);
   a_dfe_error_in_time :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-                   dfe_store && paired_r && i_mode.ec_enable && i_mode.ec_err_dfe |->
+                   dfe_store && paired && i_mode.ec_enable && i_mode.ec_err_dfe |->
                    idx_t'(last_start_r - dfe_store_idx) < idx_t'(EC_DFE_ERR_DELAY));
   a_learn_with_update :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) lane_valid_r && ctx_r.learn_en |->
                    ctx_r.upd_en);
-  a_snap_latency :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-                   snap_a_valid_r |-> snap_a_slot_r < SLOT_W'(SLOTS));
 `endif
 
 endmodule

@@ -25,6 +25,8 @@ lint_off -rule UNUSEDSIGNAL -file "*rtl/dfe/gdf_dfe.sv" -match "*'i_mode'*"
 // The echo canceller takes the whole configuration and mode vector and reads only its own fields
 lint_off -rule UNUSEDSIGNAL -file "*rtl/ec/gdf_ec.sv" -match "*'i_cfg'*"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/ec/gdf_ec.sv" -match "*'i_mode'*"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/ec/gdf_ec_pass.sv" -match "*'i_cfg'*"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/ec/gdf_ec_pass.sv" -match "*'i_mode'*"
 
 // The AGC drops low bits on purpose: the residual power squares the residual over 16, and the attenuation and shift divide by powers of two
 lint_off -rule UNUSEDSIGNAL -file "*rtl/agc/gdf_agc_norm.sv" -match "*'i_residual'*"
