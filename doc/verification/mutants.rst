@@ -50,7 +50,7 @@ At the ports of the FFE and FBF parts they are not, so ``dfe_parts_reset`` runs 
      - test
      - result
    * - m26
-     - ``gdf_dfe_ffe.sv`` 81, reset value of ``rd_valid_r``
+     - ``gdf_dfe_ffe.sv`` 82, reset value of ``rd_valid_r``
      - ``1'b0`` to ``1'b1``
      - ``dfe_parts_reset``
      - killed: the FFE's assertion that the accumulator is seeded once a pass fires at the first issue
