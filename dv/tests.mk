@@ -35,6 +35,15 @@ TESTS += link_pam4
 TESTS += link_agc_step_master
 TESTS += link_agc_step_slave
 TESTS += link_margin
+TESTS += link_silent_reset_hard_master
+TESTS += link_silent_reset_hard_slave
+TESTS += link_silent_reset_soft_master
+TESTS += link_silent_reset_soft_slave
+TESTS += link_silent_cut_master
+TESTS += link_silent_cut_slave
+TESTS += link_silent_marker_burst
+TESTS += link_agc_step_small
+TESTS += link_impulse_long
 TESTS += link_rate2_pam8
 TESTS += link_rate3_pam16
 TESTS += link_rate4_pam4
@@ -53,6 +62,8 @@ TESTS += ec_random
 TESTS += ec_bounds
 TESTS += ec_step_taps
 TESTS += ec_data_mode
+TESTS += ec_step_burst
+TESTS += ec_step_learn_burst
 include dv/ec/ec.mk
 
 TESTS += dfe_converge
@@ -91,6 +102,7 @@ TESTS += replay_master
 TESTS += replay_slave
 TESTS += replay_retrain
 TESTS += replay_reset
+TESTS += replay_master_loop5
 include dv/replay/replay.mk
 
 TESTS += regs_reset

@@ -100,6 +100,10 @@ It follows the rule of the stream specification for the beats of a session: a tr
   An all-ones beat may also be idle, which the far transmitter sends when its FIFO runs empty, so a run of all-ones beats matches as long as it is at least as long as the all-ones beats that were sent there.
 * Once the sending end has closed its transmit direction (its ``o_link_up`` fell or it was reset), the first beat that does not match starts the beats decoded from the silent line.
   They are counted and not checked until the next opening, because the receiving end gives a beat for every decision until it closes too.
+* The silent-line tests hold the stricter rule that every unmarked beat is the next beat sent.
+  There every unmarked beat from the silent line, idle values included, counts as a beat that was not sent, and the symbol of the first and the last such beat is printed against the moment the sender fell silent.
+  All-ones beats received just before the first wrong beat stay counted as idle, because the scoreboard cannot tell them from sent idle beats.
+  Beats still waiting for an alignment when the test ends are matched against what the sender has left, and any that match nothing count as not sent.
 * Beats marked suspect (``tuser[0]``) may be wrong, so they are left unchecked.
   Each of them stands for one sent symbol, so the next unmarked beat may skip at most as many sent beats as there were suspect beats.
 * A wrong unmarked beat is counted, and the stream realigns after it so that the test goes on to its later checks.
@@ -201,10 +205,121 @@ Every test starts with an ID read whose access phase falls in the first cycle af
      - the far-end signal at that end steps 3 dB up for 20,000 symbols of data and back down for 20,000 more, the PGA code moves down after the step, and neither end retrains or passes a wrong unmarked beat
    * - link_margin
      - in data mode the slave's ``CFG_MON1.MARGIN_MSE`` is set to half its slicer MSE, so its margin flag drops, the slave leaves data mode no earlier than ``CFG_MARGIN_TIME`` symbols later with ``STATUS.CAUSE`` 5 (margin) and ``IRQ_STATUS.RETRAIN`` set, the threshold is restored, the master leaves data mode, and both return to data mode within 300,000 symbols with data passing in a second session
+   * - link_agc_step_small
+     - as link_agc_step_master with a step of 0.5 dB, below the gain steering's fine window, where the PGA code need not move
+   * - link_agc_step_master_pam16, link_agc_drop_master_pam16
+     - as link_agc_step_master in PAM-16 on the short loop, from a cold start of its own, outside CI, with the level 3 dB up and back, or 3 dB down and back, where the PGA code must rise
+   * - link_impulse_long
+     - as link_impulse_burst with a burst of ten reference lengths (1,000 symbols), past the monitor's gain release at 500 decisions and short of its burst limit, 10,000 symbols into data mode so that the gain steering has its reference, and the link must recover without a retrain
+   * - link_silent_reset_hard_master, link_silent_reset_hard_slave, link_silent_reset_soft_master, link_silent_reset_soft_slave
+     - after 3,000 symbols of data the named end is reset, hard or soft, and the run goes on until both ends have left data mode and 1,000 more symbols have passed, and in both directions every unmarked beat is the next beat sent
+   * - link_silent_cut_master, link_silent_cut_slave
+     - the same with the named end's transmit signal cut from the line (``line_cut``), so the far end hears only its own echo and noise while the named end goes on sending
+   * - link_silent_marker_burst
+     - a software retrain of the master, then an impulse burst at the slave's input that starts 70 symbols before the master's transmit port opens, so its 100 symbols cover the master's switch marker and gap. The run goes on until the slave has retrained, and the master has left data mode, or until both ends carry data, and in both directions every unmarked beat from the burst on is the next beat sent
+   * - link_reset_phase1_slave, link_reset_phase1_master
+     - a cold start in which the slave is hard reset 5,000 symbols into the master's phase 1, or the master 40,000 symbols into it while the slave adapts, and both ends reach data mode within 300,000 symbols of that reset, outside CI
    * - link_ppm_plus, link_ppm_minus
      - as link_cold_start with the crystals at +50 and -50 ppm, and the other way round
    * - link_rate2_pam8, link_rate3_pam16, link_rate4_pam4, link_rate5_pam4, link_rate6_pam8, link_rate7_pam16, link_rate2_third_pam8
      - a cold start on loop 1 at that rate step and in that constellation, both ends in data mode within 300,000 symbols, and after 2,000 symbols of data, 4,000 symbols each way in order with no retrain and one session. The runs at rate steps 2 to 5 and 7 use the test timers at half (``+timers=2``), and rate step 6 the reset timers. ``link_rate2_third_pam8`` is the rate step 2 run on a third of the timers (``+timers=3``). Rate steps 3, 5 and 7 write their generated beta tables, and the others the reset table. The figures are printed and not gated
+
+Silent line
+-----------
+
+The silent-line tests ask that no beat decoded from a silent line leaves a receive port without the suspect mark.
+Forked from the converged start at seed 1 on this design (``make test-NAME`` with the test's name), they gave the figures below.
+The symbols count at the receiving end from the moment its sender fell silent, which for the second direction of a cut is the closing of the end whose line was cut.
+
+.. list-table::
+   :header-rows: 1
+
+   * - test
+     - direction
+     - unmarked beats that were not sent
+     - first and last, symbols after the silence
+     - receiving end left data mode
+   * - link_silent_reset_hard_master
+     - master to slave
+     - 917
+     - 765 and 1,658
+     - 2,658 symbols after the silence
+   * - link_silent_reset_soft_master
+     - master to slave
+     - 919
+     - 763 and 1,658
+     - 2,658
+   * - link_silent_reset_hard_slave, link_silent_reset_soft_slave
+     - slave to master
+     - 980
+     - 759 and 1,715
+     - 2,715
+   * - link_silent_cut_master
+     - master to slave
+     - 262
+     - 1,415 and 1,653
+     - 2,653
+   * - link_silent_cut_master
+     - slave to master, after the slave closed
+     - 766
+     - 897 and 1,639
+     - 2,638
+   * - link_silent_cut_slave
+     - slave to master
+     - 1,196
+     - 514 and 1,686
+     - 2,686
+   * - link_silent_cut_slave
+     - master to slave, after the master closed
+     - 173
+     - 1,521 and 1,670
+     - 2,670
+   * - link_silent_marker_burst
+     - both
+     - none
+     -
+     - the slave did not find the master's marker, so it opened no receive port, and it retrained on the burst cause (6) within 4,105 symbols of the burst while the master waited in phase 3B
+
+So the six reset and cut cases fail and the marker case passes.
+In every failing case the beats decoded from the silent line in the first 510 to 1,520 symbols carry the mark, a run of unmarked beats follows, and the mark returns 1,000 symbols (``CFG_LOS.TIME``, within one symbol) before the receiving end leaves data mode, so loss of signal becomes pending 1,640 to 1,720 symbols after the silence.
+Each reset or cut case took 7 to 14 processor seconds after the fork and the marker case 238, nearly all of it its second activation.
+
+A status trace of the slave every 100 symbols in ``link_silent_reset_soft_master`` (``LINK_ARGS=+trace=100``) shows why the mark drops.
+The master's soft reset falls at about symbol 146,150 of the run.
+
+* Within 150 symbols the slave's MSE rises from about 170 to 3,991 (slicer SNR 19.25 dB) and its margin flag falls, so the beats are marked.
+* The AGC then raises the PGA code from 5 to 12 in tracking, and the equalizer, which goes on adapting in data mode on its own decisions, brings the MSE down to 1,011 by symbol 146,900, when the margin flag is up again, and to 116 (34.5 dB, better than before the silence) by 148,000.
+* The residual power falls from about 155 to 0 by symbol 147,500, and the slave leaves data mode on loss of signal only after its 1,000 symbols, at about 148,800.
+
+Cases of the design review
+--------------------------
+
+The link cases written for open rows of the design review gave these results at seed 1 on this design.
+
+.. list-table::
+   :header-rows: 1
+
+   * - test
+     - result
+     - processor time
+   * - link_impulse_long
+     - pass, the 1,000-symbol burst ends in data mode with 2,062 beats marked suspect and as many skipped, slicer SNR 33.50 dB before and 33.75 dB after
+     - 26 s after the fork
+   * - link_agc_step_small
+     - fail. The 0.5 dB rise moves the master's PGA code from 5 to 4, and 2,372 beats from the slave arrive marked suspect in the 20,000 symbols of the rise (17,628 in order). After the level returns the master's margin stays low, and the master retrains on its margin (cause 5) about 4,000 symbols later, the slave following on loss of signal
+     - 76 s after the fork
+   * - link_agc_step_master_pam16
+     - fail. Both ends reach data mode at 139,608 and 139,566 symbols, but the master's PGA code is already 0, so the 3 dB rise clips its ADC (463 samples) and the master retrains on its margin (cause 5) about 4,400 symbols into the rise
+     - 276 s
+   * - link_agc_drop_master_pam16
+     - fail in the same way. With the far end 3 dB quieter the master retrains on its margin about 4,400 symbols into the drop, from PGA code 0. ``make test-link_pam16`` on the same design holds PAM-16 on loop5 for 60,000 symbols with no retrain at 43.24 and 43.13 dB, so the step, not the constellation alone, ends data mode
+     - 288 s
+   * - link_reset_phase1_slave
+     - pass, data mode at both ends 134,308 symbols after the slave's reset
+     - 195 s
+   * - link_reset_phase1_master
+     - fail. The master is reset at about symbol 44,100 of the run, the slave enters phase 2 within 3,000 symbols of it and times out there (cause 3) at about symbol 127,000, the master times out in phase 2 at about 189,000, the two ends then time out in turn, and neither is in data mode 300,000 symbols after the reset
+     - 471 s
 
 Target runs
 -----------
@@ -378,10 +493,11 @@ On loop 5 the RTL reached data mode 15 symbols before the model link at both end
 Running
 -------
 
-``make test-link_cold_start`` builds the harness and the model files under ``build/test/link`` and runs one test, and ``make test`` runs every link test but the PAM-8, PAM-16 and PAM-32 tests, straight and crossed, and the cover runs at rate steps 6 and 7 and on a third of the timers, which ``make link-extended`` runs outside CI because each is a long cold start of its own.
+``make test-link_cold_start`` builds the harness and the model files under ``build/test/link`` and runs one test, and ``make test`` runs every link test but the PAM-8, PAM-16 and PAM-32 tests, straight and crossed, the cover runs at rate steps 6 and 7 and on a third of the timers, the 3 dB level steps in PAM-16 and the two resets in the master's phase 1, which ``make link-extended`` runs outside CI because each is a long cold start of its own.
 The loop model files cover every rate step, which the cover runs need, and take about 40 processor seconds more than the two rate steps they held before.
-Ten of the tests start from the state in which both ends first reach data mode from cold start, which the run of ``link_cold_start`` hands to each of them by forking a process at that cycle (see the CI notes).
-A test of those ten run alone forks from a cold start of its own.
+Twenty of the tests start from the state in which both ends first reach data mode from cold start, which the run of ``link_cold_start`` hands to each of them by forking a process at that cycle (see the CI notes).
+A test of those twenty run alone forks from a cold start of its own.
+The marker case runs a copy of its own process ahead from the master's phase 3B to find the cycle in which the master's transmit port opens, and then places the burst before it.
 ``SIM`` picks the simulator as for every test (see ``tools/``).
 ``make link-fast-build`` builds the fast harness under ``build/test/link-fast-tN``, where N is ``LINK_THREADS`` (default 1), and ``make link-targets`` and ``make link-speed`` use it.
 The binary takes these plusargs besides the simulator's own.
@@ -425,6 +541,8 @@ The binary takes these plusargs besides the simulator's own.
      - with ``+test=link_cold_start``, fork each named test at the cycle in which both ends first reach data mode, into ``DIR/NAME``
    * - ``+branch_only=1``
      - end once the forked tests have ended, without the cold start's own traffic
+   * - ``+branches_serial=1``
+     - fork each named test only after the one before has ended, so that the tests take one processor between them
    * - ``+snapshot=N``
      - a coefficient snapshot of both ends at symbol N, printed as the EC's energy and largest tap with its first taps, the FFE's last taps, the first FBF taps and g
 
