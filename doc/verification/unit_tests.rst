@@ -255,7 +255,7 @@ Every output is compared in every cycle, except where the list says otherwise.
    * - ``tlm_seq``
      - a scripted far end that follows this end's phase with noise, idle, its patterns (sometimes complemented), the marker and data, flags that drop now and then, random retrain pulses and role changes, small timers, handover and settle times, beta settling a few ticks after the handover and dropping now and then, a dither that ends after a few ticks or never; the mode vector, slicer switch and index, data mode, cause and events in every cycle. It must see the tracking detector in phases 1 and 2 and a master leave its dither stage
    * - ``tlm_seq_ready``
-     - the same with fewer retrain pulses, and in 3B in turn: the far end's marker held until tick 200, so the end sends its own on the ready count alone; this end ready at once and the far end sending not-ready for 110 to 210 ticks and then its marker without the ready word; the far end ready at once and this end ready after 110 to 210 ticks, the far end answering its marker. Both far-apart orders must reach data mode, the first with this end's marker after the far marker and the second with it at once
+     - the same with fewer retrain pulses, and in 3B in turn: the far end's marker held until tick 200, so the end sends its own on the ready count alone; this end ready at once and the far end sending not-ready for 110 to 210 ticks and then its marker without the ready word; the far end ready at once and this end ready after 110 to 210 ticks, the far end answering its marker. In every fourth session the far end sends its ready word from the start of 3A, as a slave that entered 3B first does, and this end is ready from tick 3 of 3B. Both far-apart orders must reach data mode, the first with this end's marker after the far marker and the second with it at once. In the sessions with the ready word from 3A, the own marker must come more than 32 + ``ready_count`` ticks into 3B, because the word has to be found again after the phase change clears the detector, and within 54 + ``ready_count`` ticks, the switch bound counted from tick 3. The phase 3A time is 100 ticks here, so the word is found in 3A
    * - ``tlm_seq_missed``
      - the same over 2,400,000 cycles with 3B sessions of five kinds in turn at random: as in ``tlm_seq``, the far marker with one of its 32 bits inverted, the far words replaced by noise for 440 or for 520 symbols from tick 60 of 3B, and far words that change quickly (ready for 64 to 100 ticks, not-ready for 1 to 47) while this end's entry flag toggles at random. Checked from the sequencer's specification besides the model: a missed-marker retrain only in the broken and 520-symbol sessions, at least ``SEQ_OPEN_LIMIT`` ticks into 3B, at most ``SEQ_OPEN_LIMIT`` + 35 symbols after the broken marker's first bit or 16 after the loss started, and every ready word that gives way to the not-ready word held for ``SEQ_READY_HOLD`` ticks
    * - ``seq_pair``

@@ -65,7 +65,9 @@ int main(int argc, char** argv) {
   uint64_t seed = 1, max_cycles = 0;
   bool mid_resets = true;  // +mid_resets=0 leaves out the resets in traffic
   bool late_marker = false;  // +late_marker=1 holds the far marker, so the ready count decides
-  bool far_apart = false;    // +far_apart=1 makes the two ends ready far apart, in both orders
+  // +far_apart=1 makes the two ends ready far apart, in both orders, and has the far end send its
+  // ready word from phase 3A on in every fourth session.
+  bool far_apart = false;
   // +missed_marker=1 runs 3B sessions of five kinds: as before, a far marker with one bit broken, the
   // far words lost for 440 or 520 symbols, and far words changing quickly while the own flag flickers.
   bool missed_marker = false;
@@ -92,7 +94,7 @@ int main(int argc, char** argv) {
     cfg.seq.p1_time = 150;
     cfg.seq.p1_limit = 500;
     cfg.seq.p2_limit = 500;
-    cfg.seq.p3a_time = 40;
+    cfg.seq.p3a_time = far_apart ? 100 : 40;
     cfg.seq.p3b_limit = missed_marker ? 1500 : (far_apart ? 1000 : 400);
     cfg.seq.agc_time = 10;
     cfg.seq.gear_time_1 = 5;
@@ -117,10 +119,12 @@ int main(int argc, char** argv) {
     bool beta_settled = false, dither_done = false;
     int eq_ticks = 0, dither_ticks = 0, settle_after = 10, dither_after = 20;
     // Ready exchange in 3B: order 0 as scripted below, 1 this end ready long before the far end,
-    // 2 the far end ready long before this end
+    // 2 the far end ready long before this end, 3 the far ready word already on the line in 3A
     int order = 0, apart = 0, own_marker_at = -1;
-    uint64_t sessions_3b = 0;
-    uint64_t order_ok[3] = {0, 0, 0}, order_bad[3] = {0, 0, 0};
+    bool far_early = false;
+    uint64_t sessions_3a = 0, sessions_3b = 0;
+    uint64_t order_ok[4] = {0, 0, 0, 0}, order_bad[4] = {0, 0, 0, 0};
+    constexpr int kRunBits = 32;  // a word's run restarts at the detector's clear
     uint64_t handover_ticks = 0, dither_seen = 0, dither_exits = 0;
     uint64_t data_ups = 0, retrains = 0, switches = 0, bits_idx = 0;
     uint64_t phase_seen[6] = {0, 0, 0, 0, 0, 0};
@@ -290,8 +294,9 @@ int main(int argc, char** argv) {
         dither_seen += m.tloop_dither;
         if (phase == kPhase3b && phase_ticks == 1 && m.master) ++dither_exits;
 
+        if (phase == kPhase3a && phase_ticks == 1) far_early = far_apart && sessions_3a++ % 4 == 3;
         if (phase == kPhase3b && phase_ticks == 1) {
-          order = far_apart ? static_cast<int>(sessions_3b++ % 3) : 0;
+          order = far_early ? 3 : (far_apart ? static_cast<int>(sessions_3b++ % 3) : 0);
           apart = cfg.seq.ready_count + pick(100, 200);
           own_marker_at = -1;
           kind = missed_marker ? pick(0, 4) : kNormal;
@@ -311,7 +316,7 @@ int main(int argc, char** argv) {
             far.send(phase_ticks > 30 ? 2 : 0, kPatEchoConv);
             los = phase_ticks < 5 || pick(0, 300) == 0;
           } else if (phase == kPhase3a) {
-            far.send(2, kPatNotReady);
+            far.send(2, far_early ? kPatReady : kPatNotReady);
           } else if (phase == kPhase3b && kind < kLossShort) {
             far.send(phase_ticks > marker_after_master ? 3 : 2, kPatReady);
           }
@@ -324,14 +329,14 @@ int main(int argc, char** argv) {
             far.send(phase_ticks > 40 ? 2 : 0, pick(0, 1) ? kPatNotReady : kPatReady);
             los = false;
           } else if (phase == kPhase3a) {
-            far.send(2, kPatNotReady);
+            far.send(2, far_early ? kPatReady : kPatNotReady);
           } else if (phase == kPhase3b && kind < kLossShort) {
             far.send(phase_ticks > marker_after_slave ? 3 : 2, kPatReady);
           }
         }
         if (phase == kPhase3b && order == 1) {
           far.send(phase_ticks > apart ? 3 : 2, kPatNotReady);
-        } else if (phase == kPhase3b && order == 2) {
+        } else if (phase == kPhase3b && (order == 2 || order == 3)) {
           far.send(own_marker_at >= 0 && phase_ticks > own_marker_at + 30 ? 3 : 2, kPatReady);
         }
         if (phase == kPhase3b && (kind == kLossShort || kind == kLossLong || kind == kQuickWords)) {
@@ -388,12 +393,16 @@ int main(int argc, char** argv) {
           ready_ends_flag += ready_run > 0 && !margin_entry;
         }
         if (phase == kPhase3b && order != 0) {
-          echo_conv = margin_ok = margin_entry = order == 1 ? phase_ticks > 2 : phase_ticks > apart;
+          echo_conv = margin_ok = margin_entry = order == 1 || order == 3 ? phase_ticks > 2 : phase_ticks > apart;
           los = false;
         }
         if (phase == kPhase4 && phase_ticks == 1 && order != 0) {
           // An end ready first answers the far marker, and one ready last sends its own at once.
           bool ok = order == 1 ? own_marker_at > apart : (own_marker_at > apart && own_marker_at <= apart + 3);
+          // A ready word left over from 3A must not count, so the ready count starts on the word found
+          // in 3B. Both ends are ready from tick 3, and the switch bound of 48 + ready count + 3 runs from there.
+          if (order == 3)
+            ok = own_marker_at > kRunBits + cfg.seq.ready_count && own_marker_at <= 3 + 48 + cfg.seq.ready_count + 3;
           (ok ? order_ok : order_bad)[order]++;
         }
         marker_ticks = (m.tx_src == kTxPattern && m.tx_pattern == kPatMarker) || m.tx_src == kTxData ? marker_ticks + 1 : 0;
@@ -489,8 +498,11 @@ int main(int argc, char** argv) {
       std::printf("result: ready far apart, this end first: %llu as expected, %llu not; far end first: %llu as expected, %llu not\n",
                   (unsigned long long)order_ok[1], (unsigned long long)order_bad[1], (unsigned long long)order_ok[2],
                   (unsigned long long)order_bad[2]);
+      std::printf("result: far ready word sent since 3A: %llu as expected, %llu not\n",
+                  (unsigned long long)order_ok[3], (unsigned long long)order_bad[3]);
       checks.expect(order_ok[1] > 0 && order_ok[2] > 0, "data mode with the ends ready far apart in both orders");
       checks.expect(order_bad[1] == 0 && order_bad[2] == 0, "marker timing with the ends ready far apart");
+      checks.expect(order_ok[3] > 0 && order_bad[3] == 0, "ready count started on the far word found in 3B");
     }
     std::printf("result: %llu ready words ended, each after its hold, %llu ticks with the entry flag low in a ready run\n",
                 (unsigned long long)ready_ends, (unsigned long long)ready_ends_flag);
