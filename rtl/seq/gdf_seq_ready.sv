@@ -131,8 +131,10 @@ module gdf_seq_ready
   assign tx_data_nxt = !i_retrain && (tx_data_r || (marker_sent_r && i_tx_active));
   assign rx_switched_nxt = !i_retrain &&
       (rx_switched_r || (marker_seen_r && (switch_dist < IDX_W'(HALF_INDEX))));
+  // The seen flag is cleared only at the end of the entry tick, so at that tick it still holds the
+  // previous phase's words and must not start the ready count.
   assign far_ready_nxt = !i_retrain && (i_phase_nxt == PHASE_3B) &&
-      (far_ready_r || ready_seen_r || marker_seen_r);
+      (far_ready_r || (ready_seen_r && !i_phase_entry) || marker_seen_r);
   assign rx_invert_nxt = !i_retrain && (rx_invert_r || inv_seen_r);
 
   always_ff @(posedge i_clk) begin
