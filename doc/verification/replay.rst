@@ -144,12 +144,23 @@ The rows of ``replay_slave`` and ``replay_master`` are from ``make test-replay_s
 
 The simulation times were taken on a machine loaded by the rest of the run.
 
-On loop5 in PAM-16 at seed 1 the slave replays into data mode at symbol 139,623 with 67,842,135 checks (``make test-replay_slave REPLAY_ARGS="+loop=loop5 +const=3"``, 332 s), but the master does not (``make test-replay_master_loop5``).
+On loop5 in PAM-16 at seed 1 the slave replays into data mode at symbol 139,623 with 67,842,135 checks (``make test-replay_slave REPLAY_ARGS="+loop=loop5 +const=3"``, 332 s). On the design before the sequencer was split into sub-modules, the master did not (``make test-replay_master_loop5``).
 The twin enters phase 3B at symbol 139,317 and counts the slave as ready from symbol 139,364, 47 symbols later, once the ready word has run 32 bits again after the phase change clears the detector.
 At symbol 139,574 (cycle 3,349,791) the design sends its marker (``tx_pattern`` 3) while the twin still sends the ready pattern (1) at a ready count of 210 of the 256 of ``CFG_READY_COUNT``.
 Reads of ``STATUS`` and ``MSE`` from symbol 135,000 to the failure (30,486 reads) agreed with the twin, so the own flags agree and the difference lies in the far-end ready count of gdf_seq.
 The design's marker comes 257 symbols after the entry to phase 3B, as if the ready word that was present in phase 3A still counted after the phase change.
 The master on loop 1 in PAM-8 on a crossed pair (``make test-replay_master REPLAY_ARGS="+crossed=1 +const=2" REPLAY_SYMBOLS_replay_master=250000``) fails in the same way: the twin enters phase 3B at symbol 141,843 and counts the slave as ready at 141,888, and the design sends its marker at 142,100 (cycle 3,410,414), 257 symbols after the entry, at a ready count of 212 in the twin.
+
+The fault was in gdf_seq, and the model follows the sequencer's specification (section Switch to data), which counts the far end as ready only once its ready word is present in this phase.
+At the tick that enters 3B the design read the ready seen flag before the phase change cleared it, so the word found in 3A started the ready count at the entry.
+The flag is now ignored at a phase entry.
+The directed case is in ``tlm_seq_ready``, whose far end sends its ready word from the start of 3A in every fourth session. It failed before the change (the design sent the marker at cycle 149,810 where the model sent the ready pattern) and passes after it.
+
+On the split sequencer, which holds the marker of PAM-8 and larger to the entry flag, ``make test-replay_master_loop5`` passed both before and after the change, with the same 67,949,709 checks and the twin in data mode at symbol 139,876.
+The marker needs the own entry flag as well as the ready count, and the early count would have allowed it from symbol 139,574, 46 symbols before the twin's.
+Since the design and the twin agreed in every cycle, the master's entry flag was low over those 46 symbols, so the early count never reached the line. The flag itself was not traced.
+This test therefore no longer shows the fault, and ``tlm_seq_ready`` is the test that does.
+The crossed PAM-8 replay above was not run again on this design.
 
 The equalizer's data-mode settling reaches its last level only after 28,672 settling passes, past the 3,000 data decisions of ``replay_slave``.
 ``make test-replay_slave REPLAY_ARGS=+data_symbols=40000`` ran 40,128 decisions in data mode (183,154 received symbols) and passed with 87,136,956 checks, and ``make test-replay_master`` passed with 61,763,048 checks on the same design, which stops before data mode.
