@@ -4,7 +4,9 @@ Design review
 The plan was reviewed before design work by reading it against the requirements and working concrete cases through it.
 Each row gives the failing case that the review found, its severity, the fix now in the design, and the test or run that covers it.
 A later review of the plan added the cases marked L.
-The change that moved the handover into receive-alone acquisition and added the canceller's step taps was reviewed in the same way (R18 to R22), and so were the change that holds the loop integrator during the receive-alone travel and in a master (R23 to R31), the handover on a steady frequency estimate (R32 to R35), the gain release in long bursts (R36 to R41), the canceller's data-mode settling and leakage (R42 to R48), the idle AGC's overload descent, the finer FBF coefficients and the dither stage on the equalizer's error (R49 to R56), the decision-free gain steering (R57 to R63), the equalizer's rounding and FBF settling (R64 to R66), the master's loop gear and the slave's margin age (R67 to R74), and the step taps' learning hold (R75 to R83).
+The change that moved the handover into receive-alone acquisition and added the canceller's step taps was reviewed in the same way (R18 to R22), and so were the change that holds the loop integrator during the receive-alone travel and in a master (R23 to R31), the handover on a steady frequency estimate (R32 to R35), the gain release in long bursts (R36 to R41), the canceller's data-mode settling and leakage (R42 to R48), the idle AGC's overload descent, the finer FBF coefficients and the dither stage on the equalizer's error (R49 to R56), the decision-free gain steering (R57 to R63), the equalizer's rounding and FBF settling (R64 to R66), the master's loop gear and the slave's margin age (R67 to R74), the step taps' learning hold (R75 to R83), the monitor's silence detector (R84 to R87), the entry margin of the larger constellations and the retrain on a missed marker (R88 to R92), the canceller's fraction bits and the dither stage learned at the gear of data mode (R94 to R99), the FFE's data-mode settling (R100 to R103), reference training in the receive-alone stages, which was withdrawn after its review (R104 to R112), and the relative step of g at gear 2 (R113 to R118).
+R93 was found by replaying one end against the bit-exact model.
+A fix that reads "not built" belongs to a change, or part of one, that did not go into the design, and the row stays as a record of the case.
 "Open" in the last column means that no test covers the case yet, and the known-issues list names it.
 
 .. list-table::
@@ -264,8 +266,8 @@ The change that moved the handover into receive-alone acquisition and added the 
    * - R42
      - At a settled canceller shift of 12 and above most updates round to zero, because the coefficients carry no bits below the LSB that the product uses, so the settling cannot reach its stated time constant.
      - high
-     - Not built. On loop 1 the equalizer error keeps the updates moving (50.8 dB on the canceller's own testbench), but on long loops the error is far below the dead zone.
-     - ``ec_data_mode``, model link on loop 4 (46.8 and 54.5 dB, known issues). No unit case on a long loop, because the canceller's testbench carries the loop 1 echo alone
+     - The coefficients carry 12 bits below the product's LSB and the step taps the same LSB, so every nonzero error moves a coefficient at every shift up to 12, and the product takes the coefficient rounded half up (Echo canceller specification, word lengths).
+     - ``ec_bounds``, ``ec_data_mode``, ``ec_converge``. No unit case on a long loop, because the canceller's testbench carries the loop 1 echo alone
    * - R43
      - The step taps learn from increments of the canceller adapting on its own residual in the dither stage, which carries the slave's signal above the echo, so they hold mostly gradient noise.
      - high
@@ -471,3 +473,178 @@ The change that moved the handover into receive-alone acquisition and added the 
      - low
      - The faster learning was not built, so the increment keeps its earlier form. Rounding and the order with the realign are in the canceller specification.
      - ``ec_step_taps`` (realign steps), ``replay_master``
+   * - R84
+     - A disturbance shorter than the burst limit, or a train of bursts, lifts the silence detector's reference by 12 dB, after which the fast average sits below a sixteenth of it, so a false silence latches and nothing clears it.
+     - high
+     - The reference holds while a burst is active or loss of signal is pending, and a latched silence that no receive close follows raises loss of signal after 8,192 residuals, so a false drop costs one retrain.
+     - ``tlm_mon`` (a 3,200-symbol burst at +20 dB and six 1,000-symbol bursts, then a 40 dB drop). No top-level impulse-train run
+   * - R85
+     - The bound was stated from runs at a 4R sample limit while the plan said 2R, and it ignored the floor that residual echo and noise leave on the silent line, above which the detector rises later than 64 decisions.
+     - medium
+     - The limit stays at 4R, made safe by the hold of R84. The monitor specification states the floor condition (15 dB under the data-mode residual) and the measured floors.
+     - model link ``+silence=master`` and ``slave`` on loops 1, 2 and 5 (floors 37.0 to 51.5 dB, rise 17 to 31 decisions), ``link_silent_*``
+   * - R86
+     - Without fraction bits the reference truncates toward zero at small residual powers and the detector switches itself off.
+     - medium
+     - The specification states the smallest data-mode residual power at which the recursion holds (65,536), against about 118,000 on loop 4.
+     - ``tlm_mon`` (random residual scales). No case at the smallest level
+   * - R87
+     - An own receive close for another cause within the detector's latency leaves beats from the silent line in the delay line unmarked.
+     - low
+     - A decision outside the receive direction marks every beat still in the delay line, so the last 64 beats of every receive opening leave marked.
+     - ``tlm_stream_session``. No link run with two applies 10 symbols apart
+   * - R88
+     - A fixed 2.5 dB entry guard keeps PAM-32 on loop5 (43.1 to 43.3 dB against the 42.4 dB threshold) out of data mode, so the 20 Mb/s case never switches.
+     - high
+     - The guard is the register field ``CFG_MON0.ENTRY_GUARD`` (none, 1.25, 2.0 or 2.5 dB), 2.5 dB by reset. Software writes 0 for PAM-32 on a noise-limited short loop.
+     - model link on loop5 in PAM-32 at guard 3 (no data mode) and guard 0 (data mode at 144,883 symbols); open for a reset value that serves PAM-32
+   * - R89
+     - One margin flag whose threshold follows the mode would put the suspect marks and the margin retrain on the entry threshold while one direction is already open.
+     - medium
+     - The monitor gives a separate entry flag, which only the ready pattern and the marker read, and a sticky marker-sent bit ends its use.
+     - ``tlm_mon``, ``tlm_seq``
+   * - R90
+     - A flag flickering at the entry threshold changes the ready words so often that the far end's word detector sees gaps adding up to the missed-marker limit, and a working cold start retrains.
+     - medium
+     - A ready pattern, once sent, is held for 64 ticks.
+     - ``tlm_seq_missed``
+   * - R91
+     - A burst of about 465 symbols in phase 3B retrains with the missed-marker cause, which the plan did not say.
+     - low
+     - Stated in the sequencer specification. The burst cause keeps its place ahead of it.
+     - ``tlm_seq_missed`` (word losses of 440 and 520 symbols)
+   * - R92
+     - The missed-marker limit of 512 ticks is out of reach of a proof at a useful depth.
+     - low
+     - The limit is a parameter of the sequencer, proved at 20 ticks.
+     - ``formal-seq_cover_missed``
+   * - R93
+     - A far end whose ready word is already on the line in this end's phase 3A is counted as ready at the tick that enters 3B, because the seen flag is read before the phase change clears it, so the marker goes out ``ready_count`` + 1 symbols after the entry.
+     - medium
+     - The seen flag is ignored at a phase entry.
+     - ``tlm_seq_ready`` (far ready word from 3A), ``mutant-m24``
+   * - R94
+     - A bound of -12 dB on the step taps against the true change allows at most 49 dB after a step, and four learning windows at shift 0 reach only -10.4 dB.
+     - high
+     - Not built. Eight dither steps at learning shift 1 after a lead on the equalizer's error passed ``ec_step_truth`` (-15.0 dB) but stopped ``link_rate5_pam4`` in phase 3B, so the dither stage keeps its reset values.
+     - ``ec_step_truth`` (outside CI, fails), open (known issues)
+   * - R95
+     - Rounding a coefficient with fraction bits to the product's width wraps at positive saturation, so a saturated tap enters the product as full-scale negative.
+     - medium
+     - The rounded product operand has one more bit and reaches 2^23.
+     - ``ec_bounds`` (a tap held at positive saturation)
+   * - R96
+     - Step taps left from an earlier activation would start the dither at a wrong value.
+     - medium
+     - None needed. Every retrain and every rate or constellation apply passes through the quiet state, whose first pass clears the step taps.
+     - ``ec_reset``
+   * - R97
+     - With the dither on the equalizer's error from its first step, five steps go out uncompensated in full duplex, and on a loop of 44 dB or more each can start a decision-error burst.
+     - medium
+     - Not built (the lead of phase 3A on the equalizer's error belongs to the change of R94).
+     - open
+   * - R98
+     - A longer dither stage lengthens the slave's wait in phase 3B past its limit.
+     - medium
+     - Not built with R94. The phase limits are unchanged.
+     - none needed while the dither is unchanged
+   * - R99
+     - The canceller's coefficient and step-tap banks grow from 11,520 to 16,320 flops, past the plan's estimate.
+     - low
+     - Stated in the canceller specification. Each lane's bank stays under 4,096 bits, so it stays in flops.
+     - ``make synth-unit UNIT=gdf_ec``
+   * - R100
+     - After a master step c[-1] first reaches its optimum with the slower taps held, and if that is a small share of its full move the master's loop overshoots.
+     - high
+     - The share was measured with the receiver model: 0.70 on loop 1, 0.85 on loop5 and 0.96 to 1.07 on loops 2 to 4. No hold window is built.
+     - ``make dfe-channel DFE_CHANNEL_ARGS="--step-ratio"``, model link on loop 1 (jitter 0.93/128 UI, 3 steps). Long loops open
+   * - R101
+     - The slave's PI loop sees the detector through the slower taps, which lowers its phase margin.
+     - medium
+     - None beyond the share of R100. The slave's jitter on loop 1 was 0.33/128 UI.
+     - ``link_cold_start``. 100 ppm on the long loops open
+   * - R102
+     - Leakage biases the settled taps further toward zero, and c[-1] takes up part of it and moves the detector's zero.
+     - medium
+     - Measured: c[-1] moved 4 LSB on loop 1 and 1 LSB on loop5, about 0.03 of a step, so the beta table stands.
+     - ``make dfe-channel``
+   * - R103
+     - The reference of the 0.5 dB target was unclear, and the double-precision LMS lacked the settling schedule.
+     - low
+     - The target is against the receiver model, and the double-precision LMS carries the same schedule.
+     - ``make dfe-channel``
+   * - R104
+     - Two decision errors 16 symbols apart in a reference load lock the generator on a word that is wrong once in 16 symbols, and it never unlocks.
+     - high
+     - Not built (reference training was withdrawn, because it changed nothing at the M&M lock).
+     - none
+   * - R105
+     - On a silent line a trained FBF drives the decisions into a short cycle that the generator reproduces with no disagreement, so lock does not mean that the far end is present.
+     - medium
+     - Not built. Seen in the model link of the withdrawn change.
+     - none
+   * - R106
+     - A far-end word change late in a verify window unlocks a window late, and up to 384 symbols train on a reference that is wrong half the time.
+     - medium
+     - Not built.
+     - none
+   * - R107
+     - A start value of g read by the attenuation index at the clearing pass reads an index that the stage's equalizer has not set yet.
+     - medium
+     - Not built. This is why g is now acquired in the stage (R113 to R118).
+     - none
+   * - R108
+     - A reference-trained equalizer settles c[-1] elsewhere, so the beta table must be generated again.
+     - medium
+     - Not built with the training. The tables were generated again for the relative step of g.
+     - ``make beta-table``
+   * - R109
+     - The start-phase retries fit no phase timer, and a retrain restarts at the old phase.
+     - medium
+     - Not built. Nothing moves the master's start phase (known issues).
+     - open
+   * - R110
+     - A loop held until the generator locks has no exit when it never locks.
+     - medium
+     - Not built.
+     - none
+   * - R111
+     - The inverted lock does not serve a crossed pair, whose words arrive complemented.
+     - low
+     - Not built.
+     - none
+   * - R112
+     - The 8-bit disagreement count wraps at 256.
+     - low
+     - Not built.
+     - none
+   * - R113
+     - A relative step of g from the start of the receive-alone stage lets g collapse once the FBF has taken over the decisions (loop3 master, g from 2.0 to 0.004).
+     - high
+     - The relative step runs at gear 2 only, with a floor at ``g_init``/2.
+     - ``make dfe-bisect``, model link on loop3
+   * - R114
+     - Short cables at 0.5 MBd (550 to 1,650 m) no longer settle in the beta sweep, so their table entries are copies.
+     - high
+     - Not fixed. The tables copy the nearest measured index, and the specification says so.
+     - ``make beta-table BETA_RATE=7``, open (known issues)
+   * - R115
+     - The canceller's full-duplex error is shifted by the exponent of g, so a g that settles near a power of two (the loop3 slave at 4.03) enters full duplex at either scale, 6 dB apart in the canceller's step and error clip.
+     - medium
+     - Not fixed.
+     - open (known issues)
+   * - R116
+     - The change's own runs miss the SNR and echo targets on loops 2 and 3 and the cold start on loop3 at two seeds of three.
+     - medium
+     - Each miss is in the known-issues list.
+     - ``make link-loop2``, ``link-loop3``, model link
+   * - R117
+     - The floor lifts a g that a gain release or steer took below ``g_init``/2 one decision later, and it moves with ``g_init``.
+     - low
+     - Not fixed. The floor applies at gear 2 alone, and the specification ties it to ``g_init``.
+     - open
+   * - R118
+     - g jitters by 0.6 to 1.4% RMS at gear 2, which moves the attenuation estimate by up to 0.37 dB.
+     - low
+     - Not fixed. The beta index has its hysteresis and is read after the stage.
+     - open
