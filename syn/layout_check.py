@@ -60,16 +60,38 @@ def check_route(args):
     if drc != 0:
         problems.append(f"{drc} router DRC violations")
 
-    # Figures of each corner, where the router wrote them
-    corners = {key: value for key, value in finish.items()
-               if re.match(r"finish__timing__(setup|hold)__ws__corner:", key)}
-    by_corner = ", ".join(f"{key.split('__')[2]} {key.split(':')[1]} {float(value):.3f}"
-                          for key, value in sorted(corners.items()))
     print(f"{args.unit}: cells {int(finish[SIZE_KEYS[0]])}, area {float(finish[SIZE_KEYS[1]]):.0f} um2, "
           f"worst setup slack {setup:.3f} ns, worst hold slack {hold:.3f} ns, router DRC {drc}")
-    if by_corner:
-        print(f"  by corner: {by_corner}")
+    if args.corners:
+        problems += check_corners(args.corners)
     return problems
+
+
+def check_corners(path):
+    """Reads the slack of each corner that syn/corner_slack.tcl printed on the final layout."""
+    slacks = {}
+    label = None
+    try:
+        with open(path) as handle:
+            for line in handle:
+                heading = re.match(r"corner (\w+) (max|min)\s*$", line)
+                if heading:
+                    label = (heading.group(1), "setup" if heading.group(2) == "max" else "hold")
+                    continue
+                value = re.match(r"\s*i_clk\s+(-?[0-9.]+)\s*$", line)
+                if value and label:
+                    slacks[label] = float(value.group(1))
+                    label = None
+    except OSError as error:
+        return [f"cannot read the corner report ({error})"]
+    expected = [(corner, check) for corner in ("slow", "fast") for check in ("setup", "hold")]
+    missing = [f"{check} slack at the {corner} corner missing from {path}" for corner, check in expected
+               if (corner, check) not in slacks]
+    if missing:
+        return missing
+    print("  by corner: " + ", ".join(f"{check} {corner} {slacks[(corner, check)]:.3f}" for corner, check in expected))
+    return [f"{check} slack {slacks[(corner, check)]:.3f} ns at the {corner} corner" for corner, check in expected
+            if slacks[(corner, check)] < 0]
 
 
 def check_drc(args):
@@ -94,6 +116,7 @@ def main():
     parser.add_argument("--unit", required=True)
     parser.add_argument("--logs", help="the flow's log folder (route)")
     parser.add_argument("--drc", help="the router's DRC report (route)")
+    parser.add_argument("--corners", help="the slack of each corner, from syn/corner_slack.tcl (route)")
     parser.add_argument("--lyrdb", help="the KLayout DRC results (drc)")
     parser.add_argument("--check")
     args = parser.parse_args()
