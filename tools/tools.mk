@@ -82,11 +82,15 @@ pnr:
 	@$(MAKE) --no-print-directory pnr-report UNIT=$(UNIT)
 
 # Judges the finished layout from the flow's own metrics and reports: worst
-# setup and hold slack over both corners, unrouted nets and router DRC.
+# setup and hold slack over both corners, unrouted nets and router DRC. The
+# slack of each corner comes from the router reading the final database with
+# its extracted parasitics through the flow's open target.
 pnr-report:
 	@mkdir -p $(CHECKS)
+	@$(PNR_FLOW) GUI_TIMING=1 open_6_final.odb < syn/corner_slack.tcl > $(PNR_DIR)/corners.log 2>&1 || true
 	@python3 syn/layout_check.py route --unit $(UNIT) --logs $(PNR_DIR)/logs/$(PNR_BASE) \
-	  --drc $(PNR_DIR)/reports/$(PNR_BASE)/5_route_drc.rpt --check $(CHECKS)/pnr-$(UNIT)
+	  --drc $(PNR_DIR)/reports/$(PNR_BASE)/5_route_drc.rpt --corners $(PNR_DIR)/corners.log \
+	  --check $(CHECKS)/pnr-$(UNIT)
 	@echo "worst paths $(PNR_DIR)/reports/$(PNR_BASE)/6_finish.rpt"
 
 # The flow redoes every stage on each call unless the synthesis results it
