@@ -32,11 +32,11 @@ HARNESS_FLAGS += -Wno-fatal -Wno-lint -Wno-style -Wwarn-IMPLICIT -Werror-IMPLICI
 COVER_FILES := $(filter-out %_bind.sv,$(sort $(wildcard dv/coverage/gdf_cover_*.sv))) dv/coverage/gdf_cover_bind.sv
 cover_files = $(if $(filter -f %/gdf_pkg.sv,$(1)),$(COVER_FILES))
 
-BUILD_ARGS = -Mdir $(T_DIR)/obj --top-module $(T_TOP) -o sim \
-  $(T_FLAGS) $(T_RTL) $(SRAM_MODELS) $(call cover_files,$(T_RTL)) $(T_FILES) > $(T_DIR)/build.log 2>&1
+BUILD_ARGS = -Mdir $(T_BUILD)/obj --top-module $(T_TOP) -o sim \
+  $(T_FLAGS) $(T_RTL) $(SRAM_MODELS) $(call cover_files,$(T_RTL)) $(T_FILES) > $(T_BUILD)/build.log 2>&1
 
 # Random initial state, seed, coverage file and watchdog budget
-BINARY_RUN = $(T_DIR)/obj/sim +verilator+rand+reset+2 +verilator+seed+$(T_SEED) \
+BINARY_RUN = $(T_BUILD)/obj/sim +verilator+rand+reset+2 +verilator+seed+$(T_SEED) \
   +verilator+coverage+file+$(T_DIR)/coverage.dat +max_cycles=$(T_CYCLES) $(T_ARGS)
 
 SIM_BUILD_verilator         = verilator $(TEST_FLAGS) $(BUILD_ARGS)
@@ -44,8 +44,12 @@ SIM_RUN_verilator           = $(BINARY_RUN)
 SIM_HARNESS_BUILD_verilator = verilator $(HARNESS_FLAGS) $(BUILD_ARGS)
 SIM_HARNESS_RUN_verilator   = $(BINARY_RUN)
 
+# A test that runs the binary of another test with the same sources names it in NAME_BUILD, so that the
+# harness is built once. Both build into that test's folder under a lock, and the second build finds
+# every output up to date.
 define test_rules
-$(1)_RTL     ?= -f $(TEST_BUILD)/$(1)/rtl.f
+$(1)_BUILD   ?= $(1)
+$(1)_RTL     ?= -f $(TEST_BUILD)/$$($(1)_BUILD)/rtl.f
 $(1)_CYCLES  ?= $(TEST_CYCLES)
 $(1)_SEED    ?= $(TEST_SEED)
 $(1)_TIMEOUT ?= $(TEST_TIMEOUT)
@@ -60,13 +64,16 @@ build-$(1) test-$(1): T_CYCLES  = $$($(1)_CYCLES)
 build-$(1) test-$(1): T_SEED    = $$($(1)_SEED)
 build-$(1) test-$(1): T_TIMEOUT = $$($(1)_TIMEOUT)
 build-$(1) test-$(1): T_ARGS    = $$($(1)_ARGS)
+build-$(1) test-$(1): T_BUILD   = $(TEST_BUILD)/$$($(1)_BUILD)
 
 build-$(1):
-	@mkdir -p $$(T_DIR)
+	@mkdir -p $$(T_DIR) $$(T_BUILD)
 	@rm -f $$(T_DIR)/status
-	@sed -E 's#(^|[[:space:]+])rtl/#\1$$(RTL_DIR)/#g' $$(RTL_DIR)/gdf.f > $$(T_DIR)/rtl.f
-	@sh dv/common/timed.sh $(CHECKS)/build-$(1).time $$($(2)_$$(SIM)) || { echo build-error > $$(T_DIR)/status; \
-	  echo "$(1): build failed, see $$(T_DIR)/build.log"; tail -n 20 $$(T_DIR)/build.log; exit 1; }
+	@flock $$(T_BUILD)/build.lock sh -c '\
+	  sed -E "s#(^|[[:space:]+])rtl/#\1$$(RTL_DIR)/#g" $$(RTL_DIR)/gdf.f > $$(T_BUILD)/rtl.f.new && \
+	  { cmp -s $$(T_BUILD)/rtl.f.new $$(T_BUILD)/rtl.f || mv $$(T_BUILD)/rtl.f.new $$(T_BUILD)/rtl.f; } && \
+	  sh dv/common/timed.sh $(CHECKS)/build-$(1).time $$($(2)_$$(SIM))' || { echo build-error > $$(T_DIR)/status; \
+	  echo "$(1): build failed, see $$(T_BUILD)/build.log"; tail -n 20 $$(T_BUILD)/build.log; exit 1; }
 
 test-$(1): build-$(1)
 	@sh dv/common/run_test.sh $(1) $$(T_DIR) $$(T_TIMEOUT) $$($(3)_$$(SIM))

@@ -1,5 +1,6 @@
 # MODEL CHECKS OF THE SMALLER UNITS
-# Each unit alone in a C++ harness with its transaction-level model in lockstep.
+# Each unit alone in a C++ harness with its transaction-level model in lockstep. A second case of the
+# same harness runs the first case's binary (NAME_BUILD), so the harness is built once.
 
 TLM_MODEL_FILES := dv/tlm/gdf_tlm_pkg.cpp dv/tlm/gdf_tlm_types.cpp
 TLM_FLAGS        = -CFLAGS "-std=c++17 -O2 -I$(CURDIR)/dv/tlm"
@@ -15,6 +16,7 @@ tlm_ted_bounds_TOP   := gdf_ted
 tlm_ted_bounds_FILES  = $(tlm_ted_FILES)
 tlm_ted_bounds_RTL    = $(tlm_ted_RTL)
 tlm_ted_bounds_FLAGS  = $(TLM_FLAGS)
+tlm_ted_bounds_BUILD := tlm_ted
 tlm_ted_bounds_ARGS   = +package=$(RTL_DIR)/pkg/gdf_pkg.sv +case=bounds
 $(eval $(call cpp_test,tlm_ted_bounds))
 
@@ -36,6 +38,7 @@ tlm_rxfe_bounds_TOP   := gdf_rxfe
 tlm_rxfe_bounds_FILES  = $(tlm_rxfe_FILES)
 tlm_rxfe_bounds_RTL    = $(tlm_rxfe_RTL)
 tlm_rxfe_bounds_FLAGS  = $(TLM_FLAGS)
+tlm_rxfe_bounds_BUILD := tlm_rxfe
 tlm_rxfe_bounds_ARGS   = +package=$(RTL_DIR)/pkg/gdf_pkg.sv +case=bounds
 $(eval $(call cpp_test,tlm_rxfe_bounds))
 
@@ -50,6 +53,7 @@ tlm_tx_guard_TOP   := gdf_tx
 tlm_tx_guard_FILES  = $(tlm_tx_FILES)
 tlm_tx_guard_RTL    = $(tlm_tx_RTL)
 tlm_tx_guard_FLAGS  = $(TLM_FLAGS)
+tlm_tx_guard_BUILD := tlm_tx
 tlm_tx_guard_ARGS   = +package=$(RTL_DIR)/pkg/gdf_pkg.sv +case=guard
 $(eval $(call cpp_test,tlm_tx_guard))
 
@@ -85,6 +89,7 @@ tlm_stream_session_TOP   := gdf_stream
 tlm_stream_session_FILES  = $(tlm_stream_FILES)
 tlm_stream_session_RTL    = $(tlm_stream_RTL)
 tlm_stream_session_FLAGS  = $(TLM_FLAGS)
+tlm_stream_session_BUILD := tlm_stream
 tlm_stream_session_ARGS   = +package=$(RTL_DIR)/pkg/gdf_pkg.sv +case=session
 tlm_stream_session_CYCLES := 2100000
 $(eval $(call cpp_test,tlm_stream_session))
@@ -100,6 +105,7 @@ tlm_seq_ready_TOP   := gdf_seq
 tlm_seq_ready_FILES  = $(tlm_seq_FILES)
 tlm_seq_ready_RTL    = $(tlm_seq_RTL)
 tlm_seq_ready_FLAGS  = $(TLM_FLAGS)
+tlm_seq_ready_BUILD := tlm_seq
 tlm_seq_ready_ARGS   = +package=$(RTL_DIR)/pkg/gdf_pkg.sv +late_marker=1 +far_apart=1
 $(eval $(call cpp_test,tlm_seq_ready))
 
