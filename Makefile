@@ -44,6 +44,9 @@ lint:
 # The link cases that the cold start forks at data mode wait for its run, see dv/link/link.mk.
 LINK_FORKED = $(filter $(LINK_CONVERGED),$(TESTS))
 $(addprefix result-,$(LINK_FORKED)): result-link_cold_start
+# replay_slave is forked from the run of replay_retrain, see dv/replay/replay.mk.
+REPLAY_FORKED = $(if $(filter replay_retrain,$(TESTS)),$(filter replay_slave,$(TESTS)))
+$(addprefix result-,$(REPLAY_FORKED)): result-replay_retrain
 
 test:
 	@rm -rf $(TEST_BUILD)/results
@@ -54,7 +57,7 @@ test:
 result-%:
 	@mkdir -p $(TEST_BUILD)/results $(CHECKS)
 	@if sh dv/common/timed.sh $(CHECKS)/test-$*.time $(MAKE) --no-print-directory test-$* \
-	    LINK_BRANCHES="$(LINK_FORKED)" > $(TEST_BUILD)/results/$*.log 2>&1; then \
+	    LINK_BRANCHES="$(LINK_FORKED)" REPLAY_BRANCHES="$(REPLAY_FORKED)" > $(TEST_BUILD)/results/$*.log 2>&1; then \
 	  echo pass > $(TEST_BUILD)/results/$*; echo "test $*: pass"; \
 	else \
 	  echo fail > $(TEST_BUILD)/results/$*; echo "test $*: fail"; \
@@ -85,10 +88,10 @@ timed-%:
 
 # Every check is one goal of a single make, so that the job slots go wherever work is ready. Goals start in the
 # order given, so the longest chains come first: the link harness build, the cold start and the cases it forks,
-# the replay tests on their own build of the block, and the proofs that take minutes. The coverage report waits
-# for every test.
+# the replay tests on their own build of the block, of which the retrain forks the slave, and the proofs that take
+# minutes. The coverage report waits for every test.
 CI_FIRST  := result-link_cold_start result-link_ppm_plus result-link_ppm_minus result-link_crossed_pair
-CI_FIRST  += result-replay_retrain result-replay_slave result-replay_master
+CI_FIRST  += result-replay_retrain result-replay_master
 CI_FIRST  += formal-seq_pair formal-seq_cover_slave
 CI_CHECKS := lint elab $(addprefix test-,$(TESTS)) $(addprefix formal-,$(FORMAL_PROOFS))
 CI_CHECKS += $(addprefix mutant-,$(MUTANT_ALL)) coverage

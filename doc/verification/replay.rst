@@ -94,6 +94,12 @@ Tests
    * - ``replay_reset``
      - the design as slave for 60,000 received symbols, with a soft reset (``CTRL.SOFT_RESET``) at symbol 30,000 and a hard reset of 16 cycles at symbol 45,000, whose role write has its access phase in the first cycle after reset
 
+Up to its retrain command, ``replay_retrain`` runs exactly the cold start of ``replay_slave``: the same role, seed, loop, far end and snapshots.
+``make test`` and ``make ci`` therefore have the retrain's run fork a copy of itself at that point (``+fork_slave`` with ``+out``), and the copy ends as ``replay_slave`` does, with its last snapshot, under its own folder with its own log, coverage and exit code.
+Its log begins with the retrain's log up to the fork.
+If the retrain's run fails or is stopped before the fork, ``replay_slave`` fails as well.
+``make test-replay_slave`` alone still runs from reset.
+
 With this loop, seed and far-end model the master does not reach data mode in a few hundred thousand symbols.
 Its trainings time out in phase 2 or phase 3B and retrain, the same in the design and in the twin, so a run of the master into data mode would take far longer than a test should.
 ``replay_master`` is therefore bounded (``REPLAY_SYMBOLS_replay_master``), which keeps it to cold start, phases 1, 2 and 3A and the start of phase 3B.

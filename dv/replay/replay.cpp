@@ -12,6 +12,11 @@
 #include <string>
 #include <vector>
 
+#include <fcntl.h>
+#include <sys/stat.h>
+#include <sys/wait.h>
+#include <unistd.h>
+
 #include "Vgdf_top.h"
 #include "Vgdf_top___024root.h"
 #include "afe_model.h"
@@ -56,6 +61,8 @@ struct Options {
   uint64_t data_symbols = 3000;  // after data mode
   uint64_t snapshot_symbols = 8192;
   uint64_t trace_symbols = 10000;
+  std::string out_dir;  // folder of the forked slave run's log, coverage and exit code
+  bool fork_slave = false;
 };
 
 // BENCH
@@ -64,6 +71,7 @@ class Replay {
   Replay(const Options& options, int argc, char** argv);
   ~Replay() { top_->final(); }
   int run();
+  void finish_slave(int code);
 
  private:
   Options options_;
@@ -109,6 +117,9 @@ class Replay {
   bool retrain_sent_ = false;
   uint64_t data_mode_exits_ = 0;
   bool data_mode_ = false;  // count at which the run ends, 0 before data mode is done
+  pid_t slave_pid_ = -1;
+  bool forked_ = false;
+  std::string coverage_file_;
 
   // progress and checks
   uint64_t checks_ = 0;
@@ -139,6 +150,7 @@ class Replay {
   void expect(const char* what, T seen, T expected);
   void fail(const std::string& message);
   bool failed() const { return !failure_.empty(); }
+  void fork_slave();
 };
 
 Replay::Replay(const Options& options, int argc, char** argv) : options_(options) {
@@ -628,6 +640,7 @@ int Replay::run() {
     // periodic snapshots, and a last one once enough data symbols were compared
     const bool done = link_up_symbol_ >= 0 && data_symbols_ >= options_.data_symbols;
     if (snap_ == Snap::kIdle && apb_.empty() && final_snapshot_ == 0) {
+      if (done && retrain_ && !retrain_sent_ && options_.fork_slave && slave_pid_ < 0) fork_slave();
       if (done && retrain_ && !retrain_sent_) {
         retrain_sent_ = true;
         apb_.push_back({true, GDF_CTRL_OFFSET, GDF_CTRL_RETRAIN_MASK, nullptr});
@@ -660,7 +673,10 @@ int Replay::run() {
   if (!failed() && snapshots_ == 0) fail("no coefficient snapshot was compared");
   if (!failed() && options_.max_symbols == 0 && retrain_ && data_mode_exits_ == 0) fail("the retrain never left data mode");
 #if VM_COVERAGE
-  context_.coveragep()->write();
+  if (coverage_file_.empty())
+    context_.coveragep()->write();
+  else
+    context_.coveragep()->write(coverage_file_);
 #endif
   if (failed()) {
     std::printf("events before the failure:\n");
@@ -670,6 +686,75 @@ int Replay::run() {
   }
   std::printf("PASS: %llu checks\n", static_cast<unsigned long long>(checks_));
   return 0;
+}
+
+// SLAVE FROM THE RETRAIN
+// Up to its retrain command replay_retrain runs exactly the cold start of replay_slave, with the same
+// seed, role and snapshots. With +fork_slave it forks there, and the child ends as replay_slave would,
+// with the final snapshot, writing its own log and coverage under +out.
+void Replay::fork_slave() {
+  std::string dir = options_.out_dir + "/replay_slave";
+  std::fflush(stdout);
+  std::fflush(stderr);
+  struct stat log_stat;
+  off_t log_bytes = fstat(1, &log_stat) == 0 && S_ISREG(log_stat.st_mode) ? log_stat.st_size : 0;
+  pid_t pid = fork();
+  if (pid != 0) {
+    slave_pid_ = pid;
+    if (pid < 0) std::printf("fork of replay_slave failed\n");
+    return;
+  }
+
+  // child, which begins its log with the retrain's log so far
+  int log = open((dir + "/sim.log").c_str(), O_WRONLY | O_CREAT | O_TRUNC, 0644);
+  if (log < 0) _exit(3);
+  int in = open("/proc/self/fd/1", O_RDONLY);
+  char buffer[65536];
+  while (in >= 0 && log_bytes > 0) {
+    ssize_t got = read(in, buffer, static_cast<size_t>(std::min<off_t>(log_bytes, sizeof(buffer))));
+    if (got <= 0 || write(log, buffer, static_cast<size_t>(got)) != got) break;
+    log_bytes -= got;
+  }
+  if (in >= 0) close(in);
+  dup2(log, 1);
+  dup2(log, 2);
+  close(log);
+  forked_ = true;
+  retrain_ = false;
+  options_.test = "replay_slave";
+  coverage_file_ = dir + "/coverage.dat";
+  std::printf("test replay_slave continues from replay_retrain at symbol %llu\n",
+              static_cast<unsigned long long>(symbols_));
+}
+
+// Waits for the forked slave and writes its exit code. A slave that never started fails, with a log
+// that says why. The slave itself leaves through _exit, because at a normal exit it hung on a lock of
+// the simulator's runtime that it had inherited from the fork.
+void Replay::finish_slave(int code) {
+  if (forked_) {
+    std::fflush(stdout);
+    std::fflush(stderr);
+    _exit(code);
+  }
+  if (!options_.fork_slave) return;
+  std::string dir = options_.out_dir + "/replay_slave";
+  int slave_code = 1;
+  if (slave_pid_ < 0) {
+    std::FILE* log = std::fopen((dir + "/sim.log").c_str(), "w");
+    if (log) {
+      std::fprintf(log, "FAIL: replay_slave did not start, because replay_retrain did not reach its retrain\n");
+      std::fclose(log);
+    }
+  } else {
+    int status = 0;
+    if (waitpid(slave_pid_, &status, 0) == slave_pid_)
+      slave_code = WIFEXITED(status) ? WEXITSTATUS(status) : 128 + (WIFSIGNALED(status) ? WTERMSIG(status) : 0);
+  }
+  std::FILE* exit_file = std::fopen((dir + "/exit").c_str(), "w");
+  if (exit_file) {
+    std::fprintf(exit_file, "%d\n", slave_code);
+    std::fclose(exit_file);
+  }
 }
 
 // OPTIONS
@@ -687,6 +772,8 @@ Options parse(int argc, char** argv) {
     if (plusarg(argv[i], "data_symbols", value)) options.data_symbols = std::stoull(value);
     if (plusarg(argv[i], "snapshot_symbols", value)) options.snapshot_symbols = std::stoull(value);
     if (plusarg(argv[i], "trace_symbols", value)) options.trace_symbols = std::stoull(value);
+    if (plusarg(argv[i], "out", value)) options.out_dir = value;
+    if (plusarg(argv[i], "fork_slave", value)) options.fork_slave = value != "0";
   }
   return options;
 }
@@ -704,6 +791,12 @@ int main(int argc, char** argv) {
               static_cast<unsigned long long>(options.seed),
               options.max_symbols ? ("bounded at " + std::to_string(options.max_symbols) + " symbols").c_str()
                                   : "cold start to data mode");
+  if (options.fork_slave && (options.test != "replay_retrain" || options.out_dir.empty())) {
+    std::printf("FAIL: replay_slave forks only from replay_retrain, with +out\n");
+    return 2;
+  }
   replay::Replay bench(options, argc, argv);
-  return bench.run();
+  int code = bench.run();
+  bench.finish_slave(code);
+  return code;
 }

@@ -57,19 +57,49 @@ replay-model:
 	  touch $(REPLAY_MODEL)/complete; }' > $(REPLAY_DIR)/model.log 2>&1 || { \
 	  echo "replay harness: loop model failed, see $(REPLAY_DIR)/model.log"; tail -n 20 $(REPLAY_DIR)/model.log; exit 1; }
 
+replay_run = $(REPLAY_DIR)/obj/sim +verilator+rand+reset+2 +verilator+seed+$(REPLAY_SEED) \
+  +verilator+coverage+file+$(TEST_BUILD)/$(1)/coverage.dat +max_cycles=$(REPLAY_CYCLES) \
+  +test=$(1) +seed=$(REPLAY_SEED) +channel=$(REPLAY_MODEL) +package=$(RTL_DIR)/pkg/gdf_pkg.sv \
+  +max_symbols=$(REPLAY_SYMBOLS_$(1)) $(REPLAY_ARGS)
+
 define replay_test
 .PHONY: build-$(1) test-$(1)
 build-$(1): replay-build replay-model
 
 test-$(1): build-$(1)
 	@mkdir -p $(TEST_BUILD)/$(1)
-	@sh dv/common/run_test.sh $(1) $(TEST_BUILD)/$(1) $(REPLAY_TIMEOUT) $(REPLAY_DIR)/obj/sim \
-	  +verilator+rand+reset+2 +verilator+seed+$(REPLAY_SEED) \
-	  +verilator+coverage+file+$(TEST_BUILD)/$(1)/coverage.dat +max_cycles=$(REPLAY_CYCLES) \
-	  +test=$(1) +seed=$(REPLAY_SEED) +channel=$(REPLAY_MODEL) +package=$(RTL_DIR)/pkg/gdf_pkg.sv +max_symbols=$(REPLAY_SYMBOLS_$(1)) $(REPLAY_ARGS)
+	@sh dv/common/run_test.sh $(1) $(TEST_BUILD)/$(1) $(REPLAY_TIMEOUT) $$(call replay_run,$(1))
 endef
 
-$(foreach test,$(REPLAY_TESTS),$(eval $(call replay_test,$(test))))
+$(foreach test,$(filter-out replay_slave replay_retrain,$(REPLAY_TESTS)),$(eval $(call replay_test,$(test))))
+
+# SLAVE FROM THE RETRAIN
+# replay_retrain runs exactly the cold start of replay_slave up to its retrain command, so make test has
+# it fork replay_slave there (REPLAY_BRANCHES) and simulates that cold start once. The forked slave
+# writes its log, coverage and exit code under its own folder. replay_slave run alone still starts
+# from reset.
+REPLAY_BRANCHES ?=
+REPLAY_FORK      = $(filter replay_slave,$(REPLAY_BRANCHES))
+REPLAY_ARGS_replay_retrain = $(if $(REPLAY_FORK),+out=$(TEST_BUILD) +fork_slave=1)
+
+.PHONY: build-replay_slave test-replay_slave build-replay_retrain test-replay_retrain
+build-replay_slave build-replay_retrain: replay-build replay-model
+
+test-replay_retrain: build-replay_retrain
+	@mkdir -p $(TEST_BUILD)/replay_retrain $(if $(REPLAY_FORK),$(TEST_BUILD)/replay_slave)
+	@$(if $(REPLAY_FORK),rm -f $(addprefix $(TEST_BUILD)/replay_slave/,exit status sim.log coverage.dat))
+	@sh dv/common/run_test.sh replay_retrain $(TEST_BUILD)/replay_retrain $(REPLAY_TIMEOUT) $(call replay_run,replay_retrain) \
+	  $(REPLAY_ARGS_replay_retrain)
+
+ifneq ($(REPLAY_FORK),)
+test-replay_slave: build-replay_slave
+	@mkdir -p $(TEST_BUILD)/replay_slave
+	@sh dv/common/judge_test.sh replay_slave $(TEST_BUILD)/replay_slave "$$(cat $(TEST_BUILD)/replay_slave/exit 2>/dev/null || echo none)"
+else
+test-replay_slave: build-replay_slave
+	@mkdir -p $(TEST_BUILD)/replay_slave
+	@sh dv/common/run_test.sh replay_slave $(TEST_BUILD)/replay_slave $(REPLAY_TIMEOUT) $(call replay_run,replay_slave)
+endif
 
 # MODEL LINK
 # Both ends as closed-loop models, in the link testbench's order of events, with no RTL.
