@@ -14,9 +14,11 @@ Schedule
 Make starts the goals in the order given as slots come free, and a goal waits only for its own prerequisites.
 Note that make starts a goal whose prerequisite was still running only after it has started every goal that did not wait, so the order below is kept by locks rather than by prerequisites where it matters.
 
-* The cold start link test and the three link tests with a cold start of their own (the two crystal offset tests and the crossed pair) come first, then the three longest replay tests (``replay_retrain``, ``replay_slave`` and ``replay_master``) and the two proofs that take longest (``seq_pair`` and ``seq_cover_slave``). The first of the link tests builds the link harness, and the other three wait on its lock. The replay tests used to start only after most unit tests, and ``replay_retrain`` (573 s) then ended the run.
+* The cold start link test and the three link tests with a cold start of their own (the two crystal offset tests and the crossed pair) come first, then the two longest replay tests (``replay_retrain``, whose run forks ``replay_slave``, and ``replay_master``) and the two proofs that take longest (``seq_pair`` and ``seq_cover_slave``). The first of the link tests builds the link harness, and the other three wait on its lock. The replay tests used to start only after most unit tests, and ``replay_retrain`` (573 s) then ended the run.
 * The cold start's run forks the link cases that start from data mode (see below). Each of those cases waits for the cold start's run and then only reads its own result.
 * The echo canceller, equalizer, register and replay harnesses are built once each as prerequisites of their tests, so that none of their tests holds a slot while another builds.
+* Five unit model tests run the binary of another test with the same harness and sources (``tlm_ted_bounds``, ``tlm_rxfe_bounds``, ``tlm_tx_guard``, ``tlm_stream_session`` and ``tlm_seq_ready``, see ``NAME_BUILD`` in ``dv/common/sim.mk``). Both tests of a pair build into the first one's folder under a lock, and the second build finds every output up to date.
+* ``replay_slave`` is forked from the run of ``replay_retrain`` at its retrain command, up to which the two runs are the same (Replay of one end against the model, section Tests). It waits for that run and then only reads its own result.
 * Each mutant is a goal of its own that waits only for its catching test, so the mutants run beside the link tests instead of after every other check. A mutant runs its catching test alone, on its own copy of the RTL.
 * The coverage report waits for every test.
 
@@ -112,6 +114,26 @@ They simulate 38.5 million cycles of both ends from reset, about 1,700 processor
 The longest of them, ``link_rate5_pam4`` (14.8 million cycles), starts as soon as the link harness is built and is shorter than the chain through the cold start's activation (7.3 million cycles) and its longest forked case, the master's soft reset (14.7 million) or the rate change (10.3 million, but last to end in the measured run).
 That chain therefore stays the longest, but the run is now bound by its total work more than by any chain, so the target is at risk even on a machine with no other load.
 
+Two later changes take work out of the run and keep every check.
+We measured each on its own checks, not in a whole run, on the shared machine at a load of 16 to 21.
+
+.. list-table::
+   :header-rows: 1
+
+   * - change
+     - before
+     - after
+   * - ``replay_slave`` forked from the run of ``replay_retrain``
+     - ``make test-replay_slave`` from reset used 173 processor seconds: data mode at symbol 142,118, 145,245 symbols, 3,065 received beats, 18 snapshots and 69,033,532 checks
+     - the copy forked at symbol 145,117 passed with exactly those figures after 128 more symbols, and ``make test-replay_retrain test-replay_slave REPLAY_BRANCHES=replay_slave`` used 363 processor seconds for both, that is the retrain's 293,663 symbols and the copy's 128
+   * - one build for the two tests of each unit model harness
+     - the second build of each pair took 31.6 (``tlm_ted``), 37.7 (``tlm_rxfe``), 41.2 (``tlm_tx``), 42.3 (``tlm_stream``) and 45.9 (``tlm_seq``) processor seconds without the compiler cache, 199 in all
+     - 0.1 to 0.2 processor seconds each, because every output of the first build was found up to date, and every test of the five pairs passed on the shared binary
+
+In a fresh clone the compiler cache starts empty and both builds of a pair start together, so the cache does not make up for the second build, and the two changes save about 370 processor seconds, or 3% of the 12,300 that the last runs used.
+Scaled with the work, the last run would have taken about 1,900 s instead of 1,955 s, still above the target.
+This is an estimate and not a measurement.
+
 On a more loaded machine (25 to 42 on 8 cores) a check gets 5 to 15% of a core, builds take ten times their processor time, and checks with wall-clock limits fail that pass on a quieter machine (the ``stream_rx`` and ``stream_tx`` proofs at 900 s, ``seq_cover_slave`` at 1,800 s, and ``tlm_ted_bounds`` and ``tlm_tloop`` at 300 s).
 The summary therefore gives each check's processor seconds beside its wall time.
 Before these changes the link harness build compiled one file at a time (1,357 s), because the simulator leaves its job count to the calling make's job server and the slots were taken, and 13 link tests held 7 of the 8 slots while they waited on its lock.
@@ -185,6 +207,7 @@ Weaknesses
 * The longest chain is the link harness build, the activation and the master's soft reset, which fails and runs to its 300,000-symbol budget. Only a faster harness or a passing soft reset shortens it.
 * Tests and proofs have wall-clock limits, so a loaded machine fails checks that would pass. Their cycle watchdogs and proof depths bound them already.
 * The other harnesses that are built inside a make (echo canceller, equalizer, registers and replay) still leave their compile jobs to the job server.
+* A harness build skips its whole run, the C++ compile included, when no Verilog input or option has changed, so a change to a testbench's or model's C++ file alone leaves the old binary in place. After such a change, remove the harness's build folder (for example ``build/test/replay``) before the tests.
 * The run's processor time counts only processes that were waited for, so a check ended by its time limit shows less than it used.
 * Without ccache the builds run uncached. The results are the same, but the mutants then cost about 1,500 processor seconds more.
 * On a shared machine the run gets one session's share of the processors, whatever its number of jobs, so its wall time there says little about the target.
