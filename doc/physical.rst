@@ -1,13 +1,13 @@
 Physical design
 ===============
 
-We synthesize the block whole at the slow corner and lay it out unit by unit.
-At about 140,000 cells the whole block is past the 40,000-cell size that the requirements set for one layout, so every unit of ``gdf_top`` goes through synthesis, placement, clock tree, routing and sign-off on its own, from the one set of layout settings in ``syn/config.mk`` and the one constraint file ``syn/gdf.sdc``.
+We synthesize the block whole at the slow corner, lay out every unit of ``gdf_top`` on its own, and lay out the whole block once more in one piece.
+All layouts start from the one set of layout settings in ``syn/config.mk`` and the one constraint file ``syn/gdf.sdc``, and go through synthesis, placement, clock tree, routing and sign-off.
 Each routed netlist is then proved equal to its RTL.
 The commands behind each make target are described in the README of the tools folder.
 
-The figures below were measured on the tree at commit c639326.
-A later change of the RTL needs the runs again.
+The figures below were measured on the RTL of commit bf60001 unless a row names another commit.
+The flow changes of this round (the corner report of ``make pnr-report``) do not touch the RTL, and a later change of the RTL needs the runs again.
 
 Constraints
 -----------
@@ -29,80 +29,123 @@ Inputs and outputs carry separate maximum and minimum delays, as a share of the 
      - 0%
 
 A unit's ports are the block's internal interfaces, so these budgets stand in for the neighbouring unit.
+In the layout of the whole block they apply to the block's own ports only, and the paths between units are timed end to end.
 
 Acceptance
 ----------
 
-A unit passes layout when all of the following hold on the final database, with the extracted parasitics:
+A layout passes when all of the following hold on the final database, with the extracted parasitics:
 
-* the worst setup slack over the slow (1.08 V) and fast (1.32 V) corners is zero or more,
-* the worst hold slack over both corners is zero or more,
+* the setup slack at the slow (1.08 V) and the fast (1.32 V) corner is zero or more,
+* the hold slack at both corners is zero or more,
 * every signal net is routed,
 * the router reports no DRC violation.
 
 ``make pnr UNIT=<unit>`` runs the flow and then ``make pnr-report UNIT=<unit>``, which reads the metrics and reports that the flow wrote with ``syn/layout_check.py`` and gives the verdict.
-The worst paths of both corners are in the flow's final report under ``build/pnr/<unit>``.
-The unit results below were judged when only setup at the slow corner and hold at the fast corner counted, but none of their four slacks is negative, so they pass this rule as well.
+The flow's metrics hold only the worst slack over both corners, so ``pnr-report`` also opens the final database with its extracted parasitics and reports the setup and hold slack of each corner (``syn/corner_slack.tcl``).
+A corner figure that is missing fails the layout.
+The worst paths are in the flow's final report under ``build/pnr/<unit>``.
 ``make equiv UNIT=<unit>`` proves the routed netlist equal to the RTL, and passes only on the checker's exit status 0.
 
 Whole-block synthesis
 ---------------------
 
-``make synth`` gave the following for ``gdf_top`` at commit 6a31068, on the RTL of commit 37d930c, which adds the equalizer's symmetric rounding, the master's loop gear and the new beta table, and on the RTL of commit f741be3, with step-tap learning on by reset.
+``make synth`` gave the following for ``gdf_top`` on the RTL of commit 37d930c (the equalizer's symmetric rounding, the master's loop gear and the new beta table), of commit f741be3 (step-tap learning on by reset) and of commit bf60001 (the gain steering and the level averages).
 
 .. list-table::
    :header-rows: 1
 
    * - figure
-     - 6a31068
      - 37d930c
      - f741be3
+     - bf60001
    * - cells
-     - 188,182
      - 194,078
      - 194,319
+     - 198,040
    * - registers
-     - 29,730
      - 30,157
      - 30,194
+     - 30,509
    * - area, both SRAM macros included
-     - 3,202,988 um2
      - 3,277,565 um2
      - 3,279,532 um2
+     - 3,325,217 um2
    * - slack by the synthesis estimate of the layout
-     - +0.04 ns
      - +0.03 ns
      - +0.10 ns
+     - +0.12 ns
    * - worst slack with ideal clocks, before any repair
-     - -2.920 ns
      - -2.957 ns
      - -2.577 ns
+     - -2.748 ns
    * - total negative slack with ideal clocks
-     - -3,992 ns
      - -4,988 ns
      - -4,189 ns
+     - -3,906 ns
 
-At 37d930c the estimate's latest path runs from ``u_ted.s1_first_r`` to ``u_ted.beta_settled_r`` in the timing error detector, and the worst ideal-clock path from ``u_ec.g_lane[0].u_lane.o_product[0]`` to ``u_ec.u_sum.part_r[0][30]``, followed by the front end near -2.41 ns (``u_rxfe.s1_code_r`` to ``u_rxfe.s2_high_r``).
-At f741be3 the estimate's latest path runs from ``u_dfe.u_ffe.m2_first_r`` to ``u_dfe.u_ffe.acc_r[35]`` in the FFE, and the worst ideal-clock path is again the first stage of the canceller's adder tree (``u_ec.g_lane[3].u_lane.o_product[1]`` to ``u_ec.u_sum.part_r[0][30]``).
-The rest of this section describes the run at 6a31068.
+At bf60001 the clock is met by the estimate, which counts wires, the clock tree and port buffers.
+Its latest path runs from ``i_paddr[2]`` to ``u_regs.read_word_r[14]``, the register read decode behind the APB port.
+The ideal-clock slack has wires by fan-out alone and no repair, and synthesis maps for area wherever the estimate leaves time.
+Its worst path is again the first stage of the canceller's adder tree (``u_ec.g_lane[11].u_lane.o_product[0]`` to ``u_ec.u_sum.part_r[2][30]``), a ripple carry chain of about 60 gates, followed by the front end's DC accumulator near -2.29 ns (``u_rxfe.dc_acc_r[1]`` to ``u_rxfe.dc_acc_r[31]``).
+The layouts below repair these paths: the canceller closes at the slow corner with 0.987 ns to spare on its own and the whole block with 0.637 ns, so no path needs a change of the RTL.
+Synthesis reports 3,092 register bits as constants (``u_agc.atten_g_r[0]`` among them, which is six times a sum and so always even).
+It takes 32 s on three threads and peaks at 1.1 GB.
 
-The estimate counts wires, the clock tree and port buffers, and its latest path runs from ``u_ec.lane_slot_r[0]`` to ``u_ec.g_lane[8].u_lane.ring_r[19][20]``, the slot select into one lane's step-tap ring.
-The ideal-clock slack has wires by fan-out alone and no repair.
-Its worst path runs from ``u_ec.g_lane[11].u_lane.o_product[1]`` to ``u_ec.u_sum.part_r[2][30]``, the first stage of the canceller's adder tree over the lane products, and the next group, near -2.28 ns, runs from ``u_rxfe.s3_exponent_r[0]`` to ``u_rxfe.s4_line_r`` in the front end.
-Synthesis counts 31% of the gates in the twelve canceller lanes and 15% in the canceller's history array.
-It also reports 3,114 register bits as constants (``u_agc.atten_g_r[0]`` among them, which is six times a sum and so always even).
-The estimate leaves only 0.04 ns, so the canceller's lane and adder tree paths are the first to watch when ``gdf_ec`` is laid out again.
+At 37d930c the estimate's latest path runs from ``u_ted.s1_first_r`` to ``u_ted.beta_settled_r`` in the timing error detector, and at f741be3 from ``u_dfe.u_ffe.m2_first_r`` to ``u_dfe.u_ffe.acc_r[35]`` in the FFE.
 
 The synthesis at commit c639326 warned that an unknown value could reach ``o_sym_level`` of ``gdf_tx``, from a Gray decode that read past the end of its word for width codes above 5.
-The Gray map now decodes every index bit from the word alone and maps those codes as 2-PAM, and ``make synth-unit UNIT=gdf_tx`` gives no such warning since (2,275 cells, met by the layout estimate with 0.20 ns to spare).
+The Gray map now decodes every index bit from the word alone and maps those codes as 2-PAM, and no synthesis since gives that warning.
+
+Whole-block layout
+------------------
+
+``make pnr UNIT=gdf_top`` lays out the netlist of ``make synth`` in one piece, from the same settings and constraints as the units.
+On the RTL of commit bf60001 it closed on its first attempt, with three threads (``JOBS=3``).
+
+.. list-table::
+   :header-rows: 1
+
+   * - figure
+     - result
+   * - cells after layout, buffers and hold cells included
+     - 267,126
+   * - standard cell area
+     - 3,820,310 um2 (4,121,607 um2 with both SRAM macros, 43% of the core)
+   * - setup slack, slow and fast corner
+     - 0.637 and 2.766 ns
+   * - hold slack, slow and fast corner
+     - 0.443 and 0.106 ns
+   * - nets routed, and unrouted
+     - 257,293, and none
+   * - router DRC violations
+     - 0
+   * - antenna, slew, capacitance and fan-out violations
+     - 0
+   * - equivalence of the routed netlist (``make equiv UNIT=gdf_top``)
+     - no answer within 3,600 s, so it fails (see below)
+   * - run time and peak memory of ``make pnr``
+     - 19 min 50 s at a load of 16 to 21, 2.6 GB
+
+The worst setup path at the slow corner runs from the input port ``i_paddr[5]`` to ``u_regs.read_word_r[13]``, the register read decode that the synthesis estimate also names.
+The worst path between registers runs from ``u_ec.ctx_r[49]`` into the step-tap ring of lane 4 (``u_ec.g_lane[4].u_lane.ring_r[19][15]``) with 0.72 ns to spare, and the worst hold path at the fast corner from ``u_ec.u_sum.acc_lo_r[16]`` to ``u_ec.u_sum.est_r[16]``.
+The paths between units are timed end to end in this layout, and the worst paths lie inside units or behind the block's ports.
+
+``make equiv UNIT=gdf_top EQ_BUDGET=3600`` gave no answer: the checker used up its budget of 3,600 s without finding a relation between the registers of the RTL and of the routed netlist, and left 3,692 registers without a partner.
+It ended with exit status 2, which fails the check.
+Its diagnosis suggests naming the reset (``i_rst_n`` low) for the search, which the job file of ``make equiv`` does not do and which no unit needed.
+Each unit's routed netlist is proved equal to its RTL below, so the equivalence of the block is taken unit by unit, but the routed netlist of the whole block is not proved.
+
+In the whole block and in ``gdf_ec``, ``gdf_dfe``, ``gdf_mon``, ``gdf_regs`` and ``gdf_stream``, hold repair after the clock tree stops at the flow's limit on inserted buffers (42,858 hold buffers in the whole block, 21,798 in ``gdf_ec``).
+Every layout of this round keeps 0.106 to 0.197 ns of hold slack at the fast corner, short of the 0.2 ns margin that ``syn/config.mk`` asks the repair for, but above the zero that the acceptance rule needs.
 
 Unit layouts
 ------------
 
-Cells and area after synthesis come from ``make synth-unit``, and include the SRAM macro for ``gdf_mon``.
-Since the snapshot grew to 600 words, ``gdf_mon`` holds two 512 x 32 macros.
-``make synth-unit UNIT=gdf_mon`` then gave 11,077 cells with both macros, met by the layout estimate with 0.01 ns to spare, and the layout of ``gdf_mon`` has not been run again since.
-Cells and area after layout count standard cells only, buffers and hold cells included, and come from ``make pnr``, as do the slacks, unrouted nets and router DRC.
+Every unit was laid out again on the RTL of commit bf60001.
+The files of ``gdf_rxfe`` have not changed since its last layout at commit c639326, but the package it reads has, and it now synthesizes to 8,789 cells instead of 8,683.
+Cells and area after synthesis come from ``make synth-unit`` and include both SRAM macros of ``gdf_mon``.
+Cells and area after layout count standard cells only, buffers and hold cells included, and come from ``make pnr``, as do the slacks of each corner, unrouted nets and router DRC.
 The KLayout DRC column is ``make pnr-drc``, and the equivalence column is ``make equiv`` on the routed netlist.
 Slacks are in ns.
 
@@ -124,177 +167,180 @@ Slacks are in ns.
      - KLayout DRC
      - equivalence
      - layout verdict
+
    * - gdf_ec
-     - 60,032
-     - 10,133
-     - 955,416
-     - 83,114
-     - 1,211,060
-     - 1.008
-     - 4.684
-     - 0.403
-     - 0.135
+     - 97,960
+     - 17,703
+     - 1,609,755
+     - 139,300
+     - 2,057,380
+     - 0.987
+     - 4.789
+     - 0.392
+     - 0.160
      - 0
      - 0
-     - pass
+     - not run
      - pass
      - pass
    * - gdf_dfe
-     - 36,903
-     - 5,497
-     - 558,275
-     - 50,313
-     - 702,808
-     - 1.062
-     - 4.787
-     - 0.251
-     - 0.148
+     - 43,919
+     - 6,002
+     - 643,639
+     - 57,457
+     - 797,149
+     - 1.225
+     - 4.668
+     - 0.343
+     - 0.146
      - 0
      - 0
-     - pass
+     - not run
      - pass
      - pass
    * - gdf_tx
-     - 2,266
+     - 2,255
      - 181
-     - 28,687
-     - 2,683
-     - 33,314
-     - 1.851
-     - 3.187
-     - 0.209
-     - 0.198
+     - 28,536
+     - 2,684
+     - 33,432
+     - 2.273
+     - 3.279
+     - 0.229
+     - 0.196
      - 0
      - 0
-     - pass
+     - not run
      - pass
      - pass
    * - gdf_rxfe
-     - 8,683
+     - 8,789
      - 1,047
-     - 122,716
-     - 11,014
-     - 149,998
-     - 1.066
-     - 5.156
-     - 0.299
-     - 0.188
+     - 123,608
+     - 11,136
+     - 150,550
+     - 1.087
+     - 5.479
+     - 0.284
+     - 0.184
      - 0
      - 0
-     - pass
+     - not run
      - pass
      - pass
    * - gdf_agc
-     - 2,843
-     - 345
-     - 39,792
-     - 3,756
-     - 49,934
-     - 1.208
-     - 5.266
-     - 0.231
-     - 0.195
+     - 6,162
+     - 644
+     - 82,672
+     - 7,659
+     - 100,275
+     - 1.134
+     - 4.716
+     - 0.286
+     - 0.178
      - 0
      - 0
-     - pass
+     - not run
      - pass
      - pass
    * - gdf_ted
-     - 2,439
-     - 279
-     - 34,313
-     - 3,397
-     - 44,084
-     - 1.551
-     - 5.049
-     - 0.239
-     - 0.195
+     - 2,508
+     - 280
+     - 34,915
+     - 3,475
+     - 44,879
+     - 0.876
+     - 5.009
+     - 0.205
+     - 0.191
      - 0
      - 0
-     - pass
+     - not run
      - pass
      - pass
    * - gdf_tloop
-     - 1,834
-     - 237
-     - 26,554
-     - 2,431
-     - 33,296
-     - 0.907
-     - 5.200
-     - 0.230
-     - 0.199
+     - 2,237
+     - 263
+     - 31,184
+     - 2,909
+     - 38,701
+     - 0.789
+     - 4.443
+     - 0.234
+     - 0.190
      - 0
      - 0
-     - pass
+     - not run
      - pass
      - pass
    * - gdf_seq
-     - 2,289
-     - 264
-     - 30,996
-     - 3,143
-     - 40,028
-     - 2.380
-     - 5.537
-     - 0.223
-     - 0.194
+     - 3,451
+     - 399
+     - 46,942
+     - 4,770
+     - 60,142
+     - 0.863
+     - 4.502
+     - 0.222
+     - 0.184
      - 0
      - 0
-     - pass
+     - not run
      - pass
      - pass
    * - gdf_stream
-     - 4,338
-     - 936
-     - 77,095
-     - 6,691
-     - 105,520
-     - 3.004
-     - 3.501
-     - 0.240
-     - 0.199
+     - 4,315
+     - 939
+     - 77,395
+     - 6,640
+     - 105,041
+     - 3.058
+     - 3.602
+     - 0.221
+     - 0.197
      - 0
      - 0
-     - pass
+     - not run
      - pass
      - pass
    * - gdf_mon
-     - 10,851
-     - 1,602
-     - 314,581
-     - 14,984
-     - 211,704
-     - 1.253
-     - 2.802
-     - 0.410
-     - 0.172
+     - 11,120
+     - 1,612
+     - 468,330
+     - 15,485
+     - 216,253
+     - 0.980
+     - 2.730
+     - 0.290
+     - 0.176
      - 0
      - 0
      - pass
      - pass
      - pass
    * - gdf_regs
-     - 7,177
-     - 1,332
-     - 117,098
-     - 11,287
-     - 160,337
-     - 3.339
-     - 3.681
-     - 0.246
-     - 0.166
+     - 8,231
+     - 1,548
+     - 135,871
+     - 13,418
+     - 188,957
+     - 2.921
+     - 3.560
+     - 0.242
+     - 0.164
      - 0
      - 0
-     - pass
+     - not run
      - pass
      - pass
 
 No unit has a slew, capacitance or fan-out violation, or an antenna violation after routing.
-``gdf_ec`` is itself past 40,000 cells after layout and was still laid out whole, in about two and a half minutes.
+``gdf_ec`` has grown to about 98,000 cells in synthesis and 139,000 after layout with the step taps, and is still laid out whole.
 
-The platform's KLayout deck, a subset of the kit's rules, reports nothing in any unit but the global and windowed density rules of Activ and Metal1 to Metal5 (9 to 46 results a unit).
+In every run so far the platform's KLayout deck, a subset of the kit's rules, reported nothing but the global and windowed density rules of Activ and Metal1 to Metal5.
 The chip's fill has to meet those, so ``make pnr-drc`` lists them without judging them.
+On the layouts of commit c639326 it found 9 to 46 such results a unit, and on the layout of ``gdf_mon`` at bf60001 it found 7 and passed, in 19 min 33 s with 1.7 GB.
+It was not run on the other layouts of this round, which have up to 17 times as many cells.
 
 Snapshot read timing
 --------------------
@@ -302,8 +348,7 @@ Snapshot read timing
 At commit c639326 ``gdf_mon`` missed setup at the slow corner on all 32 bits of ``o_snap_rdata``, by 0.097 ns.
 The path ran from the read clock of the 512 x 32 two-port SRAM (6.642 ns to its data out at the slow corner) through the read select to the output port, against 3.125 ns of output delay.
 The RTL now registers the read data inside ``gdf_mon_snap``, and ``gdf_regs`` gives a snapshot read one more wait state.
-``make pnr UNIT=gdf_mon`` and ``make pnr UNIT=gdf_regs`` were run again on that RTL (commit 2b2415c), and ``make equiv UNIT=gdf_mon`` proved the routed netlist equal to it.
-The other rows are from commit c639326, and their units have changed since then only in assertions, which synthesis does not read.
+With both macros of the 600-word snapshot, ``gdf_mon`` now meets setup at the slow corner with 0.980 ns to spare, on a path from ``i_rst_n`` into the error power average.
 
 Gate-level reset
 ----------------
@@ -322,8 +367,9 @@ A read of the ID register starts in the first cycle after each hard reset ends, 
 From the first clock edge on, the testbench checks at every cycle that ``o_pready``, ``o_tx_tready``, ``o_rx_tvalid``, ``o_phase_req``, ``o_irq``, ``o_link_up``, ``o_pga_code``, ``o_afe_rate`` and ``o_tx_loop_timed`` are known.
 While the hard reset is on, it also checks that the first four are low, as the Resets section of the interface specification requires.
 Every ID read must complete within eight cycles, without an error and with 0x47440100.
-All 1,830 checked cycles passed on the netlist at commit c639326, with every control output known from the first clock edge of reset, and again on the netlist at commit 6a31068.
-With reset never asserted the same testbench fails on every cycle, which shows that it sees unknown outputs.
+All 1,830 checked cycles passed on the netlist of the RTL of commit bf60001 (198,040 cells), with every control output known from the first clock edge of reset, as on the netlists of commits c639326 and 6a31068 before.
+The run takes 3 s and 0.4 GB.
+A copy of the testbench with reset never asserted fails on 1,830 of 1,830 cycles on the same netlist, which shows that it sees unknown outputs.
 
 Gate-level replay
 -----------------
@@ -374,18 +420,83 @@ Before this, the netlist's random start showed the loop-timed flag high and a PG
      - 25,016,701
      - 540 s at a load of about 20, and about 1 minute to build the harness
      - pass
+   * - commit bf60001, 198,040 cells
+     - 142,118
+     - 145,245
+     - 3,065
+     - 18
+     - 25,026,671
+     - 2,203 s (576 processor seconds) at a load of 16 to 21, and about 40 s to build the harness, 1.1 GB
+     - pass
 
 The slave reaches data mode on its first training, with phase 2 from about symbol 70,000, 3A from about 110,000 and 3B from about 130,000.
-``make test-replay_slave`` on the RTL of the same commit took the same path: data mode at symbol 149,971, and the same 3,674,184 cycles, 3,036 phase steps, 3,096 received beats and 19 snapshots, with equal progress lines every 10,000 symbols.
-It ran in 259 s.
+``make test-replay_slave`` on the RTL of commit bf60001 took the same path as its netlist: data mode at symbol 142,118, and the same 3,485,723 cycles, 3,024 phase steps, 3,065 received beats and 18 snapshots, with progress lines every 10,000 symbols that are equal but for the count of checks, which is larger on the RTL because it compares the nets inside the block too.
+It used 173 processor seconds, so the netlist runs about 3.3 times slower than the RTL.
 
 The run is too long for the per-landing CI, so it is a target of its own, like ``make gate-reset``, and both need ``make synth`` first.
+
+Run times
+---------
+
+The sign-off steps of a release run one command each, in this order, and each writes its verdict to ``build/checks``.
+The times below were taken on the shared 8-core machine at a load of 16 to 21, with three threads for synthesis and layout (``JOBS=3``) and one layout at a time.
+Peak memory is that of the largest process of the step.
+
+.. list-table::
+   :header-rows: 1
+
+   * - command
+     - wall time
+     - peak memory
+   * - ``make synth JOBS=3``
+     - 32 s
+     - 1.1 GB
+   * - ``make synth-unit UNIT=<unit> JOBS=3``
+     - 2 to 65 s a unit
+     - below 1 GB
+   * - ``make pnr UNIT=gdf_top JOBS=3``
+     - 19 min 50 s
+     - 2.6 GB
+   * - ``make pnr UNIT=gdf_ec JOBS=3``
+     - 8 min 28 s
+     - 1.5 GB
+   * - ``make pnr UNIT=gdf_dfe JOBS=3``
+     - 9 min 43 s
+     - 0.8 GB
+   * - ``make pnr UNIT=<unit> JOBS=3`` for each of the other units
+     - 1 min 51 s (``gdf_ted``) to 5 min 50 s (``gdf_mon``)
+     - 0.4 to 0.6 GB
+   * - ``make equiv UNIT=gdf_top``
+     - 59 min 29 s, no answer at ``EQ_BUDGET=3600``
+     - 3.8 GB
+   * - ``make equiv UNIT=gdf_ec``
+     - 12 min 5 s
+     - 2.1 GB
+   * - ``make equiv UNIT=gdf_dfe``
+     - 3 min 30 s
+     - 1.0 GB
+   * - ``make equiv UNIT=<unit>`` for each of the other units
+     - 2 s (``gdf_ted``) to 6 min 34 s (``gdf_rxfe``)
+     - up to 1.3 GB
+   * - ``make pnr-drc UNIT=gdf_mon``
+     - 19 min 33 s
+     - 1.7 GB
+   * - ``make gate-reset``
+     - 3 s
+     - 0.4 GB
+   * - ``make gate-replay``
+     - 37 min 24 s, of which about 40 s build the harness
+     - 1.1 GB
+
+The layouts of every unit one after the other take about 50 minutes, and the equivalence checks can run beside the next layout.
+The equivalence check of the whole block needs more than an hour on this machine, and has given no answer so far.
+On a quiet machine every step is shorter, by up to a factor of four for the simulations, which got about a quarter of a core here.
 
 Not run
 -------
 
-* A layout of the whole block, because it is past the size for one layout. The paths between units are timed only against the port budgets above, and no layout times them end to end.
-* An equivalence check of the whole block. Each unit is checked on its own.
 * LVS, and DRC with the kit's full sign-off deck. DRC here is the router's own check and the platform's KLayout deck.
+* The KLayout deck (``make pnr-drc``) on the layouts of this round other than ``gdf_mon``, the whole block included, for the time it takes.
 * A functional test of the netlist as master, and of a routed netlist. The replay above takes the synthesized netlist as slave only.
-* Setup at the fast corner and hold at the slow corner are reported for information and are not part of the verdict.
+* A second attempt at the whole-block layout, which the first did not need.
+* A second equivalence check of the whole block with the reset named or a larger budget, for lack of time.
