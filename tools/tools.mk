@@ -116,6 +116,7 @@ pnr-drc:
 EQ_DIR          = $(BUILD)/eqcheck/$(UNIT)
 EQ_NETLIST     ?= route
 EQ_BUDGET      ?= 1800
+EQ_RESET       ?=
 EQ_SOURCE_route = $(PNR_DIR)/results/$(PNR_BASE)/6_final.v
 EQ_SOURCE_synth = $(SYN_DIR)/$(UNIT).v
 EQ_SOURCE       = $(EQ_SOURCE_$(EQ_NETLIST))
@@ -148,6 +149,7 @@ equiv:
 	  echo "clock: ['i_clk']"; \
 	  echo "hints: ['in/stages']"; \
 	  echo "budget_wall_s: $(EQ_BUDGET)"; \
+	  $(if $(EQ_RESET),echo "reset: {$(EQ_RESET): 0}"; echo "reset_cycles: 2";) \
 	  echo "report_json: 'report.json'"; \
 	  echo "log_file: 'eqcheck.log'"; } > $(EQ_DIR)/job.yaml
 	@cd $(EQ_DIR) && eqcheck --config job.yaml > run.log 2>&1; status=$$?; \
