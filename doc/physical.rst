@@ -133,7 +133,8 @@ The paths between units are timed end to end in this layout, and the worst paths
 
 ``make equiv UNIT=gdf_top EQ_BUDGET=3600`` gave no answer: the checker used up its budget of 3,600 s without finding a relation between the registers of the RTL and of the routed netlist, and left 3,692 registers without a partner.
 It ended with exit status 2, which fails the check.
-Its diagnosis suggests naming the reset (``i_rst_n`` low) for the search, which the job file of ``make equiv`` does not do and which no unit needed.
+Its diagnosis suggests naming the reset (``i_rst_n`` low) for the search, which no unit needed.
+A second run with the reset named (``make equiv UNIT=gdf_top EQ_RESET=i_rst_n EQ_BUDGET=2100``) gave no answer either, after 2,034 s and 3.7 GB, again with 3,692 registers without a partner.
 Each unit's routed netlist is proved equal to its RTL below, so the equivalence of the block is taken unit by unit, but the routed netlist of the whole block is not proved.
 
 In the whole block and in ``gdf_ec``, ``gdf_dfe``, ``gdf_mon``, ``gdf_regs`` and ``gdf_stream``, hold repair after the clock tree stops at the flow's limit on inserted buffers (42,858 hold buffers in the whole block, 21,798 in ``gdf_ec``).
@@ -499,4 +500,4 @@ Not run
 * The KLayout deck (``make pnr-drc``) on the layouts of this round other than ``gdf_mon``, the whole block included, for the time it takes.
 * A functional test of the netlist as master, and of a routed netlist. The replay above takes the synthesized netlist as slave only.
 * A second attempt at the whole-block layout, which the first did not need.
-* A second equivalence check of the whole block with the reset named or a larger budget, for lack of time.
+* An equivalence check of the whole block with a budget of more than an hour, for lack of time.
