@@ -15,6 +15,9 @@ Failing checks
 * ``test-link_ppm_minus`` fails on its targets alone in the same way (data mode at 143,448 and 143,416 symbols, 33.02 and 33.60 dB, 48.0 and 49.7 dB).
 * ``test-link_agc_step_master`` fails on the beats of the stepped end alone. With the gain steering neither end retrains across the 3 dB rise and drop of the far-end level, and no beat arrives wrong without the suspect mark, but the master marks 4,555 of its received beats suspect, so only 17,092 beats of one 20,000-symbol half arrive in order, and its slicer SNR over the 40,000 symbols is 22.67 dB. Before the steering the master retrained with the burst cause at about 179,000 symbols. On the model link (``make model-link MODEL_LINK_ARGS="+level_step=master"``, and ``slave``) neither end retrains either, and the stepped end loses SNR in the blocks of the steps (22 to 25 dB in blocks of 10,000 symbols) and is back near 33 dB two to three blocks later. In the slave case the master, whose level did not step, also fell to 25.0 dB for a block, which is either a trigger of its steering on the estimate's noise or a level change from its own residual echo.
 * ``test-link_agc_step_slave`` fails in the same way at the slave: 5,126 beats marked suspect, 17,330 and 17,543 beats of the two halves in order, slicer SNR 20.85 dB over the window.
+* ``test-link_agc_step_small`` fails. A rise of the far-end level by 0.5 dB at the master, below the 0.75 dB at which the gain steering acts, leaves 2,372 beats from the slave marked suspect, so only 17,628 of a 20,000-symbol half arrive in order, and after the level returns the master retrains on its margin (cause 5). It was run on the design before this round's merge.
+* ``test-link_agc_step_master_pam16`` and ``test-link_agc_drop_master_pam16`` (``make link-extended``, outside CI) fail. A 3 dB rise or drop of the far-end level in PAM-16 on loop5 retrains the link on the master's margin about 4,400 symbols into the step, and the rise also clips the master's ADC (463 samples) at PGA code 0. ``test-link_pam16`` on the same design holds data mode with no retrain, so the step causes it. Both were run on the design before this round's merge.
+* ``test-link_reset_phase1_master`` (``make link-extended``, outside CI) fails. A master reset 40,000 symbols into its phase 1 leaves no data mode within 300,000 symbols of the reset, because the phase timers keep timing out. ``test-link_reset_phase1_slave`` passes (data mode 134,308 symbols after the reset). Both were run on the design before this round's merge.
 * ``test-ec_step_truth`` (``make test-ec_step_truth``, outside CI) fails on its targets alone (the unit and the model agree on every residual). It fits the loop 1 echo at two neighbouring phases by least squares, which puts a step's change at -39.9 dB of the echo response, and compares the learned step taps with it. With the dither stage as the sequencer runs it (four steps from the switch to the DFE error) no step is learned, because all four fall inside the learning hold. With the dither after the hold the step taps reach 0.85 of the true change with an error of -10.5 dB of it after four steps (-11.9 dB after the third), against the -12 dB that 50 dB after a compensated step needs.
 * ``test-ec_data_mode`` fails on five of its seven windows after a master step. The canceller settles to 50.9 dB on the DFE error of loop 1 at the reference noise and keeps its settled shift across the steps, and the two steps back to the starting phase give 51.2 and 51.6 dB, but the five steps away from it give 39.6 to 45.4 dB. Its dither runs on the own residual without the far end, where a compensated step leaves errors below the coefficient LSB's rounding threshold, and with the hold only the last dither step learns, so the step taps enter data mode short of the true change, and at the settled shift each window adds little to them.
 * ``test-link_rate2_third_pam8`` (``make link-extended``, outside CI) fails. With seed 1 on loop1 at rate step 2, PAM-8 and every activation timer at a third of its reset value, both ends reach phase 3B (the slave by symbol 43,600 and the master by 49,600, its margin flag up), but the slave's echo-converged flag stays low, so it never sends its ready pattern, and its phase 3B times out (cause 3) at about 57,600 symbols, followed by the master on loss of signal (cause 4). The model link at the same timers reached data mode at 50,104 and 50,061 symbols. The two runs write the configuration at different symbols (the front end took rate step 2 at symbol 7 on the RTL and 1 in the model link), so they are not the same run, and the case was not replayed against the model. The CI runs use half of the timers.
