@@ -22,7 +22,7 @@ Failing checks
 * ``test-ec_data_mode`` fails on five of its seven windows after a master step. The canceller settles to 50.9 dB on the DFE error of loop 1 at the reference noise and keeps its settled shift across the steps, and the two steps back to the starting phase give 51.2 and 51.6 dB, but the five steps away from it give 39.6 to 45.4 dB. Its dither runs on the own residual without the far end, where a compensated step leaves errors below the coefficient LSB's rounding threshold, and with the hold only the last dither step learns, so the step taps enter data mode short of the true change, and at the settled shift each window adds little to them.
 * ``test-link_rate2_third_pam8`` (``make link-extended``, outside CI) fails. With seed 1 on loop1 at rate step 2, PAM-8 and every activation timer at a third of its reset value, both ends reach phase 3B (the slave by symbol 43,600 and the master by 49,600, its margin flag up), but the slave's echo-converged flag stays low, so it never sends its ready pattern, and its phase 3B times out (cause 3) at about 57,600 symbols, followed by the master on loss of signal (cause 4). The model link at the same timers reached data mode at 50,104 and 50,061 symbols. The two runs write the configuration at different symbols (the front end took rate step 2 at symbol 7 on the RTL and 1 in the model link), so they are not the same run, and the case was not replayed against the model. The CI runs use half of the timers.
 * ``test-link_crossed_pam8`` (``make link-extended``, outside CI) fails on the RTL of this design (seed 1, loop1, crossed pair, PAM-8). Both ends reach data mode at 143,392 and 143,330 symbols with ``STATUS.RX_INVERT`` set, but in the 10,000 symbols of data before the window only 6,973 beats from the slave arrive unmarked at the master (2,973 marked suspect, none wrong), against at least 8,800. Over the window the slicer SNR is 32.52 and 33.74 dB and the echo return loss enhancement 44.5 and 48.6 dB. The model link at the same settings reaches data mode at 143,430 and 143,376 symbols, 38 and 46 symbols later, with 32.71 and 33.75 dB and 45.2 and 48.4 dB, so the RTL and the model link are not equal on this run either.
-* On loop5 the RTL link and the model link are not equal (design before the equalizer's rounding change, seed 1, crystals +20 and -30 ppm, ``make test-link_pam16`` against ``make model-link MODEL_LINK_ARGS="+loop=loop5 +const=3 +traffic=50000"``). The RTL reaches data mode at 139,609 and 139,567 symbols, 15 symbols before the model link (139,624 and 139,582), and over the window the slave's SNR is 41.22 against 41.41 dB and the master's echo return loss enhancement 40.1 against 40.6 dB. The crossed pair on loop5 differs the same way (data mode 15 symbols earlier, slave SNR 41.05 against 41.65 dB). On loop1 the two give the same cycle count and figures. Status dumps every 1,000 symbols show the same PGA code, normalization and beta index at both ends through symbol 69,000 (crossed pair, ``LINK_ARGS=+trace=1000``), but the harness reads them over APB a few cycles apart from the model, so the first symbol that differs was not found, and no replay of one end on loop5 was run.
+* On loop5 the RTL link and the model link were not equal on the design before this round (data mode 15 symbols apart). The replay of the master on loop5 in PAM-16 (``make test-replay_master_loop5``) found the cause in the sequencer: the RTL counted a far-end ready word seen in phase 3A as ready at the tick that entered 3B, so it sent its marker up to 46 symbols early (design review R93). The fix is in, and ``tlm_seq_ready`` holds the directed case. On this design the replay passes with and without the fix, because the entry margin of PAM-8 and larger holds the marker back, so the fault is covered by the unit test alone. The RTL link and the model link on loop5 were not compared again.
 * ``coverage`` fails on the test plan's cover points alone. Every unit is at 93.8% or more of its lines and branches (99.4% and 99.1% in all over 61 passing tests), and 89 of 119 bins are reached. The cover runs at rate steps 2 to 5 enter data mode in PAM-8, PAM-16, PAM-4 and PAM-4. The 30 bins left are 26 bins of constellation by rate (the 8 of PAM-32, which no run holds, the 6 of rate steps 6 and 7, which ``make link-extended`` reaches, and 12 more that need a cold start each), the rate bins 6 and 7, the PAM-32 bin and the realign bin ``down`` (``o_realign_dir`` low), which no passing test reaches.
 
 Missed targets
@@ -95,7 +95,7 @@ Design weaknesses
 
 * The step taps learn only after the canceller has spent 16,384 passes at one gear and error source, and the dither stage switches to the DFE error at gear 3 when its first step is sent, so with four dither steps 4,160 symbols apart (the timing loop's reset values) no dither step learns. A master step in data mode is then uncompensated until the first one has been learned, and on a loop where the echo is far above the far-end signal such a step can start a decision-error burst (design review R53). Eight dither steps with phase 3A's limit at 34,000 symbols learn before data mode, but on the model link of loop 1 with this round's step interval they gave the master 45.8 dB and 32.98 dB of SNR over 100,000 symbols against 46.6 and 33.16 dB with four, for a cold start 30,600 symbols longer, so the reset values stay at four steps and 20,000.
 * Step taps learn only on logical taps 0 to 15. On loop 1 at 4 MBd the rest hold 28 to 30 dB less of a step's change, but a loop whose echo spreads further would leave more of the change uncompensated.
-* The canceller carries no bits below the coefficient LSB that the product uses, so an error below 2^(mu - 1) line LSB moves no coefficient. At the settled shift 12 that is 2,048 line LSB, and on the long loops, where the DFE error lies about 60 dB below the echo, already gear 3 stops (R42). The same limit stops step tap learning on a clean own residual: at shift 8 the windows after the second and fourth dither steps on the loop 1 echo without a far end moved no step tap, because a compensated step leaves an error below 128 line LSB. On loop 1 the DFE error (about 1,200 line LSB RMS) dithers the rounding, so no fraction bits were added in this round.
+* The canceller's full-duplex error is shifted by the exponent of g, so its scale is g over the power of two below it. With the relative step of g at gear 2 the loop3 slave's g settles near 4.03, and a g that falls just below 4.0 at the end of the stage enters full duplex with the canceller's step and error clip 6 dB apart from one that does not (R115). No run has shown the effect, and nothing latches the shift.
 * Leakage rounded toward zero at shift 18 reaches only the largest taps and no step tap (R46).
 * The slave's flywheel in phase 2 runs on the frequency estimate held at the handover. The handover waits for the estimate to hold within 4 ppm over 2,048 symbols, which stops only an unfinished pull-in, and at gear 2 the M&M integrator wanders by about +-1.5 ppm, so the flywheel can drift up to 8 steps over a 41,000-symbol phase 2 (R23, R32). A lower-noise estimate is not built.
 * The master's loop is proportional only, so the slave's flywheel error leaves it offset by that error over its gain, 2 steps at 1.5 ppm against a dead band of 1.5 steps (R24). The slave's integrator runs again at gear 3 from 3A and takes about 50,000 symbols to settle, which moves the master's received phase about two steps later. The master's loop is off through 3A, and c[-1] still lags its phase 2 travel, so it enters data mode 3 to 4 steps early and steps later about 4 times in its first 80,000 symbols, which leaves about 3 dB less echo return loss enhancement in each 50,000 symbols with a step (model link). After that it steps about once in 100,000 symbols between the two step values either side of the detector's zero. A wider dead band, a longer step interval or a lower gear 3 gain does not cut these steps without missing the jitter target (Timing loop, section Starting values).
@@ -104,20 +104,25 @@ Design weaknesses
 * An AGC index move in tracking ramps beta with the slave's integrator running, which overshoots by about a quarter step (R27). A decision-error burst during a beta ramp lets the proportional path move the phase without feedback (R29).
 * The idle AGC's overload descent waits four tracking intervals, which can still race the loss-of-signal clear at some codes and rates (R49).
 * The master's receive-alone loop starts at ``CFG_SEQ.MASTER_LOOP_GEAR``, which is 2 by reset and which software sets to 1 at 2 MBd and below. At 2 the master on loop2 starts where its equalizer does not open the 2-PAM eye in gears 0 and 1, M&M then pulls on wrong decisions, and phase 2 ends below the margin and times out (model link, seeds 1 to 3, every first activation). At 1 the first activation reached data mode at seeds 2 and 3 and timed out at seed 1, where M&M walked the phase 3.5 UI in gear 1 before the eye opened and phase 2 ended at 21.5 dB. The start phase of the master in phase 2 is set by the round trip, so these runs test one start phase of loop2, and no sweep of the start phase over a UI has been run. Nothing moves the master's start phase between attempts.
-* On loop3 at 1 MBd the equalizers of both ends do not open the 2-PAM eye from their decision-directed start. At the reset loop gains the slave's M&M in phase 1 then integrates wrong decisions to the frequency bound and its phase runs away (1,223 steps in 60,000 symbols). With slower gear-1 shifts (proportional 5 to 7, integral 8 to 12) the phase follows the crystals, but both receive-alone equalizers stall at a slicer SNR of 12 to 13 dB against the model's 27.55 dB, also with the equalizer's gear 0 and 1 steps two shifts slower or with leakage off. A search of the phase in quarter-UI jumps with the loop held at gear 0 found no phase where the eye opened, and on loop2 it let g collapse at the slave. The cause lies in the equalizer's convergence at this loop and is not found.
+* The receive-alone stall on loops 2 and 3 has two causes, found by bisection with the models (``make dfe-bisect DFE_BISECT_LOOP=loopN``, Channel, noise and receiver models, section Receive-alone bisection on the long loops). Word lengths and saturation play no part (the unbounded model gives the same figures, and the bit-exact model is within 0.2 dB of a double-precision sign LMS). A decision-directed start away from the M&M lock settles on a wrong solution at 12 to 15 dB, and g's sign-error step, which scales with the input, needs hundreds of thousands of symbols to climb from 2.0 to the 2.9 to 4.2 these loops need. The second is fixed by the relative step of g at gear 2. The first remains: nothing moves the master's start phase, and its phase 2 on loops 2 and 3 ends at 20 to 22.75 dB against the 23 dB margin at some seeds (model link: loop2 seed 3 and loop3 seeds 1 and 3 time out in phase 2). Training on a regenerated far-end reference was modelled and withdrawn, because at the M&M lock it changed nothing and on the silent line it relocked through the receiver's own FBF (R104 to R112).
 * The slave leaves phase 1 only on a margin flag that has been up for a loss-of-signal time, so a flag that rises on the silent line after the residual power has fallen no longer ends phase 1. A flag that rises within the residual power's averaging time after the master goes silent can still count, and between the master going silent and the slave's loss-of-signal flag the slave's equalizer still adapts on noise.
 * The margin age starts at the first tick with the flag high and does not ask that it stay high, so a single high tick early in the stage counts at loss of signal. A continuous run was not taken, because the slave's flag flickers near its threshold on loop2. A real margin first reached in the master's last ``los_time`` symbols is refused, and the slave then times out in phase 1.
 * A master that resets or retrains while the slave is in its ADAPT stage falls silent as at the end of phase 1, so a slave with margin counted enters phase 2 and sends while the master starts again, and the link loses both ends' phase timers before it trains. The rule is as before the margin age.
 * On loops 2 to 4 with NEXT the model's MMSE-optimal phase lies 105 to 108 steps before the tracking optimum next to the M&M lock, with 0.7 to 0.9 dB more SNR. The beta tables and the SNR gate of the loop runs use the tracking optimum, which is the MMSE-optimal phase on loop1 and loop5 alone. The sequencer has no walk for loops on which the sign-LMS equalizer cannot follow the phase to a farther tracking point.
 * At 4 MBd the equalizer does not settle from its decision-directed start on any cable past 33 dB of loss at 2 MHz, so beta table indices 6 to 15 hold the entry of index 5. Tables for 2, 1 and 0.5 MBd are generated for software to write (``sw/beta_table_rate3.txt``, ``rate5`` and ``rate7``), and each copies its unmeasured indices from the nearest measured one. On loop2 the two ends settle at different indices.
-* The equalizer converges slowly when the normalization leaves its input near half the target's mean square, because g must climb from 2.0 to about 3.1 and the FFE follows it. On loop 1 the equalizer alone gives 25.9 dB 70,000 symbols into gear 3 and reaches its final 33.7 dB only after about 400,000 (``make dfe-channel DFE_CHANNEL_ARGS="--norm-scale 0.5 --symbols 1000000"``).
 * The equalizer's leakage truncates toward zero at shift 18, so c below 1/16 and b below 1/8 of a level per level never leak. A drift of the small taps is bounded only by that size.
 * The equalizer's data-mode settling does not restart at the master's own phase steps, so after a step the FBF follows the new phase at the settled step.
 * The canceller places a master step by the rule that the front end moves every ADC strobe after the cycle of ``i_phase_ack``. The interface's front end section says only that a step moves every later strobe, so a front end that also moves the strobe of the acknowledge cycle makes the compensation one symbol late in some cases. A snapshot hold defers a step's compensation to the first pass after the hold.
 * Nothing compensates a slave's own steps. The loop model puts their echo error at about -52 dB on average at 100 ppm (R47).
-* A transmit opening whose marker the far end does not find opens no receive direction there, so its beats are lost until both ends retrain on their phase timers. The beats that one end sends after the far end's receive direction has closed are lost, and after the far end goes quiet the receiving end delivers beats decoded from the silent line without the suspect mark until its monitor sees the silence.
+* A far end that misses a transmit marker retrains with ``CAUSE_MISSED_MARKER`` (9) at most 547 symbols after the marker (model link ``+miss_marker=slave`` and ``master``: 488 and 486 symbols). The opening end follows on loss of signal about 2,700 symbols later, and what it sends in between reaches no receiver (3,086 symbols in those runs). A far end that goes quiet in phase 3B, or a burst of about 465 symbols there, also reports cause 9. Every beat decoded from a silent line arrives with the suspect mark, and so do the last 64 beats of every receive opening and up to 64 real beats before a far end falls silent (stream specification).
 * The check that two ready ends both switch (formal ``seq_pair``) is bounded to 48 cycles with a stand-in detector, and it assumes that no detector reports the ready word or the marker before phase 3B unless the far end sends it.
-* ``gdf_seq.sv`` is 893 lines, past the size at which the house style splits a module.
+* The monitor's silence detector needs the silent line's floor at least 15 dB under the data-mode residual over the first 60 symbols of the silence. On loops 1, 2 and 5 it was 37.0 to 51.5 dB under, and the detector rose 17 to 31 decisions into its 64-decision budget (``make model-link MODEL_LINK_ARGS="+silence=master"``, ten runs on the design before this round's merge). Loop 4 held data mode too briefly in those runs to measure, loop3 reached none, and no distribution over many resets was taken. A drop of the far-end level by 12 dB within a few tens of symbols that is not a silence marks every beat until loss of signal 8,192 symbols later and a retrain (cause 4). No top-level impulse-train run was made.
+* At the reset entry guard (``CFG_MON0.ENTRY_GUARD`` 3, 2.5 dB) PAM-32 on loop5 reaches no data mode, because its SNR before the switch (about 43 dB) stays below the entry threshold (model link, ``+loop=loop5 +const=4``). Software must write the guard to 0 for PAM-32 on a short loop, which gave data mode at 144,883 symbols with the margin dips of the PAM-32 line above (R88). PAM-8 on loop 1 with the guard still shows 9, 6 and 3 margin dips at the master at seeds 1 to 3 in its first 10,000 symbols of data, from an MSE rise of about 2.3 dB after the switch (``make model-link MODEL_LINK_ARGS="+const=2 +seed=N +settle=0"``).
+* The specification's steady frequency band may begin on an estimate at the integrator's bound, and with ``freq_window`` 0 a pinned estimate hands over.
+* Hold repair stops at the router's buffer limit in the whole block and in ``gdf_ec``, ``gdf_dfe``, ``gdf_mon``, ``gdf_regs`` and ``gdf_stream``, and every layout keeps only 0.106 to 0.197 ns of hold slack at the fast corner, above zero but below the 0.2 ns margin that the layout settings ask for (Physical design).
+* A harness build skips its whole run, the C++ compile included, when no Verilog input or option has changed, so a change to a testbench's or model's C++ file alone keeps the old binary. The harness's build folder must be removed after such a change.
+* The equalizer's relative step of g at gear 2 leaves short cables at 0.5 MBd 5 to 11 dB below the model in the beta sweep (550 to 1,650 m no longer settle, so beta table indices 0 to 4 at that rate copy index 5), and the 400 m cable at 1 MBd 5.4 dB below (R114). Its floor at ``g_init``/2 stops g collapsing, but from a start where most decisions are wrong the equalizer can still settle one symbol late, and the floor lifts a g that a release or steer took below it one decision later (R117).
+* The FFE's data-mode settling was not run on loops 2 to 4 or with the crystals 100 ppm apart (R100, R101), and in PAM-8 on loop 1 the settled FFE costs the master 0.2 to 0.4 dB (``make test-link_pam8``, 32.36 against 32.59 dB, on the equalizer branch before this round's merge).
 * The slave's ADC clips 2,446 samples over the cold start on loop 1 (``make test-link_cold_start``), and the model link shows about the same count. When in the activation they fall was not traced.
 * Loop5 overloads the slave's ADC below 3 MBd. At 0.5 MBd the slave's PGA reaches code 0 and its slicer SNR stays near 20 dB in phase 1 (model link, ``+loop=loop5 +rate=7``), so a short loop at a low rate cannot carry the larger constellations.
 * At rate step 6 on loop1 the master's equalizer opens the eye slowly in its receive-alone stage (slicer SNR 16.5 dB 40,000 symbols into phase 2 with the timers at half), so the stage needs most of the reset ``p2_limit`` at that rate.
