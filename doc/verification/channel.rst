@@ -866,55 +866,55 @@ The estimate column is ``o_atten`` in dB at the end of the window.
 ==========  ==========  ==================  =============  ============  ================  ===============  ===================  =============  =====  ===============
 gauge (mm)  length (m)  loss at 2 MHz (dB)  phase (steps)  c[-1], model  c[-1], bit-exact  SNR, model (dB)  SNR, bit-exact (dB)  estimate (dB)  index  result
 ==========  ==========  ==================  =============  ============  ================  ===============  ===================  =============  =====  ===============
-0.4         100         3.67                10             -0.20881      -0.20879          44.65            42.55                5.0            1      settled
-0.4         200         7.33                13             -0.28254      -0.28259          41.30            39.79                7.5            1      settled
-0.4         300         10.99               8              -0.29461      -0.29468          39.14            37.85                10.0           2      settled
-0.4         400         14.65               0              -0.28790      -0.28790          37.27            36.06                12.5           3      settled
-0.4         500         18.32               -11            -0.26443      -0.26429          35.46            34.36                14.5           3      settled
-0.4         600         21.98               -23            -0.24134      -0.24054          33.68            32.64                17.0           4      settled
-0.4         700         25.65               -36            -0.22014                        31.86                                                       drift -0.005
-0.4         800         29.31               -48            -0.21143      -0.20902          29.71            28.68                22.0           5      settled
-0.4         900         32.97               -57            -0.23084      -0.11695          27.03            20.48                23.5           5      c[-1] 0.11 off
-0.4         1000        36.64               -63            -0.27460                        23.95                                                       error rate 0.11
-0.4         1100        40.30               -71            -0.30988                        20.85                                                       error rate 0.34
-0.4         1200        43.97               -81            -0.33121                        17.98                                                       error rate 0.5
-0.4         1300        47.63               -95            -0.31208                        15.46                                                       error rate 0.15
-0.4         1400        51.29               -110           -0.26341                        13.33                                                       error rate 0.5
+0.4         100         3.67                10             -0.20881      -0.20882          44.65            42.54                5.0            1      settled
+0.4         200         7.33                13             -0.28254      -0.28258          41.30            39.79                7.5            1      settled
+0.4         300         10.99               8              -0.29461      -0.29462          39.14            37.85                10.0           2      settled
+0.4         400         14.65               0              -0.28790      -0.28810          37.27            36.04                12.5           3      settled
+0.4         500         18.32               -11            -0.26443      -0.26410          35.46            34.36                14.5           3      settled
+0.4         600         21.98               -23            -0.24134      -0.24077          33.68            32.65                17.0           4      settled
+0.4         700         25.65               -36            -0.22014      -0.21010          31.86            30.13                19.5           4      settled
+0.4         800         29.31               -48            -0.21143      -0.20412          29.71            28.53                22.0           5      settled
+0.4         900         32.97               -57            -0.23084      -0.22452          27.03            26.09                24.5           5      settled
+0.4         1000        36.64               -63            -0.27460      -0.23517          23.95            22.77                26.5           6      settled
+0.4         1100        40.30               -71            -0.30988                        20.85                                                       error rate 0.22
+0.4         1200        43.97               -81            -0.33121                        17.98                                                       inverted cursor
+0.4         1300        47.63               -95            -0.31208                        15.46                                                       error rate 0.5
+0.4         1400        51.29               -110           -0.26341                        13.33                                                       inverted cursor
 0.4         1500        54.96               -128           -0.16899                        11.60                                                       error rate 0.5
-0.4         1600        58.62               -148           -0.03737                        10.21                                                       error rate 0.5
-0.4         1700        62.28               -169           0.11235                         9.10                                                        error rate 0.5
-0.4         1800        65.95               -193           0.29426                         8.20                                                        error rate 0.5
+0.4         1600        58.62               -148           -0.03737                        10.21                                                       inverted cursor
+0.4         1700        62.28               -169           0.11235                         9.10                                                        inverted cursor
+0.4         1800        65.95               -193           0.29426                         8.20                                                        inverted cursor
 0.4         1900        69.61               -217           0.46980                         7.46                                                        error rate 0.5
 0.4         2000        73.28               -243           0.66044                         6.84                                                        error rate 0.5
-0.5         100         2.94                1              -0.13851      -0.13854          46.74            44.04                4.5            1      settled
-0.5         200         5.87                9              -0.23464      -0.23481          43.09            41.34                6.5            1      settled
-0.5         300         8.81                9              -0.27847      -0.27844          40.77            39.38                8.0            2      settled
-0.5         400         11.75               5              -0.29171      -0.29160          38.94            37.73                10.5           2      settled
-0.5         500         14.69               -1             -0.29265      -0.29254          37.32            36.08                12.5           3      settled
-0.5         600         17.63               -9             -0.28213      -0.28201          35.87            34.72                14.0           3      settled
-0.5         700         20.56               -20            -0.25611      -0.25577          34.56            33.50                16.0           4      settled
-0.5         800         23.50               -31            -0.23419      -0.23274          33.26            32.17                18.0           4      settled
-0.5         900         26.44               -40            -0.23344                        31.53                                                       drift -0.007
-0.5         1000        29.38               -44            -0.26900      -0.26726          29.05            28.16                22.0           5      settled
-0.5         1100        32.32               -45            -0.33359      -0.29946          26.07            24.29                23.5           5      settled
-0.5         1200        35.26               -47            -0.40038                        23.06                                                       drift -0.007
-0.5         1300        38.20               -53            -0.44174                        20.28                                                       error rate 0.3
-0.5         1400        41.13               -61            -0.47054                        17.81                                                       error rate 0.46
-0.5         1500        44.07               -71            -0.48340                        15.64                                                       error rate 0.5
-0.5         1600        47.01               -84            -0.46532                        13.78                                                       error rate 0.5
-0.5         1700        49.95               -99            -0.42150                        12.22                                                       error rate 0.32
-0.5         1800        52.89               -115           -0.35750                        10.92                                                       error rate 0.49
-0.5         1900        55.83               -133           -0.26493                        9.86                                                        error rate 0.5
+0.5         100         2.94                1              -0.13851      -0.13854          46.74            44.03                4.5            1      settled
+0.5         200         5.87                9              -0.23464      -0.23472          43.09            41.33                6.5            1      settled
+0.5         300         8.81                9              -0.27847      -0.27841          40.77            39.39                8.0            2      settled
+0.5         400         11.75               5              -0.29171      -0.29171          38.94            37.74                10.5           2      settled
+0.5         500         14.69               -1             -0.29265      -0.29244          37.32            36.11                12.5           3      settled
+0.5         600         17.63               -9             -0.28213      -0.28236          35.87            34.72                14.0           3      settled
+0.5         700         20.56               -20            -0.25611      -0.25394          34.56            33.37                16.0           4      settled
+0.5         800         23.50               -31            -0.23419      -0.23388          33.26            32.19                18.0           4      settled
+0.5         900         26.44               -40            -0.23344      -0.23311          31.53            30.60                20.0           4      settled
+0.5         1000        29.38               -44            -0.26900      -0.26705          29.05            28.15                22.0           5      settled
+0.5         1100        32.32               -45            -0.33359      -0.33674          26.07            25.37                24.0           5      settled
+0.5         1200        35.26               -47            -0.40038      -0.37796          23.06            22.23                25.5           6      settled
+0.5         1300        38.20               -53            -0.44174                        20.28                                                       inverted cursor
+0.5         1400        41.13               -61            -0.47054                        17.81                                                       error rate 0.18
+0.5         1500        44.07               -71            -0.48340                        15.64                                                       inverted cursor
+0.5         1600        47.01               -84            -0.46532                        13.78                                                       inverted cursor
+0.5         1700        49.95               -99            -0.42150                        12.22                                                       inverted cursor
+0.5         1800        52.89               -115           -0.35750                        10.92                                                       inverted cursor
+0.5         1900        55.83               -133           -0.26493                        9.86                                                        inverted cursor
 0.5         2000        58.76               -153           -0.14733                        9.01                                                        error rate 0.5
 0.5         2100        61.70               -174           -0.01992                        8.31                                                        error rate 0.5
-0.5         2200        64.64               -196           0.11954                         7.72                                                        error rate 0.5
-0.5         2300        67.58               -218           0.25638                         7.22                                                        error rate 0.5
+0.5         2200        64.64               -196           0.11954                         7.72                                                        inverted cursor
+0.5         2300        67.58               -218           0.25638                         7.22                                                        inverted cursor
 0.5         2400        70.52               -239           0.38573                         6.78                                                        error rate 0.5
 0.5         2500        73.46               -261           0.52407                         6.38                                                        error rate 0.5
 0.5         2600        76.40               -283           0.65989                         6.02                                                        error rate 0.5
 ==========  ==========  ==================  =============  ============  ================  ===============  ===================  =============  =====  ===============
 
-The resulting table, at 4 MBd with background noise and NEXT from one disturber:
+The resulting table, at 4 MBd with background noise and NEXT from one disturber, with the equalizer's acquisition of g at gear 2:
 
 .. list-table::
    :header-rows: 1
@@ -925,45 +925,49 @@ The resulting table, at 4 MBd with background noise and NEXT from one disturber:
      - hex
      - cables
    * - 0
-     - 0.21618
+     - 0.21616
      - 3542
      - 0x0dd6
      - none, entry of index 1
    * - 1
-     - 0.21618
+     - 0.21616
      - 3542
      - 0x0dd6
      - 0.4 mm 100 and 200 m, 0.5 mm 100 and 200 m
    * - 2
      - 0.28824
-     - 4722
-     - 0x1272
+     - 4723
+     - 0x1273
      - 0.4 mm 300 m, 0.5 mm 300 and 400 m
    * - 3
-     - 0.28169
-     - 4615
-     - 0x1207
+     - 0.28175
+     - 4616
+     - 0x1208
      - 0.4 mm 400 and 500 m, 0.5 mm 500 and 600 m
    * - 4
-     - 0.24302
-     - 3982
-     - 0x0f8e
-     - 0.4 mm 600 m, 0.5 mm 700 and 800 m
+     - 0.23436
+     - 3840
+     - 0x0f00
+     - 0.4 mm 600 and 700 m, 0.5 mm 700, 800 and 900 m
    * - 5
-     - 0.25858
-     - 4237
-     - 0x108d
-     - 0.4 mm 800 m, 0.5 mm 1,000 and 1,100 m
-   * - 6 to 15
-     - 0.25858
-     - 4237
-     - 0x108d
-     - none, entry of index 5
-
+     - 0.25811
+     - 4229
+     - 0x1085
+     - 0.4 mm 800 and 900 m, 0.5 mm 1,000 and 1,100 m
+   * - 6
+     - 0.30656
+     - 5023
+     - 0x139f
+     - 0.4 mm 1,000 m, 0.5 mm 1,200 m
+   * - 7 to 15
+     - 0.30656
+     - 5023
+     - 0x139f
+     - none, entry of index 6
 
 Note the following about this table:
 
-* No cable settles beyond 33 dB of loss at 2 MHz (0.4 mm past 800 m, 0.5 mm past 1,100 m), where the model's SNR bound falls below about 24 dB. There the decision-directed start of the equalizer fails at the fixed phase and from the M&M lock alike. It ends with wrong decisions, an inverted cursor, a c[-1] that still moves or a solution far below the model, so indices 6 to 15 hold no measured entry. Reference loop1 (0.5 mm, 750 m) lands in index 4, whose entry lies within 0.002 of the model's c[-1] on loop1 (-0.2414), and loop2 to loop4 lie past the last settled row.
+* No cable settles beyond 37 dB of loss at 2 MHz (0.4 mm past 1,000 m, 0.5 mm past 1,200 m), where the model's SNR bound falls below about 23 dB. There the decision-directed start of the equalizer fails at the fixed phase and from the M&M lock alike. It ends with wrong decisions, an inverted cursor, a c[-1] that still moves or a solution far below the model, so indices 7 to 15 hold no measured entry and take the entry of index 6, the nearest measured one. Before the acquisition of g at gear 2 the last settled cables were 0.4 mm 800 m and 0.5 mm 1,100 m (33 dB), and indices 6 to 15 held the entry of index 5. Reference loop1 (0.5 mm, 750 m) lands in index 4, whose entry now lies 0.007 from the model's c[-1] on loop1 (-0.2414), against 0.002 before, because the 0.4 mm 700 m and 0.5 mm 900 m cables now settle and join the index, and loop2 to loop4 lie past the last settled row.
 * No cable of the sweep gives index 0, because the estimate of the shortest cable is already 4.5 dB.
 * Within one index beta spreads by up to 0.14 (index 1), about 20 steps at the loop1 slope, because c[-1] at the tracking phase is not a function of the estimate alone.
 * The table holds for 4 MBd, the reset transmit gain and the reference noise only.
@@ -986,23 +990,30 @@ The tables of the rates of loops 2 to 4 are committed, and the link runs at thos
      - indices copied
    * - 2 MBd (step 3)
      - 0.4 mm 300 to 2,700 m, 0.5 mm 300 to 3,600 m, every 300 m
-     - 10 of 21, none past 38 dB of loss at 1 MHz
-     - 1 to 5, 7
-     - 0 (from 1), 6 (from 5), 8 to 15 (from 7)
+     - 11 of 21, none past 38 dB of loss at 1 MHz
+     - 1 to 7
+     - 0 (from 1), 8 to 15 (from 7)
    * - 1 MBd (step 5)
      - 0.4 mm 400 to 4,000 m, 0.5 mm 400 to 5,200 m, every 400 m
      - 15 of 23
-     - 1 to 9
-     - 0 (from 1), 10 to 15 (from 9)
+     - 2 to 9
+     - 0 and 1 (from 2), 10 to 15 (from 9)
    * - 0.5 MBd (step 7)
      - 0.4 mm 550 to 5,500 m, 0.5 mm 550 to 7,150 m, every 550 m
-     - 18 of 23
-     - 2 to 12
-     - 0 and 1 (from 2), 13 to 15 (from 12)
+     - 12 of 23
+     - 5 to 11
+     - 0 to 4 (from 5), 12 to 15 (from 11)
 
-Loop2 (0.4 mm, 1,500 m) is the last settled cable of its sweep and lands in index 7.
+The counts are those of the tables generated with the equalizer's acquisition of g at gear 2.
+Before it, 2 MBd settled 10 cables (indices 1 to 5 and 7), 1 MBd 15 (indices 1 to 9) and 0.5 MBd 18 (indices 2 to 12).
+With it, the 0.5 mm 1,800 m cable at 2 MBd and the 0.5 mm 3,600 m cable at 1 MBd settle as well, so index 6 at 2 MBd is measured.
+The short cables do worse at the low rates: the 0.5 mm 400 m cable at 1 MBd ends 5.4 dB below the model (48.3 against 53.7 dB), and at 0.5 MBd the 0.4 mm 550 and 1,100 m and 0.5 mm 550, 1,100 and 1,650 m cables end 5 to 11 dB below the model or 0.05 from its c[-1], where they settled before.
+On the 0.4 mm 550 m cable at 0.5 MBd the bit-exact equalizer ended at 44.2 dB before and 41.4 dB after the change against the model's 52.6 dB, so both lie far below the model there, and the relative step of g at gear 2 leaves the FFE at a c[-1] 0.02 further off, which gear 3 does not move back within the window.
+A relative step of 2^-12 in place of 2^-9 left the same short cables unsettled.
+
+Loop2 (0.4 mm, 1,500 m) is the last settled 0.4 mm cable of its sweep and lands in index 7.
 Loop3 lies between settled cables of indices 7 and 8 (0.5 mm 2,800 and 3,200 m at 1 MBd), and loop4 between those of indices 8 and 9 (0.5 mm 3,850 and 4,400 m at 0.5 MBd).
-At 0.5 MBd the settled 0.4 mm 4,400 m cable is the only one of index 12 and reached it by the walk, with c[-1] 0.04 from the model's, so indices 12 to 15 rest on one walked cable.
+At 0.5 MBd the 0.4 mm 4,400 m cable, which alone held index 12 before, no longer settles, so indices 12 to 15 take the entry of index 11.
 
 The receiver model also writes its own tables from the MMSE solution (``beta_table.txt`` and ``beta_table_agc.txt`` in its output folder), which we keep for comparison with the bit-exact ones.
 
@@ -1081,6 +1092,7 @@ Rounding c to Q2.14 costs 0.00 dB against the MMSE solution, twice the input mea
 
 Half the input mean square (``--norm-scale 0.5``) converges far more slowly, because g must climb from 2.0 to about 3.1 and the FFE follows it.
 At the reset registers it gave 25.9 dB over symbols 90,000 to 100,000, 31.1 dB at 200,000 and 33.6 dB at 400,000, and 33.73 dB over the last 200,000 of 1,000,000. Settling off is no faster.
+With the acquisition of g at gear 2 (equalizer specification, coefficient update) the same run (``--norm-scale 0.5 --symbols 1000000``) gives 33.47 dB over symbols 90,000 to 100,000 and 33.76 dB over the last 100,000, because the driver's gear 2 (symbols 8,000 to 30,000) brings g to its value, and the run at the reset input scale still gives 33.73 dB over the last 200,000 of 1,000,000.
 
 In the model link on loop 1 at the reset registers (``make model-link``, seed 1) the monitor read 33.00 dB at the master and 33.80 dB at the slave, against 32.76 and 33.09 dB before the symmetric rounding, the FBF fraction bits and settling.
 With the ideal canceller (``+ideal_canceller=1``) it read 33.20 and 33.72 dB.
@@ -1319,6 +1331,323 @@ PAM-8 on loop 1 fails with and without the settled FFE, because the master marks
      - 31.74 and 33.96 dB, 5,252 beats in order of 10,000, 5,635 marked suspect
 
 No beat arrived wrong in these runs.
+
+Receive-alone bisection on the long loops
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Loop3 at 1 MBd reaches no data mode in the model link, because both receive-alone equalizers stall at a slicer SNR of 12 to 13 dB.
+We bisect that stage with ``make dfe-bisect DFE_BISECT_LOOP=loopN``, which runs the equalizer driver on the receiver model's receive-alone setup of one loop at its own rate.
+The far end sends scrambled idle from the transmitter's scrambler and guard, and there is no echo.
+The noise is the reference noise (background and NEXT from one disturber), the input is scaled to the reset normalization target, and every run starts from c = 0, b = 0 and g = 2.0.
+The gears follow the sequencer's reset times (gear 1 at 4,000, gear 2 at 12,000 and gear 3 at 32,000 symbols) at the reset step shifts.
+The phase is held at the M&M lock, at the tracking optimum and at the MMSE-optimal phase of the results table with NEXT.
+Each run is 60,000 symbols, and the SNR is the 2-PAM symbol power over the mean square error against the sent symbol in the last 20,000.
+
+The stages are:
+
+* a double-precision LMS of the block's structure with the block's step sizes and no rounding, clamp or leakage, on its own decisions with the error sign, with the full error (scaled so that an error of 8 levels steps as far as its sign), and with the error sign on the sent symbols,
+* the bit-exact model on its decisions and with the sent symbols in place of its decisions (``train=-1``),
+* the bit-exact model with every clamp of the datapath and the coefficients removed (``unbounded=1``), on its decisions and on the sent symbols,
+* the bit-exact model with a regenerated reference (``reference=1``), a copy of the far end's scrambler that loads from 23 decisions and the last 16 descrambled input bits every 256 decisions from gear 1 on, locks when at most 64 of the next 256 decisions differ from its prediction, and then stands in for the decisions.
+
+A cell that reads "a symbol late" gives the SNR against the equalizer's own decisions, which are the sent symbols one symbol late.
+
+.. list-table::
+   :header-rows: 1
+
+   * - loop
+     - phase (steps)
+     - model (dB)
+     - double, sign error
+     - double, full error
+     - double, sent levels
+     - bit-exact
+     - bit-exact, sent levels
+     - unbounded
+     - unbounded, sent levels
+     - regenerated reference
+   * - loop3
+     - M&M lock (6)
+     - 24.62
+     - 17.42
+     - 14.88
+     - 19.04
+     - 17.25
+     - 19.00
+     - 17.25
+     - 19.00
+     - 17.25
+   * - loop3
+     - tracking optimum (-53)
+     - 27.28
+     - 3.74 (2364 wrong)
+     - 2.81 (3423 wrong)
+     - 22.44
+     - 15.15
+     - 22.32
+     - 15.15
+     - 22.32
+     - 15.19
+   * - loop3
+     - MMSE-optimal (-158)
+     - 28.30
+     - 22.14, a symbol late
+     - 17.91, a symbol late
+     - 27.67
+     - 22.24, a symbol late
+     - 27.67
+     - 22.24, a symbol late
+     - 27.67
+     - 22.24, a symbol late
+   * - loop2
+     - M&M lock (13)
+     - 21.38
+     - 12.88
+     - 11.91
+     - 13.90
+     - 12.88
+     - 13.84
+     - 12.88
+     - 13.84
+     - 12.95
+   * - loop2
+     - tracking optimum (-62)
+     - 27.12
+     - 2.11 (4023 wrong)
+     - 15.53, a symbol late
+     - 22.18
+     - 12.23
+     - 22.07
+     - 12.23
+     - 22.07
+     - 12.61
+   * - loop2
+     - MMSE-optimal (-169)
+     - 27.98
+     - 19.97, a symbol late
+     - 17.46, a symbol late
+     - 27.35
+     - 21.87, a symbol late
+     - 27.32
+     - 21.87, a symbol late
+     - 27.32
+     - 21.87, a symbol late
+   * - loop4
+     - M&M lock (-5)
+     - 29.55
+     - 29.01
+     - 27.55
+     - 29.05
+     - 28.96
+     - 29.00
+     - 28.96
+     - 29.00
+     - 28.96
+   * - loop4
+     - tracking optimum (-23)
+     - 29.80
+     - 29.08
+     - 26.60
+     - 29.21
+     - 29.00
+     - 29.15
+     - 29.00
+     - 29.15
+     - 29.00
+   * - loop4
+     - MMSE-optimal (-131)
+     - 30.75
+     - 28.91, a symbol late
+     - 27.55, a symbol late
+     - 29.53
+     - 28.89, a symbol late
+     - 29.52
+     - 28.89, a symbol late
+     - 29.52
+     - 28.89, a symbol late
+   * - loop1
+     - M&M lock (15)
+     - 31.46
+     - 31.01
+     - 22.77
+     - 31.04
+     - 31.01
+     - 31.01
+     - 31.01
+     - 31.01
+     - 31.01
+   * - loop1
+     - tracking optimum (-26)
+     - 33.35
+     - 32.83
+     - 29.24
+     - 32.83
+     - 32.81
+     - 32.81
+     - 32.81
+     - 32.81
+     - 32.81
+
+We read the bisection as follows.
+
+* Word lengths and saturation take no part. The unbounded model gives the bounded model's figure to the last digit, and the bit-exact model is within 0.2 dB of the double-precision sign-error LMS at every point.
+* Decision errors are the stall. At the tracking optimum of loop2 and loop3 the decision-directed start makes 20% to 40% wrong decisions for tens of thousands of symbols and settles on a wrong solution at 12 to 15 dB with c[-1] of the wrong sign, which is the 12 to 13 dB of the link. With the sent symbols the same bit-exact equalizer makes no wrong decision after 10,000 symbols and reaches 22 dB.
+* At the MMSE-optimal phase the decision-directed start settles one symbol late on loops 2 to 4. On the sent symbols it holds the right symbol there and reaches 27.3, 27.7 and 29.5 dB.
+* At the M&M lock the decision-directed start opens the eye on every loop, with no wrong decision after gear 1, so a reference that loads from the decisions locks there at its first load (symbol 4,351 on loop3) and then changes nothing. At the tracking optimum of loops 2 and 3 it never loads from a correct run.
+* The step schedule is the rest of the gap. On loops 2 and 3, g must climb from 2.0 to about 2.9 (the MMSE solution's g at the driver's normalization), which the gear 3 step does over hundreds of thousands of symbols, and the FFE follows it. Even on the sent symbols the equalizer at the M&M lock is 5.6 and 7.5 dB below the model after 60,000 symbols.
+* Loop4 at a fixed phase comes within 0.6 to 0.8 dB of the model on its decisions, so its 1.7 to 3 dB in the link come from the closed loop and full duplex rather than from the receive-alone equalizer. Loop1 is within 0.5 dB at both phases.
+* The full-error LMS at this scale is slower than the sign-error LMS everywhere, so the sign-error update is not the cause.
+
+Runs at 100,000 symbols on loop3 at the tracking optimum separate the start of g (``make dfe-channel DFE_CHANNEL_ARGS="--loop loop3 --receive-alone --phase tracking --symbols 100000 -- ..."``):
+
+.. list-table::
+   :header-rows: 1
+
+   * - driver options
+     - SNR (dB)
+   * - ``train=-1``
+     - 22.69
+   * - ``train=-1 g=4,5,6,6``
+     - 24.82
+   * - ``train=-1 g=4,5,6,6 ffe=1,1,2,4 fbf=4,5,6,8``
+     - 25.70
+   * - ``train=-1 ginit=11796`` (g from 2.88)
+     - 26.78
+   * - ``g=4,5,6,6``, on the decisions
+     - 19.63
+   * - ``ginit=11796``, on the decisions
+     - one symbol late, 5,132 of the last 10,000 decisions wrong
+
+The model gives 27.28 dB at that phase, so the sent symbols and the right start of g bring the equalizer within 0.5 dB in 100,000 symbols, while g at 2.0 leaves it 4.6 dB short.
+On the decisions the right g alone does not help, because the start at that phase still settles on the wrong symbol.
+
+With the regenerated reference on loop3 (``--receive-alone --idle --phase N --symbols 60000 -- reference=1``) the reference locked at symbol 4,351 at phases +6 and -26 (17.25 and 22.49 dB), at symbol 13,311 at +38 (9.24 dB), never at -58, and at -90 it locked on decisions one symbol late and trained that slip.
+From the M&M lock with g from 2.88 it gave 23.47 dB over the last 20,000 of 100,000 symbols, against 18.60 dB from 2.0.
+In the model link on loop3 (seed 1, g from 2.88) the same reference in the slave's phase 1 locked about 7,400 symbols into the stage and left the monitor's MSE the same to the last digit, and after the master fell silent it locked again on the silent line, because its own levels in the FBF history reproduce themselves in the decisions. We did not take it into the design.
+
+In the model link on loop3 (seed 1, the rate's beta table, ``CFG_SEQ.MASTER_LOOP_GEAR`` at 1) the slave's equalizer in phase 1 reads 9.5 to 11.75 dB while its phase moves 265 steps in 60,000 symbols, and no data mode is reached in 300,000 symbols.
+With ``CFG_DFE.G_INIT`` at 11,796 (2.88) at both ends the slave's phase 1 climbs to 17.5 dB, where g settles near 3.17 at normalization shift 3, and the slave enters phase 2 at 65,878 symbols.
+The master's phase 2 then climbs to 17.75 dB by 140,000 symbols, times out at its limit, and the link retrains without data mode.
+The same setting on loop2 made the slave's M&M pull on wrong decisions in phase 1 (1,139 steps by symbol 20,000), and the master's phase 2 timed out.
+So the start of g alone is not a fix. Part of the gap between 17.5 dB in the link and 23.3 dB at the held lock is the input scale, because the settled g of 3.17 against 2.80 in the driver puts the link's input at about 0.78 of the target, where the driver gives 20.81 dB (``--norm-scale 0.77 -- ginit=11796``), and the rest is the closed loop's.
+
+The rest of the gap at the M&M lock is the start of g, and it grows as the normalization leaves the input below its target, because the sign-error step of g, R(u, mu), is proportional to the input while the g it must reach is inversely proportional to it.
+The gain release's relative step, 2^-9 of g a decision, does not depend on the input scale.
+The runs below hold the release high over a span of symbols (``release=FROM,TO``) on the design before the acquisition rule of the equalizer specification, which makes the same step the rule at gear 2 (``make dfe-channel DFE_CHANNEL_ARGS="--loop L --receive-alone --idle --phase P --symbols 100000 --norm-scale S -- release=FROM,TO"``, SNR over the last 20,000 symbols):
+
+.. list-table::
+   :header-rows: 1
+
+   * - loop, phase, input mean square over the target
+     - reset steps (dB)
+     - relative g at gear 2, ``release=12000,32000`` (dB)
+     - relative g at gears 1 and 2, ``release=4000,32000`` (dB)
+   * - loop1, lock, 0.6
+     - 25.05
+     - 30.91
+     - 30.90
+   * - loop2, lock, 0.6
+     - 8.77
+     - 14.42
+     - 15.91
+   * - loop2, tracking optimum, 1.0
+     - 13.97
+     - 25.49
+     - one symbol late
+   * - loop3, lock, 1.0
+     - 18.60
+     - 23.49
+     - 23.99
+   * - loop3, lock, 0.6
+     - 12.08
+     - 20.95
+     - 23.18
+   * - loop3, tracking optimum, 1.0
+     - 2.55 (3,712 wrong)
+     - one symbol late
+     - one symbol late
+
+From the start of the stage (``release=32000``) the relative step at the tracking optimum of loop2 and loop3 and at loop2's lock with the input at 0.6 let the FBF take over the decisions and drove g toward 0, with every decision one symbol off.
+That is why the rule starts at gear 2 and holds g at or above half of ``g_init``.
+
+Model link on the long loops
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+We ran the model link on each long loop at its own rate with the rate's beta table written at both ends and ``CFG_SEQ.MASTER_LOOP_GEAR`` at 1 (``make model-link MODEL_LINK_ARGS="+loop=loopN +rate=R +cfg=CFG_BETA_0=...,CFG_SEQ.MASTER_LOOP_GEAR=1 +seed=S"``, the table's 16 entries from ``sw/beta_table_rateR.txt``), before and after the acquisition rule of g at gear 2.
+The runs before it used the beta tables of that design, and the runs after it the tables generated again with the rule.
+The window is the 100,000 symbols after data mode, or what is left of it before a retrain, and the model's figure is the SNR at the MMSE-optimal phase with NEXT.
+
+.. list-table::
+   :header-rows: 1
+
+   * - loop, seed, design
+     - data mode (master, slave)
+     - what followed
+     - slicer SNR, master and slave (model)
+     - echo return loss enhancement
+   * - loop2, 1, before
+     - 179,226 and 179,179
+     - master retrained on its margin at 228,557, 49,000 symbols into data mode
+     - 24.36 and 24.68 (28.65) over the 35,000 symbols before
+     - 46.5 and 50.7
+   * - loop2, 1, after
+     - 151,306 and 148,370
+     - no retrain over 100,000 symbols, 327 master beats marked suspect
+     - 25.96 and 26.71 (28.65)
+     - 49.6 and 52.8
+   * - loop2, 2, after
+     - 147,827 and 147,795
+     - no retrain over 100,000 symbols, 539 master beats marked suspect
+     - 26.02 and 26.29
+     - 47.7 and 52.8
+   * - loop2, 3, after
+     - none in 300,000 symbols
+     - the master's phase 2 timed out twice at 21.5 to 22.75 dB, below the margin
+     - not measured
+     - not measured
+   * - loop3, 1, before
+     - none in 300,000 symbols
+     - phase timeouts, both receive-alone stages at 9.5 to 11.75 dB
+     - not measured (28.47)
+     - not measured
+   * - loop3, 1, after
+     - none in 300,000 symbols
+     - the master's phase 2 timed out twice, at 20 to 22 dB
+     - not measured
+     - not measured
+   * - loop3, 2, after
+     - 144,320 and 144,274
+     - master retrained on its margin at 216,855, 72,500 symbols into data mode
+     - 24.56 and 27.16 over the 62,500 symbols before
+     - 46.2 and 54.9
+   * - loop3, 3, after
+     - none in 300,000 symbols
+     - the master's phase 2 reached 22.75 dB and fell to 15 dB while its loop moved 42 steps, and timed out
+     - not measured
+     - not measured
+   * - loop4, 1, before
+     - 140,408 and 159,515
+     - slave retrained on its margin at 163,518
+     - not measured (29.59)
+     - not measured
+   * - loop4, 1, after
+     - 139,918 and 139,879
+     - no retrain over 100,000 symbols, 1,002 master beats marked suspect
+     - 28.15 and 29.74 (29.59)
+     - 49.5 and 55.5
+   * - loop4, 2, after
+     - 139,873 and 139,834
+     - no retrain over 100,000 symbols, 1,159 master beats marked suspect
+     - 28.71 and 29.80
+     - 50.8 and 55.6
+   * - loop4, 3, after
+     - 140,035 and 139,996
+     - no retrain over 100,000 symbols, 1,053 master beats marked suspect
+     - 29.23 and 29.87
+     - 53.4 and 55.8
+
+On loop1 at 4 MBd the rule with the new reset table leaves the cold start at 143,496 and 143,442 symbols against 143,164 and 143,110, the slicer SNR at 33.60 and 33.66 dB against 33.34 and 33.66 dB, and the echo return loss enhancement at 48.9 and 50.2 dB against 47.8 and 50.3 dB (``make model-link``, seed 1).
+The master's phase 2 of the first activation on loop2 and loop3 now reaches 20 to 23 dB, against the 23 dB that the margin asks, and where it misses, its 80,000 symbols run out. On loop4 both ends reach data mode at every seed and hold it, the slave meets its SNR and echo targets at every seed, and the master meets both at seed 3 and stays 0.9 and 1.4 dB below the model at seeds 2 and 1, with about 1,000 beats marked suspect at every seed. On loops 2 and 3 both ends stay 1.3 to 3.9 dB below the model where they reach data mode.
 
 Checks
 ------

@@ -10,6 +10,7 @@
 #include <vector>
 
 #include "gdf_tlm_dfe.h"
+#include "gdf_tlm_ref.h"
 #include "replay_regs.h"
 
 using namespace gdf_tlm;
@@ -21,6 +22,11 @@ struct Schedule {
   int pam2_gear3 = 0;                      // symbols at gear 3 in 2-PAM before the switch
   int data_gear2 = 10000;                  // symbols at gear 2 after the switch
   int window = 100000;                     // symbols measured at the end
+  bool receive_alone = false;              // 2-PAM throughout at the sequencer's gear times
+  int gear_time[3] = {4000, 12000, 32000};
+  int64_t train = 0;                       // decisions replaced by the sent levels, -1 for every one
+  int64_t release_from = 0;                // the gain release is held high from this symbol
+  int64_t release = 0;                     // to this one
 };
 
 // Double-precision LMS of the same structure and steps, for bisecting the bit-exact model.
@@ -132,7 +138,7 @@ void shifts(const std::string& text, std::array<int, 4>& out) {
 
 int main(int argc, char** argv) {
   if (argc < 2) {
-    std::fprintf(stderr, "usage: dfe_channel FILE [ffe=a,b,c,d] [fbf=...] [g=...] [leak=interval,shift] [settle=max,time] [const=code] [pam2_gear3=N] [data_gear2=N] [window=N]\n");
+    std::fprintf(stderr, "usage: dfe_channel FILE [ffe=a,b,c,d] [fbf=...] [g=...] [leak=interval,shift] [settle=max,time] [const=code] [pam2_gear3=N] [data_gear2=N] [window=N] [alone=1] [train=N] [unbounded=1] [reference=1|sign|full,K] [ginit=G] [gears=t1,t2,t3] [release=from,to]\n");
     return 2;
   }
 
@@ -142,6 +148,8 @@ int main(int argc, char** argv) {
   int data_const = kPam4;
   ReferenceLms reference;
   bool reference_on = false, reference_train = false;
+  bool unbounded = false;
+  bool regenerate = false;
 
   for (int i = 2; i < argc; ++i) {
     std::string value;
@@ -165,6 +173,8 @@ int main(int argc, char** argv) {
       schedule.pam2_gear3 = std::atoi(value.c_str());
     } else if (option(argv[i], "data_gear2", value)) {
       schedule.data_gear2 = std::atoi(value.c_str());
+    } else if (option(argv[i], "reference", value) && value == "1") {
+      regenerate = true;
     } else if (option(argv[i], "reference", value)) {
       // sign, or full with the error scale in z LSB (full,60)
       reference_on = true;
@@ -181,6 +191,25 @@ int main(int argc, char** argv) {
       reference_train = std::atoi(value.c_str()) != 0;
     } else if (option(argv[i], "window", value)) {
       schedule.window = std::atoi(value.c_str());
+    } else if (option(argv[i], "release", value)) {
+      schedule.release = std::atoll(value.c_str());
+      const char* comma = std::strchr(value.c_str(), ',');
+      if (comma) {
+        schedule.release_from = schedule.release;
+        schedule.release = std::atoll(comma + 1);
+      }
+    } else if (option(argv[i], "ginit", value)) {
+      cfg.dfe.g_init = std::atoi(value.c_str());
+    } else if (option(argv[i], "gears", value)) {
+      std::array<int, 4> times{};
+      shifts(value, times);
+      for (int gear = 0; gear < 3; ++gear) schedule.gear_time[gear] = times[gear];
+    } else if (option(argv[i], "alone", value)) {
+      schedule.receive_alone = std::atoi(value.c_str()) != 0;
+    } else if (option(argv[i], "train", value)) {
+      schedule.train = std::atoll(value.c_str());
+    } else if (option(argv[i], "unbounded", value)) {
+      unbounded = std::atoi(value.c_str()) != 0;
     } else {
       std::fprintf(stderr, "dfe_channel: unknown option %s\n", argv[i]);
       return 2;
@@ -205,7 +234,8 @@ int main(int argc, char** argv) {
   const int64_t pam2_gear2_end = schedule.pam2_gear[0] + schedule.pam2_gear[1] + schedule.pam2_gear[2];
   const int64_t pam2_end = pam2_gear2_end + schedule.pam2_gear3;
   const int64_t gear3_start = pam2_end + schedule.data_gear2;
-  if (symbols < gear3_start + schedule.window + kFfeTaps) {
+  const int64_t needed = schedule.receive_alone ? schedule.window : gear3_start + schedule.window;
+  if (symbols < needed + kFfeTaps) {
     std::fprintf(stderr, "dfe_channel: %lld symbols are too few for the schedule\n",
                  static_cast<long long>(symbols));
     return 1;
@@ -214,15 +244,18 @@ int main(int argc, char** argv) {
   // RUN
   DfeModel model;
   model.reset(cfg.dfe.g_init);
+  model.set_unbounded(unbounded);
   Mode mode;
   mode.ffe_adapt = mode.fbf_adapt = mode.g_adapt = 1;
   const int64_t spacing = 24;
-  double error_sum = 0.0, decided_sum = 0.0;
+  double error_sum = 0.0, decided_sum = 0.0, sent_sum = 0.0;
   int64_t measured = 0, wrong = 0;
   const int64_t window_start = symbols - kFfeTaps - schedule.window;
+  ReferenceModel generator;
+  int64_t lock_symbol = -1;
 
-  // Mean square of the data levels on the grid, 512 z LSB a level unit
-  const int points = 2 << data_const;
+  // Mean square of the data levels on the grid, 512 z LSB a level unit, and 2-PAM's 256 when receiving alone
+  const int points = schedule.receive_alone ? 2 : 2 << data_const;
   double level_power = 0.0;
   for (int i = 0; i < points; ++i) {
     const double level = (2.0 * i - points + 1.0) * 32.0 / points;
@@ -240,6 +273,9 @@ int main(int argc, char** argv) {
     const int64_t cycle = (k + 1) * spacing;
     if (k == 0) {
       mode.phase = kPhaseQuiet;
+    } else if (schedule.receive_alone) {
+      mode.phase = kPhase2;
+      mode.dfe_gear = n < schedule.gear_time[0] ? 0 : n < schedule.gear_time[1] ? 1 : n < schedule.gear_time[2] ? 2 : 3;
     } else if (n < std::min(pam2_gear2_end, pam2_end - 8)) {
       mode.phase = kPhase2;
       mode.dfe_gear = n < schedule.pam2_gear[0] ? 0 : n < schedule.pam2_gear[0] + schedule.pam2_gear[1] ? 1 : 2;
@@ -252,16 +288,19 @@ int main(int argc, char** argv) {
     }
 
     // The slicer switch is armed only by passes in phase 4, so the phase changes a few symbols ahead.
-    if (n == pam2_end - 4) model.slice_switch(cycle, static_cast<int>(pam2_end & 0xff), data_const);
+    if (!schedule.receive_alone && n == pam2_end - 4) {
+      model.slice_switch(cycle, static_cast<int>(pam2_end & 0xff), data_const);
+    }
 
     const int settle_before = model.settle_shift();
-    auto start = model.residual(cycle, words[2 * k], static_cast<int>(k & 0xff), 4, mode, cfg, false, false);
+    const bool release = n >= schedule.release_from && n < schedule.release;
+    auto start = model.residual(cycle, words[2 * k], static_cast<int>(k & 0xff), 4, mode, cfg, false, false, release);
     if (reference_on) {
       // The bit-exact model's settle shift of this pass, which its own rule gave
       const int settle = mode.phase == kPhase4 && mode.dfe_gear == 3 ? settle_before : 0;
       const double z = reference.pass(static_cast<double>(words[2 * k]), start.decides, mode, cfg, settle);
       if (start.decides) {
-        const int constellation = n >= pam2_end ? data_const : kPam2;
+        const int constellation = !schedule.receive_alone && n >= pam2_end ? data_const : kPam2;
         const int level = reference_train ? words[2 * n + 1] : slice_level(z, constellation);
         const double error = level * 512.0 - z;
         reference.decided(level, error);
@@ -273,9 +312,15 @@ int main(int argc, char** argv) {
       }
     }
     if (!start.decides) continue;
+    if (schedule.train < 0 || n < schedule.train) model.force_level(words[2 * n + 1]);
+    if (regenerate && generator.locked()) model.force_level(generator.predict());
     DfeDecision decision = model.take();
+    if (regenerate) {
+      generator.decided(decision.slicer_level, n >= schedule.gear_time[0]);
+      if (generator.locked() && lock_symbol < 0) lock_symbol = n;
+    }
     block_error += static_cast<double>(decision.err) * static_cast<double>(decision.err);
-    if (decision.level != words[2 * n + 1]) ++block_wrong;
+    if (decision.slicer_level != words[2 * n + 1]) ++block_wrong;
     if (++block_count == 10000) {
       std::printf("to %lld gear %d settle %d snr_dB %.2f wrong %lld g %lld cm1 %lld\n", static_cast<long long>(n),
                   mode.dfe_gear, decision.settle_shift,
@@ -293,19 +338,26 @@ int main(int argc, char** argv) {
       error_sum += error * error;
       const double decided = static_cast<double>(decision.z + decision.err);
       decided_sum += decided * decided;
-      if (decision.level != words[2 * n + 1]) ++wrong;
+      if (decision.slicer_level != words[2 * n + 1]) ++wrong;
+      const double sent = static_cast<double>(words[2 * n + 1]) * 512.0 - static_cast<double>(decision.z);
+      sent_sum += sent * sent;
       ++measured;
     }
   }
 
   // FIGURES
+  if (regenerate)
+    std::printf("reference locked %d inverted %d at %lld loads %lld unlocks %lld\n", generator.locked(),
+                generator.inverted(), static_cast<long long>(lock_symbol),
+                static_cast<long long>(generator.loads()), static_cast<long long>(generator.unlocks()));
   const double mse = error_sum / static_cast<double>(measured);
   std::printf("symbols %lld window %lld wrong %lld\n", static_cast<long long>(symbols),
               static_cast<long long>(measured), static_cast<long long>(wrong));
-  std::printf("snr_nominal_dB %.3f snr_decided_dB %.3f\n", 10.0 * std::log10(symbol_power / mse),
-              10.0 * std::log10(decided_sum / error_sum));
-  std::printf("g %lld cm1 %lld\n", static_cast<long long>(model.g_visible()),
-              static_cast<long long>(model.c_visible(1)));
+  std::printf("snr_nominal_dB %.3f snr_decided_dB %.3f snr_sent_dB %.3f\n", 10.0 * std::log10(symbol_power / mse),
+              10.0 * std::log10(decided_sum / error_sum),
+              10.0 * std::log10(symbol_power * static_cast<double>(measured) / sent_sum));
+  std::printf("g %lld cm1 %lld clamp_hits %llu\n", static_cast<long long>(model.g_visible()),
+              static_cast<long long>(model.c_visible(1)), static_cast<unsigned long long>(model.clamp_hits()));
   if (reference_on)
     std::printf("reference snr_dB %.3f wrong %lld\n", 10.0 * std::log10(symbol_power * measured / reference_sum),
                 static_cast<long long>(reference_wrong));
