@@ -32,11 +32,14 @@ HARNESS_FLAGS += -Wno-fatal -Wno-lint -Wno-style -Wwarn-IMPLICIT -Werror-IMPLICI
 COVER_FILES := $(filter-out %_bind.sv,$(sort $(wildcard dv/coverage/gdf_cover_*.sv))) dv/coverage/gdf_cover_bind.sv
 cover_files = $(if $(filter -f %/gdf_pkg.sv,$(1)),$(COVER_FILES))
 
-BUILD_ARGS = -Mdir $(T_BUILD)/obj --top-module $(T_TOP) -o sim \
-  $(T_FLAGS) $(T_RTL) $(SRAM_MODELS) $(call cover_files,$(T_RTL)) $(T_FILES) > $(T_BUILD)/build.log 2>&1
+# A shared harness (link, replay, canceller, equalizer, registers) sets only its folder, T_DIR, and builds there.
+T_HARNESS = $(or $(T_BUILD),$(T_DIR))
+
+BUILD_ARGS = -Mdir $(T_HARNESS)/obj --top-module $(T_TOP) -o sim \
+  $(T_FLAGS) $(T_RTL) $(SRAM_MODELS) $(call cover_files,$(T_RTL)) $(T_FILES) > $(T_HARNESS)/build.log 2>&1
 
 # Random initial state, seed, coverage file and watchdog budget
-BINARY_RUN = $(T_BUILD)/obj/sim +verilator+rand+reset+2 +verilator+seed+$(T_SEED) \
+BINARY_RUN = $(T_HARNESS)/obj/sim +verilator+rand+reset+2 +verilator+seed+$(T_SEED) \
   +verilator+coverage+file+$(T_DIR)/coverage.dat +max_cycles=$(T_CYCLES) $(T_ARGS)
 
 SIM_BUILD_verilator         = verilator $(TEST_FLAGS) $(BUILD_ARGS)
