@@ -996,7 +996,7 @@ The configuration path names the field of ``cfg_t`` that the register drives.
      - 20:16
      - MU_SHIFT_2
      - 6
-     - step shift, gear 2 (``cfg.dfe.g_mu_shift_2``)
+     - unused, gear 2 acquires g by the relative step (``cfg.dfe.g_mu_shift_2``)
    * - CFG_G_MU
      - 28:24
      - MU_SHIFT_3
@@ -1016,7 +1016,7 @@ The configuration path names the field of ``cfg_t`` that the register drives.
      - 18:16
      - SETTLE_MAX
      - 3
-     - shift added to the FBF gear 3 step in data mode at most, 0 off (``cfg.dfe.settle_max``)
+     - shift added to the FBF and FFE gear 3 steps (c[-1] aside) in data mode at most, 0 off (``cfg.dfe.settle_max``)
    * - CFG_DFE_LEAK
      - 31:24
      - SETTLE_TIME

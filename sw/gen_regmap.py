@@ -239,11 +239,13 @@ REGS = [
     Reg("CFG_FBF_MU", 0x124, "RW", "FBF step shifts",
         shifts4("MU_SHIFT", "dfe.fbf_mu_shift", [4, 5, 6, 10], "step shift")),
     Reg("CFG_G_MU", 0x128, "RW", "gain step shifts",
-        shifts4("MU_SHIFT", "dfe.g_mu_shift", [4, 5, 6, 10], "step shift")),
+        shifts4("MU_SHIFT", "dfe.g_mu_shift", [4, 5, 6, 10], "step shift")[:2] + [
+            f("MU_SHIFT_2", 16, 5, 6, "unused, gear 2 acquires g by the relative step", "dfe.g_mu_shift_2"),
+        ] + shifts4("MU_SHIFT", "dfe.g_mu_shift", [4, 5, 6, 10], "step shift")[3:]),
     Reg("CFG_DFE_LEAK", 0x12C, "RW", "equalizer leakage and data-mode settling", [
         f("LEAK_SHIFT", 0, 5, 18, "leakage shift", "dfe.leak_shift"),
         f("LEAK_INTERVAL", 8, 8, 64, "symbols between leakage steps, 0 off", "dfe.leak_interval"),
-        f("SETTLE_MAX", 16, 3, 3, "shift added to the FBF gear 3 step in data mode at most, 0 off", "dfe.settle_max"),
+        f("SETTLE_MAX", 16, 3, 3, "shift added to the FBF and FFE gear 3 steps (c[-1] aside) in data mode at most, 0 off", "dfe.settle_max"),
         f("SETTLE_TIME", 24, 8, 16, "passes at the first settle shift, in 256s, doubling at each", "dfe.settle_time"),
     ]),
     Reg("CFG_DFE", 0x130, "RW", "equalizer gain and large-error threshold", [
