@@ -4,7 +4,7 @@ Design review
 The plan was reviewed before design work by reading it against the requirements and working concrete cases through it.
 Each row gives the failing case that the review found, its severity, the fix now in the design, and the test or run that covers it.
 A later review of the plan added the cases marked L.
-The change that moved the handover into receive-alone acquisition and added the canceller's step taps was reviewed in the same way (R18 to R22), and so were the change that holds the loop integrator during the receive-alone travel and in a master (R23 to R31), the handover on a steady frequency estimate (R32 to R35), the gain release in long bursts (R36 to R41), the canceller's data-mode settling and leakage (R42 to R48), the idle AGC's overload descent, the finer FBF coefficients and the dither stage on the equalizer's error (R49 to R56), the decision-free gain steering (R57 to R63), the equalizer's rounding and FBF settling (R64 to R66), the master's loop gear and the slave's margin age (R67 to R74), the step taps' learning hold (R75 to R83), the monitor's silence detector (R84 to R87), the entry margin of the larger constellations and the retrain on a missed marker (R88 to R92), the canceller's fraction bits and the dither stage learned at the gear of data mode (R94 to R99), the FFE's data-mode settling (R100 to R103), reference training in the receive-alone stages, which was withdrawn after its review (R104 to R112), and the relative step of g at gear 2 (R113 to R118).
+The change that moved the handover into receive-alone acquisition and added the canceller's step taps was reviewed in the same way (R18 to R22), and so were the change that holds the loop integrator during the receive-alone travel and in a master (R23 to R31), the handover on a steady frequency estimate (R32 to R35), the gain release in long bursts (R36 to R41), the canceller's data-mode settling and leakage (R42 to R48), the idle AGC's overload descent, the finer FBF coefficients and the dither stage on the equalizer's error (R49 to R56), the decision-free gain steering (R57 to R63), the equalizer's rounding and FBF settling (R64 to R66), the master's loop gear and the slave's margin age (R67 to R74), the step taps' learning hold (R75 to R83), the monitor's silence detector (R84 to R87), the entry margin of the larger constellations and the retrain on a missed marker (R88 to R92), the canceller's fraction bits and the dither stage learned at the gear of data mode, neither of which is in the design (R94 to R99), the FFE's data-mode settling (R100 to R103), reference training in the receive-alone stages, which was withdrawn after its review (R104 to R112), and the relative step of g at gear 2 (R113 to R118).
 R93 was found by replaying one end against the bit-exact model.
 A fix that reads "not built" belongs to a change, or part of one, that did not go into the design, and the row stays as a record of the case.
 "Open" in the last column means that no test covers the case yet, and the known-issues list names it.
@@ -266,8 +266,8 @@ A fix that reads "not built" belongs to a change, or part of one, that did not g
    * - R42
      - At a settled canceller shift of 12 and above most updates round to zero, because the coefficients carry no bits below the LSB that the product uses, so the settling cannot reach its stated time constant.
      - high
-     - The coefficients carry 12 bits below the product's LSB and the step taps the same LSB, so every nonzero error moves a coefficient at every shift up to 12, and the product takes the coefficient rounded half up (Echo canceller specification, word lengths).
-     - ``ec_bounds``, ``ec_data_mode``, ``ec_converge``. No unit case on a long loop, because the canceller's testbench carries the loop 1 echo alone
+     - Not built. Twelve bits below the product's LSB were built and passed the canceller's unit tests and replay, but merged with this round's equalizer changes the crystal-offset run on loop 1 let the slave's g jump after a PGA step and retrain the link (known issues), so they were taken back. On loop 1 the equalizer error keeps the updates moving (50.8 dB on the canceller's own testbench), but on long loops the error is far below the dead zone.
+     - ``ec_data_mode``, model link on loop 4 (known issues). No unit case on a long loop, because the canceller's testbench carries the loop 1 echo alone
    * - R43
      - The step taps learn from increments of the canceller adapting on its own residual in the dither stage, which carries the slave's signal above the echo, so they hold mostly gradient noise.
      - high
@@ -531,8 +531,8 @@ A fix that reads "not built" belongs to a change, or part of one, that did not g
    * - R95
      - Rounding a coefficient with fraction bits to the product's width wraps at positive saturation, so a saturated tap enters the product as full-scale negative.
      - medium
-     - The rounded product operand has one more bit and reaches 2^23.
-     - ``ec_bounds`` (a tap held at positive saturation)
+     - Not built (the fraction bits were taken back, R42).
+     - none
    * - R96
      - Step taps left from an earlier activation would start the dither at a wrong value.
      - medium
@@ -551,8 +551,8 @@ A fix that reads "not built" belongs to a change, or part of one, that did not g
    * - R99
      - The canceller's coefficient and step-tap banks grow from 11,520 to 16,320 flops, past the plan's estimate.
      - low
-     - Stated in the canceller specification. Each lane's bank stays under 4,096 bits, so it stays in flops.
-     - ``make synth-unit UNIT=gdf_ec``
+     - Not built (the fraction bits were taken back, R42).
+     - none
    * - R100
      - After a master step c[-1] first reaches its optimum with the slower taps held, and if that is a small share of its full move the master's loop overshoots.
      - high

@@ -95,6 +95,7 @@ Design weaknesses
 
 * The step taps learn only after the canceller has spent 16,384 passes at one gear and error source, and the dither stage switches to the DFE error at gear 3 when its first step is sent, so with four dither steps 4,160 symbols apart (the timing loop's reset values) no dither step learns. A master step in data mode is then uncompensated until the first one has been learned, and on a loop where the echo is far above the far-end signal such a step can start a decision-error burst (design review R53). Eight dither steps with phase 3A's limit at 34,000 symbols learn before data mode, but on the model link of loop 1 with this round's step interval they gave the master 45.8 dB and 32.98 dB of SNR over 100,000 symbols against 46.6 and 33.16 dB with four, for a cold start 30,600 symbols longer, so the reset values stay at four steps and 20,000.
 * Step taps learn only on logical taps 0 to 15. On loop 1 at 4 MBd the rest hold 28 to 30 dB less of a step's change, but a loop whose echo spreads further would leave more of the change uncompensated.
+* The canceller carries no bits below the coefficient LSB that the product uses, so an error below 2^(mu - 1) line LSB moves no coefficient. At the settled shift 12 that is 2,048 line LSB, and on the long loops, where the DFE error lies about 60 dB below the echo, already gear 3 stops (R42). The same limit stops step tap learning on a clean own residual: at shift 8 the windows after the second and fourth dither steps on the loop 1 echo without a far end moved no step tap, because a compensated step leaves an error below 128 line LSB. On loop 1 the DFE error (about 1,200 line LSB RMS) dithers the rounding, so no fraction bits were added in this round. Twelve fraction bits were built this round and passed the canceller's unit tests and both replays, but together with the equalizer's FBF word, its FFE settling and the relative step of g at gear 2, the run with the crystals 100 ppm apart (``make model-link MODEL_LINK_ARGS="+ppm_master=50 +ppm_slave=-50 +traffic=100000"``, and ``test-link_ppm_plus`` on the RTL, which gave the same figures) saw the slave's g jump from 9,023 to 9,827 within 1,000 symbols, about 36,000 symbols into data mode and after PGA steps between codes 4 and 5, with no burst, release or steer in the status trace. The slave retrained on its margin (cause 5) at 183,628 symbols. The canceller's branch alone and the equalizer's two changes without the fraction bits hold data mode in the same run, and the canceller's branch with its dither change showed a jump of g after PGA steps near 631,000 symbols as well. The cause was not found, so the fraction bits were taken back.
 * The canceller's full-duplex error is shifted by the exponent of g, so its scale is g over the power of two below it. With the relative step of g at gear 2 the loop3 slave's g settles near 4.03, and a g that falls just below 4.0 at the end of the stage enters full duplex with the canceller's step and error clip 6 dB apart from one that does not (R115). No run has shown the effect, and nothing latches the shift.
 * Leakage rounded toward zero at shift 18 reaches only the largest taps and no step tap (R46).
 * The slave's flywheel in phase 2 runs on the frequency estimate held at the handover. The handover waits for the estimate to hold within 4 ppm over 2,048 symbols, which stops only an unfinished pull-in, and at gear 2 the M&M integrator wanders by about +-1.5 ppm, so the flywheel can drift up to 8 steps over a 41,000-symbol phase 2 (R23, R32). A lower-noise estimate is not built.
