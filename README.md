@@ -19,7 +19,7 @@ The same block serves as master or slave, chosen by a register field.
 - Eight symbol rates from 0.5 to 4 MBd (24 to 192 clocks a symbol), 2-PAM for activation and PAM-4 to PAM-32 for data on one 6-bit level grid.
 - Transmitter with a self-synchronizing scrambler and lock-up guard, Gray mapper, in-band patterns, 4x root raised cosine shaping and a 14-bit DAC word.
 - Receive front end with PGA gain undo, DC removal and a decimating matched filter at the selected sample phase, and an AGC with equalizer input normalization and a loop attenuation estimate from log2 of the equalizer gain and the held normalization shift.
-- 240-tap echo canceller: twelve lanes that update and sum every tap in 20 clocks, sign-data LMS with gears, leakage and an error clip, coefficients and step taps with 12 bits below the product's LSB, pairing by symbol index, a realign at UI wraps, and a step tap beside every coefficient that compensates each master phase step and learns in a window after it.
+- 240-tap echo canceller: twelve lanes that update and sum every tap in 20 clocks, sign-data LMS with gears, leakage and an error clip, pairing by symbol index, a realign at UI wraps, and a step tap beside every coefficient that compensates each master phase step and learns in a window after it.
 - 24-tap FFE with the cursor fixed at 1.0 on its oldest tap, a scalar gain on two pipelined 16x16 multipliers, a 96-tap FBF in which the newest decision enters last, a slicer for every constellation and sign-error LMS with gears, symmetric rounding, leakage, a relative step of g in the receive-alone acquisition, and slower FBF and FFE steps in data mode (c[-1] keeps its step for the timing loop).
 - Mueller and Mueller and equalizer-based (c[-1] + beta) timing error detectors with a hitless handover in each end's receive-alone acquisition and a beta ramp, and a PI timing loop with an NCO of 32 fractional UI bits issuing 1/128 UI steps with one outstanding, a master dither for the step taps, and a master loop that runs proportional only.
 - Four-phase activation for both roles with in-band ready, echo-converged and switch patterns, timers, retrain from any state through a quiet state, an entry margin for PAM-8 and larger, a retrain on a missed far-end marker, and crossed-pair detection.
