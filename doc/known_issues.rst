@@ -10,16 +10,16 @@ The model link (``make model-link``) runs the bit-exact models of both ends in t
 Failing checks
 --------------
 
-* ``test-link_cold_start`` fails on the master's targets alone. Both ends reach data mode at 143,149 (master) and 143,095 (slave) symbols and hold it for the whole window with no retrain, no wrong beat and no suspect beat (110,016 and 109,938 beats in order). Over 100,000 symbols the slave meets its targets (slicer SNR 33.63 dB against the model's 33.93 dB within 0.5 dB, echo return loss enhancement 50.7 dB), but the master gives 33.31 dB and 47.6 dB.
-* ``test-link_ppm_plus`` fails on its targets alone. With the crystals at +50 and -50 ppm both ends reach data mode at 143,315 and 143,254 symbols and hold it with no retrain and no suspect beat, at a slicer SNR of 33.07 (master) and 33.60 dB (slave) and an echo return loss enhancement of 46.5 and 49.7 dB.
-* ``test-link_ppm_minus`` fails on its targets alone in the same way (data mode at 143,448 and 143,416 symbols, 33.02 and 33.60 dB, 48.0 and 49.7 dB).
-* ``test-link_agc_step_master`` fails on the beats of the stepped end alone. With the gain steering neither end retrains across the 3 dB rise and drop of the far-end level, and no beat arrives wrong without the suspect mark, but the master marks 4,555 of its received beats suspect, so only 17,092 beats of one 20,000-symbol half arrive in order, and its slicer SNR over the 40,000 symbols is 22.67 dB. Before the steering the master retrained with the burst cause at about 179,000 symbols. On the model link (``make model-link MODEL_LINK_ARGS="+level_step=master"``, and ``slave``) neither end retrains either, and the stepped end loses SNR in the blocks of the steps (22 to 25 dB in blocks of 10,000 symbols) and is back near 33 dB two to three blocks later. In the slave case the master, whose level did not step, also fell to 25.0 dB for a block, which is either a trigger of its steering on the estimate's noise or a level change from its own residual echo.
-* ``test-link_agc_step_slave`` fails in the same way at the slave: 5,126 beats marked suspect, 17,330 and 17,543 beats of the two halves in order, slicer SNR 20.85 dB over the window.
-* ``test-link_agc_step_small`` fails. A rise of the far-end level by 0.5 dB at the master, below the 0.75 dB at which the gain steering acts, leaves 2,372 beats from the slave marked suspect, so only 17,628 of a 20,000-symbol half arrive in order, and after the level returns the master retrains on its margin (cause 5). It was run on the design before this round's merge.
+* ``test-link_cold_start`` fails on the master's echo return loss enhancement alone. Both ends reach data mode at 143,482 (master) and 143,428 (slave) symbols and hold it for the whole window with no retrain, no wrong beat and no suspect beat (100,000 beats in order each way over the window). Over 100,000 symbols both ends meet the slicer SNR target (33.54 and 33.84 dB against the model's 33.93 dB within 0.5 dB) and the slave meets the echo target (50.6 dB), but the master gives 48.6 dB against 50.
+* ``test-link_ppm_plus`` fails on the master's echo return loss enhancement alone. With the crystals at +50 and -50 ppm both ends reach data mode at 143,651 and 143,590 symbols and hold it with no retrain and no suspect beat, at a slicer SNR of 33.59 (master) and 33.69 dB (slave) and an echo return loss enhancement of 49.2 and 50.4 dB.
+* ``test-link_ppm_minus`` fails on the master's targets alone (data mode at 143,831 and 143,799 symbols, no retrain, no suspect beat, slicer SNR 33.22 and 33.76 dB, echo return loss enhancement 47.5 and 50.0 dB).
+* ``test-link_agc_step_master`` fails on the beats of the stepped end alone. With the gain steering neither end retrains across the 3 dB rise and drop of the far-end level, and no beat arrives wrong without the suspect mark, but of the slave's beats at the master only 17,866 and 16,201 of the two 20,000-symbol halves arrive in order, the rest marked suspect, and the master's slicer SNR over the 40,000 symbols is 19.94 dB. On the model link (``make model-link MODEL_LINK_ARGS="+level_step=master"``) the status trace shows that nothing moves g for 500 to 650 symbols after the step, that on a rise the monitor's release moves g correctly and the AGC's coarse trigger then fires with the wrong sign and pulls g back to its lagging average, that the fine period holds g 0.1 to 0.3 dB off, and that the MSE average takes 800 to 900 decisions more. A steer limited to the level's direction, a faster coarse average and a decision-directed finish cut the marks to about 2,000 a step on the model link, still too many for the test, and it is not built.
+* ``test-link_agc_step_slave`` fails, and on this round's design it retrains: about 3,000 symbols after the 3 dB rise at the slave the slave retrains on the burst cause (6) at 178,000 symbols and the master follows on loss of signal, where the design before this round held data mode and only marked 5,126 beats suspect. The run was not bisected between the equalizer's changes and the relative step of g, which both touch g.
+* ``test-link_agc_step_small`` fails. A rise of the far-end level by 0.5 dB at the master, below the 0.75 dB at which the gain steering acts, leaves only 14,731 of the slave's beats of one 20,000-symbol half in order at the master, the rest marked suspect, and the master's slicer SNR over the window is 26.95 dB. No beat arrives wrong without the mark.
 * ``test-link_agc_step_master_pam16`` and ``test-link_agc_drop_master_pam16`` (``make link-extended``, outside CI) fail. A 3 dB rise or drop of the far-end level in PAM-16 on loop5 retrains the link on the master's margin about 4,400 symbols into the step, and the rise also clips the master's ADC (463 samples) at PGA code 0. ``test-link_pam16`` on the same design holds data mode with no retrain, so the step causes it. Both were run on the design before this round's merge.
 * ``test-link_reset_phase1_master`` (``make link-extended``, outside CI) fails. A master reset 40,000 symbols into its phase 1 leaves no data mode within 300,000 symbols of the reset, because the phase timers keep timing out. ``test-link_reset_phase1_slave`` passes (data mode 134,308 symbols after the reset). Both were run on the design before this round's merge.
 * ``test-ec_step_truth`` (``make test-ec_step_truth``, outside CI) fails on its targets alone (the unit and the model agree on every residual). It fits the loop 1 echo at two neighbouring phases by least squares, which puts a step's change at -39.9 dB of the echo response, and compares the learned step taps with it. With the dither stage as the sequencer runs it (four steps from the switch to the DFE error) no step is learned, because all four fall inside the learning hold. With the dither after the hold the step taps reach 0.85 of the true change with an error of -10.5 dB of it after four steps (-11.9 dB after the third), against the -12 dB that 50 dB after a compensated step needs.
-* ``test-ec_data_mode`` fails on five of its seven windows after a master step. The canceller settles to 50.9 dB on the DFE error of loop 1 at the reference noise and keeps its settled shift across the steps, and the two steps back to the starting phase give 51.2 and 51.6 dB, but the five steps away from it give 39.6 to 45.4 dB. Its dither runs on the own residual without the far end, where a compensated step leaves errors below the coefficient LSB's rounding threshold, and with the hold only the last dither step learns, so the step taps enter data mode short of the true change, and at the settled shift each window adds little to them.
+* ``test-ec_data_mode`` fails on five of its seven windows after a master step (single steps later and earlier, a step with a realign and a step after 20,000 step-free symbols). The canceller settles on the DFE error of loop 1 at the reference noise and keeps its settled shift across the steps, but the steps away from the starting phase stay below 50 dB. Its dither runs on the own residual without the far end, where a compensated step leaves errors below the coefficient LSB's rounding threshold, and with the hold only the last dither step learns, so the step taps enter data mode short of the true change.
 * ``test-link_rate2_third_pam8`` (``make link-extended``, outside CI) fails. With seed 1 on loop1 at rate step 2, PAM-8 and every activation timer at a third of its reset value, both ends reach phase 3B (the slave by symbol 43,600 and the master by 49,600, its margin flag up), but the slave's echo-converged flag stays low, so it never sends its ready pattern, and its phase 3B times out (cause 3) at about 57,600 symbols, followed by the master on loss of signal (cause 4). The model link at the same timers reached data mode at 50,104 and 50,061 symbols. The two runs write the configuration at different symbols (the front end took rate step 2 at symbol 7 on the RTL and 1 in the model link), so they are not the same run, and the case was not replayed against the model. The CI runs use half of the timers.
 * ``test-link_crossed_pam8`` (``make link-extended``, outside CI) fails on the RTL of this design (seed 1, loop1, crossed pair, PAM-8). Both ends reach data mode at 143,392 and 143,330 symbols with ``STATUS.RX_INVERT`` set, but in the 10,000 symbols of data before the window only 6,973 beats from the slave arrive unmarked at the master (2,973 marked suspect, none wrong), against at least 8,800. Over the window the slicer SNR is 32.52 and 33.74 dB and the echo return loss enhancement 44.5 and 48.6 dB. The model link at the same settings reaches data mode at 143,430 and 143,376 symbols, 38 and 46 symbols later, with 32.71 and 33.75 dB and 45.2 and 48.4 dB, so the RTL and the model link are not equal on this run either.
 * On loop5 the RTL link and the model link were not equal on the design before this round (data mode 15 symbols apart). The replay of the master on loop5 in PAM-16 (``make test-replay_master_loop5``) found the cause in the sequencer: the RTL counted a far-end ready word seen in phase 3A as ready at the tick that entered 3B, so it sent its marker up to 46 symbols early (design review R93). The fix is in, and ``tlm_seq_ready`` holds the directed case. On this design the replay passes with and without the fix, because the entry margin of PAM-8 and larger holds the marker back, so the fault is covered by the unit test alone. The RTL link and the model link on loop5 were not compared again.

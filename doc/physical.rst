@@ -92,6 +92,11 @@ The layouts below repair these paths: the canceller closes at the slow corner wi
 Synthesis reports 3,092 register bits as constants (``u_agc.atten_g_r[0]`` among them, which is six times a sum and so always even).
 It takes 32 s on three threads and peaks at 1.1 GB.
 
+On the RTL of this round's merge (the canceller, sequencer and equalizer split into sub-modules, the equalizer's finer FBF word, FFE settling and gain acquisition, the monitor's silence detector and entry flag), ``make synth`` gives 202,380 cells, 30,830 registers and 3,377,421 um2 with both SRAM macros.
+The estimate meets the clock with 0.02 ns to spare, on a path from the canceller's pass control (``u_ec.lane_slot_r[0]``) into the step-tap ring of lane 1, and the worst slack with ideal clocks is -2.567 ns (total -4,903 ns).
+``make gate-reset`` passes on that netlist.
+The unit layouts and equivalence proofs below were not run again on it.
+
 At 37d930c the estimate's latest path runs from ``u_ted.s1_first_r`` to ``u_ted.beta_settled_r`` in the timing error detector, and at f741be3 from ``u_dfe.u_ffe.m2_first_r`` to ``u_dfe.u_ffe.acc_r[35]`` in the FFE.
 
 The synthesis at commit c639326 warned that an unknown value could reach ``o_sym_level`` of ``gdf_tx``, from a Gray decode that read past the end of its word for width codes above 5.
