@@ -23,72 +23,62 @@ Failing checks
 * ``test-link_rate2_third_pam8`` (``make link-extended``, outside CI) fails. With seed 1 on loop1 at rate step 2, PAM-8 and every activation timer at a third of its reset value, both ends reach phase 3B (the slave by symbol 43,600 and the master by 49,600, its margin flag up), but the slave's echo-converged flag stays low, so it never sends its ready pattern, and its phase 3B times out (cause 3) at about 57,600 symbols, followed by the master on loss of signal (cause 4). The model link at the same timers reached data mode at 50,104 and 50,061 symbols. The two runs write the configuration at different symbols (the front end took rate step 2 at symbol 7 on the RTL and 1 in the model link), so they are not the same run, and the case was not replayed against the model. The CI runs use half of the timers.
 * ``test-link_crossed_pam8`` (``make link-extended``, outside CI) fails on the RTL of this design (seed 1, loop1, crossed pair, PAM-8). Both ends reach data mode at 143,392 and 143,330 symbols with ``STATUS.RX_INVERT`` set, but in the 10,000 symbols of data before the window only 6,973 beats from the slave arrive unmarked at the master (2,973 marked suspect, none wrong), against at least 8,800. Over the window the slicer SNR is 32.52 and 33.74 dB and the echo return loss enhancement 44.5 and 48.6 dB. The model link at the same settings reaches data mode at 143,430 and 143,376 symbols, 38 and 46 symbols later, with 32.71 and 33.75 dB and 45.2 and 48.4 dB, so the RTL and the model link are not equal on this run either.
 * On loop5 the RTL link and the model link were not equal on the design before this round (data mode 15 symbols apart). The replay of the master on loop5 in PAM-16 (``make test-replay_master_loop5``) found the cause in the sequencer: the RTL counted a far-end ready word seen in phase 3A as ready at the tick that entered 3B, so it sent its marker up to 46 symbols early (design review R93). The fix is in, and ``tlm_seq_ready`` holds the directed case. On this design the replay passes with and without the fix, because the entry margin of PAM-8 and larger holds the marker back, so the fault is covered by the unit test alone. The RTL link and the model link on loop5 were not compared again.
-* ``coverage`` fails on the test plan's cover points alone. Every unit is at 93.8% or more of its lines and branches (99.4% and 99.1% in all over 61 passing tests), and 89 of 119 bins are reached. The cover runs at rate steps 2 to 5 enter data mode in PAM-8, PAM-16, PAM-4 and PAM-4. The 30 bins left are 26 bins of constellation by rate (the 8 of PAM-32, which no run holds, the 6 of rate steps 6 and 7, which ``make link-extended`` reaches, and 12 more that need a cold start each), the rate bins 6 and 7, the PAM-32 bin and the realign bin ``down`` (``o_realign_dir`` low), which no passing test reaches.
+* ``test-link_impulse_long`` fails on this round's merged design, where it passed on the design before the merge (a 1,000-symbol burst at the slave, 2,062 beats marked suspect, SNR back to 33.75 dB). Now the burst recovers in data mode without a retrain and no beat arrives wrong, but 2,695 beats are marked suspect and in the 5,000 symbols after it only 4,235 of the master's beats arrive at the slave in order, at a slave slicer SNR of 27.29 dB. Like the retrain of ``test-link_agc_step_slave`` it touches g after a disturbance, and the run was not bisected between the equalizer's changes and the relative step of g.
+* ``coverage`` fails on the test plan's cover points alone. Every unit is at 96.5% or more of its lines and branches (99.3% and 98.9% in all over the passing tests of ``make ci``), and 91 of 120 bins are reached. The 29 bins left are 25 bins of constellation by rate (the 8 of PAM-32, which no CI run holds, the 6 of rate steps 6 and 7, which ``make link-extended`` reaches, and 11 more that need a cold start each), the rate bins 6 and 7, the PAM-32 bin and the realign bin ``down`` (``o_realign_dir`` low), which no passing test reaches.
 
 Missed targets
 --------------
 
-* Slicer SNR on reference loop 1 at 4 MBd: 33.31 dB at the master and 33.63 dB at the slave over 100,000 symbols of data, against the model's 33.93 dB within 0.5 dB (``make test-link_cold_start``), so the master misses it by 0.12 dB, and 33.07 and 33.02 dB at the master with the crystals 100 ppm apart (``make test-link_ppm_plus``, ``test-link_ppm_minus``). Over 500,000 symbols with the crystals 100 ppm apart the model link gives 33.55 and 33.67 dB, which meet it (``make model-link MODEL_LINK_ARGS="+ppm_master=50 +ppm_slave=-50 +traffic=500000"``). With an ideal canceller the model link gives 33.20 and 33.72 dB over 100,000 symbols, and the master's first 30,000 symbols of data (31.7 to 32.9 dB) hold it below the slave while the canceller's settling and the step taps converge. The equalizer alone is 0.28 dB below the model, nearly all of it from the sign-error steps of the FFE and g at gear 3 (``make dfe-channel``, Channel, noise and receiver models, section Equalizer against the model). The link tests average the SNR readings as error power, which gives up to 0.1 dB less than the mean of the readings in dB that the figures before this round used.
-* Echo return loss enhancement after activation: 47.6 dB at the master over 100,000 symbols (``make test-link_cold_start``, the slave 50.7 dB), 46.5 and 48.0 dB at the master and 49.7 dB at the slave with the crystals 100 ppm apart (``make test-link_ppm_plus``, ``test-link_ppm_minus``), and 48.8 and 51.8 dB over 500,000 symbols on the model link with the crystals 100 ppm apart. The master's figure stays near 46 to 47.5 dB after 50,000 symbols of data mode, for two reasons. The settling takes gear 3 from shift 8 to 12 over the first 61,000 symbols of data mode, and the dither stage learns nothing at the reset settings (its four steps fall inside the canceller's learning hold), so the master's first step in data mode goes uncompensated, and the step taps then converge over its next few steps (what the coefficients still move after a step falls from -44 to -54 dB of their energy over four steps). Eight dither steps with phase 3A's limit at 34,000 symbols learn before data mode, but gave the master 45.8 dB against 46.6 dB on the model link and a cold start 30,600 symbols longer, so the reset values stay.
-* Reference loops 2 to 4 at their own rates (model link, each rate's beta table and ``CFG_SEQ.MASTER_LOOP_GEAR`` at 1, 100,000 symbols of data): loops 2 and 4 now reach data mode in most first activations, but no loop meets its SNR target, and loop3 reaches no data mode. The rows give every run. Two runs at seed 1 differ only in the few cycles that the register write takes at the start, and they show how much the outcome on these loops depends on small differences. With the reset value 2 the first activation on loop2 timed out in phase 2 at seeds 1, 2 and 3, and loop4 at seed 2 reached data mode at 165,199 symbols, after which the master retrained on its margin at 169,571 as before this change. The RTL run of ``make link-loop2``, which writes the gear as software would, reached data mode in its first activation at 173,892 (master) and 173,837 symbols (slave), and the master retrained on its margin (cause 5) about 4,500 symbols later, the slave following on loss of signal. ``make link-loop3`` and ``link-loop4`` were not run on the RTL of this design.
+* Slicer SNR on reference loop 1 at 4 MBd with the crystals at -50 and +50 ppm: the master gives 33.22 dB over 100,000 symbols against the model's 33.93 dB within 0.5 dB (``make test-link_ppm_minus``, the slave 33.76 dB). With equal crystal offsets the other way (``test-link_ppm_plus``, 33.59 dB) and in the cold start (``test-link_cold_start``, 33.54 dB) the master meets it. The equalizer alone on loop 1 is 0.14 dB below the double-precision model (``make dfe-channel``, 33.87 against 34.01 dB, measured on the equalizer's branch before the merge with the relative step of g).
+* Echo return loss enhancement after activation: 48.6 dB at the master over 100,000 symbols (``make test-link_cold_start``, the slave 50.6 dB), and 49.2 and 47.5 dB at the master with the crystals 100 ppm apart (``test-link_ppm_plus``, ``test-link_ppm_minus``, the slave 50.4 and 50.0 dB). The master's first step in data mode goes out with step taps that have not learned (the dither stage's four steps fall inside the learning hold, R78), and its settling takes gear 3 from shift 8 to 12 over the first 61,000 symbols of data mode. Eight dither steps at learning shift 1 after a lead on the equalizer's error learned the step taps to -15.0 dB of the true change (``ec_step_truth`` passed on the canceller's branch) and gave the master 48.1 dB in the cold start, but the cold start took 175,900 symbols and the rate step 5 cover run (``test-link_rate5_pam4``) no longer reached data mode (the master's echo-converged and margin flags stayed low in 3B), for a cause not found, so that change was not merged (R94).
+* Reference loops 2 to 4 at their own rates, on the RTL with each rate's beta table (``make link-loop2``, ``link-loop3``, ``link-loop4``, seed 1 unless the row names ``LINK_SEED``), measured on the long-loop branch before this round's merge: every loop reached data mode in its first activation at seed 1 for the first time, but no loop meets all its targets. Loops 2 and 3 stay 1.3 to 3.9 dB below the model, and loops 3 and 4 mark 535 to 1,331 of the slave's beats suspect in steady traffic. Staying at the tracking optimum instead of the model's MMSE-optimal phase costs 0.81 dB on loop2, 0.92 dB on loop3 and 0.70 dB on loop4 (receiver model with NEXT), and no path to the MMSE-optimal phase is built. On the model link at seeds 1 to 3 loop4 holds data mode at every seed (master 28.15 to 29.23 dB, slave 29.74 to 29.87 dB), loop2 at seeds 1 and 2 (about 26 dB) with the master's phase 2 timing out at seed 3, and loop3 reaches data mode at seed 2 alone and the master retrains on its margin 72,500 symbols later.
 
   .. list-table::
      :header-rows: 1
 
-     * - loop, rate, seed
-       - data mode (master)
+     * - run
+       - data mode (master, slave)
        - slicer SNR, master and slave (model)
        - echo return loss enhancement
-       - phase from the model's optimum
-     * - loop2, 2 MBd, 1
-       - 185,266 symbols, no retrain over 120,000 symbols, 23,399 master beats marked suspect
-       - 25.19 and 25.12 dB (27.84 dB)
-       - 44.5 and 51.3 dB
-       - +0.58 and +1.31/128 UI
-     * - loop2, 2 MBd, 1 (register written)
-       - none in 300,000 symbols (phase 2 timed out at 144,096 after M&M walked the phase 3.5 UI in gear 1, then phase 3A at 281,811)
+       - outcome
+     * - loop2, seed 1
+       - 164,015 and 160,851 symbols
+       - 25.54 and 25.44 dB (28.65 dB)
+       - 46.2 and 52.9 dB
+       - no retrain, no wrong beat, 7 of 38 checks fail
+     * - loop2, ``LINK_SEED=2``
+       - 174,300 and 169,659 symbols
+       - 25.23 and 25.30 dB
+       - 49.3 and 52.8 dB
+       - 7 of 38 checks fail
+     * - loop2, ``LINK_SEED=3``
+       - 169,909 and 169,854 symbols
+       - not measured
+       - not measured
+       - the master retrained on its margin about 4,600 symbols later
+     * - loop3, seed 1
+       - 154,231 and 151,644 symbols
+       - 25.95 and 27.17 dB (28.47 dB)
+       - 50.6 and 54.8 dB
+       - 3 of 38 checks fail
+     * - loop3, ``LINK_SEED=2``
+       - none (phase timeouts)
        - not measured
        - not measured
        - not measured
-     * - loop2, 2 MBd, 2
-       - 185,587 symbols, no retrain, 21,389 master beats marked suspect
-       - 24.80 and 25.31 dB
-       - 45.2 and 51.7 dB
-       - +2.09 and +1.01/128 UI
-     * - loop2, 2 MBd, 3
-       - 174,463 symbols, no retrain, 18,731 master beats marked suspect
-       - 24.97 and 25.77 dB
-       - 45.9 and 52.2 dB
-       - +1.32 and -0.59/128 UI
-     * - loop3, 1 MBd, 1
-       - none (phase timeouts in every activation, see the design weaknesses)
-       - not measured (27.55 dB)
-       - not measured
-       - not measured
-     * - loop4, 0.5 MBd, 1
-       - 141,851 symbols, no retrain, 15,466 master beats marked suspect
-       - 25.93 and 27.15 dB (28.89 dB)
-       - 46.8 and 54.5 dB
-       - -9.24 and -9.87/128 UI
-     * - loop4, 0.5 MBd, 1 (register written)
-       - none (the slave's phase 3B timed out at 163,278 with its 2-PAM SNR at 19.5 to 22.5 dB)
-       - not measured
-       - not measured
-       - not measured
-     * - loop4, 0.5 MBd, 2
-       - 141,294 symbols, then the slave retrained on its margin (cause 5) at 147,458 with its slicer SNR at 22.5 to 24 dB, and the run ended in phase 2
-       - not measured
-       - not measured
-       - not measured
+     * - loop4, seed 1
+       - 139,782 and 139,734 symbols
+       - 29.22 and 29.48 dB (29.59 dB)
+       - 53.2 and 55.3 dB
+       - 1,095 of the slave's beats marked suspect, the only failing check
+     * - loop4, ``LINK_SEED=2``
+       - 140,053 and 140,005 symbols
+       - 28.92 and 29.60 dB
+       - 52.3 and 55.4 dB
+       - 2 of 38 checks fail
 
-  On the design with this round's equalizer, canceller and timing changes (seed 1, the register written), loop2 reached data mode at 179,226 symbols and held it with no retrain at 25.17 and 25.68 dB, echo return loss enhancement 43.7 and 51.7 dB and the phase +5.10 and -0.63/128 UI from the optimum, and loop4 reached it at 140,408 (master) and 159,507 symbols (slave), after which the slave retrained on its margin at 163,518. Loop1 at the reset values gave 33.16 and 33.73 dB in the same runs.
-
-  Before this change loop4 reached data mode at 147,761 symbols and the master retrained on its margin at 199,258, at 23.96 dB against the model's 28.89 dB and 15.15 steps early. Its loop started at gear 2 on an equalizer that had adapted for 12,000 symbols at an unlocked phase, and it ended its travel 15 steps from the optimum. From gear 1 it ended about 9 steps early and held data mode at seed 1, but the SNR of both ends stays 1.7 to 3 dB under the model on loops 2 and 4, and at seed 2 the slave's margin retrained the link soon after data mode.
-
-* Data constellations past PAM-4 with the equalizer's rounded steps and FBF settling (model link, ``+const=N`` with the constellation code N, 2 for PAM-8, 3 for PAM-16 and 4 for PAM-32). PAM-16 on loop5 holds data mode with no suspect beat and no margin dip at 43.09 and 42.95 dB against the model's 44.65 dB, with echo return loss enhancement 40.7 and 40.8 dB. With the ideal canceller it gives 43.49 and 43.20 dB, so about 1.3 dB of the gap is the equalizer's own and 0.3 dB the canceller's. In the ideal-canceller run neither more FBF settling (up to 5, 43.38 and 43.25 dB) nor a slower g at gear 3 (shift 11, 43.25 and 43.29 dB) gains anything, and a settled FFE gained up to 0.35 dB in an earlier trial but disturbs the master's loop (Channel, noise and receiver models, section Equalizer against the model). PAM-32 on loop5 holds data mode with no retrain at 43.31 and 43.29 dB, but that is within 1 dB of the PAM-32 margin threshold (42.4 dB), so the margin flag falls 259 and 239 times and a quarter of the beats arrive marked suspect. PAM-8 on loop 1 retrains on the master's margin 4,013 symbols after data mode at seed 1 and holds at seed 3 with 146 margin dips at the master (31.93 and 33.85 dB). In both the master enters PAM-8 at 27 to 29 dB, below the PAM-8 threshold of 30.2 dB, while its canceller is still settling, and the same run with settling off or leakage shift 16 retrains in the same way. These runs were taken before the merge of the regenerated beta table, and ``make link-extended`` was not run on the RTL with this change.
-* Data constellations past PAM-4 (model link on this design at the settings of ``make link-extended``, Link testbench, section Data constellations). Every constellation reaches data mode straight and crossed, and PAM-8 on loop1 and PAM-16 on loop5 hold it with no suspect beat, but PAM-32 on loop5 does not: straight, the master retrains on its margin (cause 5) at 147,230 symbols, 4,100 symbols into data mode, and crossed it holds data mode with 6,827 and 5,985 of 20,000 beats marked suspect. The block reaches about 43 dB on loop5 against the model's 44.65 dB and the PAM-32 threshold near 42 dB. On the RTL before the equalizer's rounding change, ``test-link_pam8`` failed (seed 1, loop1, data mode at 149,980 and 149,926 symbols): in the 10,000 symbols of data before its window only 1,219 beats from the slave arrived unmarked, because the master's margin flag fell at every dip after its own phase steps, and 10,676 beats were marked suspect in all, none wrong. ``test-link_pam16`` and ``test-link_crossed_pam16`` passed there. The extended tests were not run on the RTL of this design.
+* Data constellations past PAM-4 (``make link-extended``, outside CI, run on the equalizer's branch before this round's merge with its finer FBF word and FFE settling). PAM-16 on loop5 passes straight and crossed (``test-link_pam16``: 60,005 and 59,938 beats, none suspect or wrong, 43.73 and 43.59 dB; ``test-link_crossed_pam16``: 43.30 and 43.44 dB). PAM-32 on loop5 holds data mode with no retrain and no wrong beat, but marks 17,535 and 17,664 beats suspect straight (``test-link_pam32``, 43.73 and 43.38 dB against the 42.4 dB margin threshold) and 11,284 and 14,292 crossed (``test-link_crossed_pam32``). The equalizer alone gives 45.03 and 45.02 dB on loop5 in PAM-16 and PAM-32 against the model's 45.12 dB (``make dfe-channel DFE_CHANNEL_ARGS="--loop loop5 --constellation 16 --symbols 400000 --pam2-gear3 30000 --data-gear2 0 -- window=100000"``), so the link stays about 1.4 dB below the equalizer alone, also with an ideal canceller, and with the line noise off it floors at about 45.3 dB for a reason not found (both ends at PGA code 0 and normalization shift 0, x at 1.33 times its target). PAM-8 on loop 1 (``test-link_pam8``, ``test-link_crossed_pam8``) failed with and without the FFE settling on that branch, with about 5,700 of the slave's beats marked suspect in the first 10,000 symbols of data, and passed on the sequencer's branch with the entry margin (data mode at 148,895 and 148,841 symbols). None of these was run on the merged design, which has both the entry margin and the FFE settling, and the entry margin keeps PAM-32 out of data mode at its reset guard (see the design weaknesses).
 * ``make ci`` took 1,955 and 1,938 s in two runs on fresh clones of this design on this 8-core machine (``.ci/run``), against the half hour it aims at, with about 12,300 to 12,450 processor seconds in the checks. The longest chain is the link build followed by the cold start (1,168 s) and the cases forked from it, of which the rate change ended last (Continuous integration notes).
-* Whole block synthesis (``make synth``): 194,319 cells on the RTL before the gain steering was merged, and the synthesis tool's layout estimate meets the 10.42 ns clock with only 0.10 ns to spare, on a path inside the FFE (0.03 ns on the RTL before step-tap learning was turned on, in the timing error detector). By ideal clocks before repair the worst slack is -2.58 ns, on the first stage of the canceller's adder tree.
 
 Design weaknesses
 -----------------
