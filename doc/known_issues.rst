@@ -78,7 +78,6 @@ Missed targets
        - 2 of 38 checks fail
 
 * Data constellations past PAM-4 (``make link-extended``, outside CI, run on the equalizer's branch before this round's merge with its finer FBF word and FFE settling). PAM-16 on loop5 passes straight and crossed (``test-link_pam16``: 60,005 and 59,938 beats, none suspect or wrong, 43.73 and 43.59 dB; ``test-link_crossed_pam16``: 43.30 and 43.44 dB). PAM-32 on loop5 holds data mode with no retrain and no wrong beat, but marks 17,535 and 17,664 beats suspect straight (``test-link_pam32``, 43.73 and 43.38 dB against the 42.4 dB margin threshold) and 11,284 and 14,292 crossed (``test-link_crossed_pam32``). The equalizer alone gives 45.03 and 45.02 dB on loop5 in PAM-16 and PAM-32 against the model's 45.12 dB (``make dfe-channel DFE_CHANNEL_ARGS="--loop loop5 --constellation 16 --symbols 400000 --pam2-gear3 30000 --data-gear2 0 -- window=100000"``), so the link stays about 1.4 dB below the equalizer alone, also with an ideal canceller, and with the line noise off it floors at about 45.3 dB for a reason not found (both ends at PGA code 0 and normalization shift 0, x at 1.33 times its target). PAM-8 on loop 1 (``test-link_pam8``, ``test-link_crossed_pam8``) failed with and without the FFE settling on that branch, with about 5,700 of the slave's beats marked suspect in the first 10,000 symbols of data, and passed on the sequencer's branch with the entry margin (data mode at 148,895 and 148,841 symbols). None of these was run on the merged design, which has both the entry margin and the FFE settling, and the entry margin keeps PAM-32 out of data mode at its reset guard (see the design weaknesses).
-* ``make ci`` took 1,955 and 1,938 s in two runs on fresh clones of this design on this 8-core machine (``.ci/run``), against the half hour it aims at, with about 12,300 to 12,450 processor seconds in the checks. The longest chain is the link build followed by the cold start (1,168 s) and the cases forked from it, of which the rate change ended last (Continuous integration notes).
 
 Design weaknesses
 -----------------
@@ -121,8 +120,7 @@ Design weaknesses
 Not built or not run
 --------------------
 
-* No layout of the whole block, no equivalence check of the whole block, no LVS and no full sign-off DRC (see the physical design notes). The monitor's layout was taken with one snapshot macro, and it now has two. The canceller and the equalizer were not laid out again after this round's changes.
+* The whole block's layout on the merged RTL (``make pnr UNIT=gdf_top``, one attempt) misses setup at the slow corner by 0.255 ns, on the register read path from the input port ``i_paddr[4]`` to ``u_regs.read_word_r[5]`` behind the 30% input delay (fast corner 2.480 ns, hold 0.693 and 0.134 ns, no router DRC, 272,207 cells). On the RTL before this round's merge the same flow closed at 0.637 ns, and a merge that still held the canceller's fraction bits closed at 0.375 ns, so the read decode sits near the limit and moves with placement. The fix belongs in the register file's read path and is not built. The unit layouts and their equivalence proofs passed on the RTL before the merge and were not run again. The routed netlist of the whole block is not proved equal to its RTL (``make equiv UNIT=gdf_top`` gave no answer in 3,600 s, exit 2, and again in 2,034 s with the reset named), there is no LVS, and the KLayout DRC deck ran on ``gdf_mon`` alone (pass).
 * The cover runs at rate steps 6 and 7 (``make link-extended``) were checked on the model link alone and not run on the RTL. The four of CI passed on the RTL of this design.
-* The netlist replay (``make gate-replay``) passed on the netlists of commits 6a31068 and 37d930c, and the gate-level reset on that of 6a31068. Neither was run on the netlist with step-tap learning on by reset.
-* ``make link-loops`` was not run on the RTL of this design, and ``make link-extended`` only in part: ``link_pam8``, ``link_pam16`` and ``link_crossed_pam16`` on the design before the equalizer's rounding change, and ``link_crossed_pam8`` on the design with it.
-* ``make link-targets`` ran its tracking run (``link_track``) to the end on the design before the equalizer's symmetric rounding, with the step interval at 4,096 updates and beta 0.2412 at index 4. It meets the phase targets (master +0.36/128 UI with an RMS jitter of 0.84/128 UI, slave +0.53/128 UI with 0.30/128 UI over 500,000 symbols, crystals at +50 and -50 ppm), as the model link does on the same design (+0.36 with 0.85, +0.53 with 0.30), and fails on the slicer SNR (33.07 and 33.05 dB) and the master's echo return loss enhancement (48.8 dB), listed above. Its Mueller and Mueller twin (``link_track_mm``) was not run to its end. In the model link with ``CFG_SEQ.TRACK_MM_Z`` (not gated) the mean phase is +29.2 and +27.9/128 UI from the optimum, with an RMS jitter of 1.11 and 6.19/128 UI.
+* The netlist replay (``make gate-replay``) passed on the netlist of the RTL before this round's merge (data mode at symbol 142,118, 25,026,671 checks, about 40 minutes on a loaded machine) and was not run on the merged netlist. The gate-level reset passes on the merged netlist.
+* ``make link-loops``, ``make link-extended`` and ``make link-targets`` were not run on the merged RTL. The long-loop figures above come from the long-loop branch, the constellation figures from the equalizer's and the sequencer's branches, and ``link_track`` last ran to its end on the design before the equalizer's symmetric rounding.

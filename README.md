@@ -29,36 +29,42 @@ The specification is in `doc/spec/` (one section a unit, every word length, roun
 
 ## Status
 
-Both ends train from cold start to data mode over the loop model in about 143,000 symbols and hold it.
-In `make test-link_cold_start` the link stays in data mode for the whole 110,000-symbol window with no retrain, no wrong beat and no suspect beat at either port, and it holds data mode the same way with the crystals 100 ppm apart.
-Resets of either end, hard and soft, receive backpressure, an impulse burst, a margin retrain, a rate change, the crossed pair and PAM-4 traffic pass at the top level.
-The slave meets its slicer SNR and echo targets on loop 1. The master's slicer SNR (0.12 dB short over the first 100,000 symbols of data) and echo return loss enhancement (47.6 dB against 50) are still missed, a 3 dB step of the far-end level no longer retrains the link but leaves the stepped end's SNR low for about 20,000 symbols with its beats marked suspect, reference loops 2 and 4 at their own rates reach data mode in most model link runs but miss their SNR targets, and loop 3 reaches no data mode.
+Both ends train from cold start to data mode over the loop model in about 143,500 symbols and hold it.
+In `make test-link_cold_start` the link stays in data mode for the whole 110,000-symbol window with no retrain, no wrong beat and no suspect beat at either port, and both ends meet the slicer SNR target on loop 1.
+Resets of either end, hard and soft, receive backpressure, an impulse burst, a margin retrain, a rate change, the crossed pair and PAM-4 traffic pass at the top level, and every beat decoded from a silent line after a far-end reset or a cut line arrives marked suspect.
+Still missed: the master's echo return loss enhancement on loop 1 (47.5 to 49.2 dB against 50), the master's slicer SNR with the crystals at -50 and +50 ppm (0.21 dB short), the 3 dB and 0.5 dB steps of the far-end level (suspect beats, and a retrain when the slave's level steps), a long impulse that leaves the slave low for several thousand symbols, PAM-32 on the short loop, which needs software to lower the entry guard and then holds data mode with beats marked suspect, and the long reference loops 2 to 4, which now reach data mode on the RTL in the first activation at seed 1 but miss their SNR targets, loop3 at other seeds too.
+The whole block lays out in one piece and closed on the RTL before this round's merge, but on the merged RTL it misses the slow corner by 0.255 ns on the register read path from the APB address port.
 These failures and every missed target are listed in `doc/known_issues.rst`, and the run prints them as known.
 
 ## Measured results
 
+The figures give the design they were measured on: the merged design of the latest CI run, or a branch before the merge where the row says so.
+
 | figure | target | measured | make target |
 |---|---|---|---|
-| cold start to data mode, reference loop 1, 4 MBd | at most 300,000 symbols | 143,149 (master) and 143,095 (slave) symbols, PAM-4 | `make test-link_cold_start` |
-| data after data mode, 110,000 symbols both ways | error free | 110,016 and 109,938 beats in order, none wrong, none marked suspect, no retrain | `make test-link_cold_start` |
-| slicer SNR in data mode, loop 1, 100,000 symbols | within 0.5 dB of the model (33.93 dB) | master 33.31 dB, slave 33.63 dB | `make test-link_cold_start` |
-| slicer SNR, loop 1, 500,000 symbols, crystals 100 ppm apart | within 0.5 dB of the model (33.93 dB) | master 33.55 dB, slave 33.67 dB | `make model-link MODEL_LINK_ARGS="+ppm_master=50 +ppm_slave=-50 +traffic=500000"` |
-| equalizer alone on the receiver model's loop 1 | within 0.5 dB of the model (34.01 dB at that phase) | 33.73 dB | `make dfe-channel DFE_CHANNEL_ARGS="--symbols 1000000 -- window=200000"` |
-| echo return loss enhancement in the link, loop 1, 100,000 symbols | at least 50 dB | master 47.6 dB, slave 50.7 dB | `make test-link_cold_start` |
-| echo return loss enhancement, loop 1, 500,000 symbols, crystals 100 ppm apart | at least 50 dB | master 48.8 dB, slave 51.8 dB | `make model-link`, as above |
-| echo return loss enhancement, canceller unit on the loop 1 echo at moving phases | at least 50 dB | 54.0 to 57.0 dB after single master steps | `make test-ec_step_taps` |
-| echo return loss enhancement, canceller unit on the DFE error with the loop 1 far end and reference noise | at least 50 dB | 50.9 dB settled, 51.2 and 51.6 dB after the steps back to the starting phase, 39.6 to 45.4 dB after the five steps away from it | `make test-ec_data_mode` |
-| mean sampling phase against the model's optimum, loop 1, 500,000 symbols, crystals 100 ppm apart | within 2/128 UI, RMS jitter at most 1/128 UI | master +0.18/128 UI (jitter 0.79), slave +0.39/128 UI (jitter 0.30) | `make model-link`, as above; `make link-targets` for the RTL run |
-| Mueller and Mueller drift, same run with tracking on M&M (not gated) | | mean phase +29.2 and +27.9/128 UI, RMS jitter 1.11 and 6.19/128 UI | `make model-link MODEL_LINK_ARGS="... +cfg=CFG_SEQ.TRACK_MM_Z=1"` |
-| phase steps in data mode, 100,000 symbols, crystals 100 ppm apart | | master 4 in the first 100,000 symbols and 6 in 500,000, slave following the crystals | `make model-link`, as above |
-| RTL against the bit-exact model, one end against a model far end | symbol for symbol | see `doc/verification/replay.rst` | `make test-replay_slave test-replay_master` |
-| synthesized netlist against the bit-exact model, slave end | equal at every port | equal at every cycle from cold start through data mode (symbol 142,060) and 3,065 received beats, 25,016,701 checks, on the netlist before step-tap learning was turned on by reset | `make gate-replay` |
-| whole block synthesis, slow corner | 96 MHz | 194,319 cells; the layout estimate meets the clock with 0.10 ns to spare (worst slack -2.58 ns by ideal clocks before repair, on the first stage of the canceller's adder tree), on the RTL before the gain steering | `make synth` |
-| unit layouts, slow and fast corners | no negative slack, no DRC | every unit met before this round (see `doc/physical.rst`); the canceller and the equalizer were not laid out again | `make pnr UNIT=...` |
-| register file line and branch coverage, register tests alone | 90% | 100% of 241 lines and 53 branches | `make coverage-report` after the `regs_*` tests |
-| line and branch coverage, every unit, 61 passing tests | 90% | 93.8% or more a unit, 99.4% and 99.1% in all; 89 of 119 cover point bins | `make coverage-report` |
-| model link throughput, both ends | | 142,000 to 221,000 cycles a second, a cold start in about a minute | `make model-link` |
-| CI run on this 8-core machine, fresh clone | half an hour | 1,955 s for `make ci` (104 checks pass, 0 fail, and 7 failing checks are known issues; 1,938 s in an earlier run on the same design) | `.ci/run` |
+| cold start to data mode, reference loop 1, 4 MBd | at most 300,000 symbols | 143,482 (master) and 143,428 (slave) symbols, PAM-4 | `make test-link_cold_start` |
+| data after data mode, 110,000 symbols both ways | error free | 100,000 beats each way in order over the window, none wrong, none marked suspect, no retrain | `make test-link_cold_start` |
+| slicer SNR in data mode, loop 1, 100,000 symbols | within 0.5 dB of the model (33.93 dB) | master 33.54 dB, slave 33.84 dB | `make test-link_cold_start` |
+| slicer SNR, loop 1, crystals 100 ppm apart, 100,000 symbols | within 0.5 dB of the model (33.93 dB) | master 33.59 and 33.22 dB, slave 33.69 and 33.76 dB | `make test-link_ppm_plus`, `test-link_ppm_minus` |
+| slicer SNR, loop 1, 500,000 symbols, crystals 100 ppm apart | within 0.5 dB of the model (33.93 dB) | ML500_SNR | `make model-link MODEL_LINK_ARGS="+ppm_master=50 +ppm_slave=-50 +traffic=500000"` |
+| equalizer alone on the receiver model's loop 1 | within 0.5 dB of the model (34.01 dB at that phase) | 33.87 dB | `make dfe-channel DFE_CHANNEL_ARGS="--symbols 1000000 -- window=200000"` |
+| equalizer alone on loop5, PAM-16 and PAM-32 | within 0.5 dB of the model (45.12 dB) | 45.03 and 45.02 dB, on the equalizer's branch | `make dfe-channel DFE_CHANNEL_ARGS="--loop loop5 --constellation 16 --symbols 400000 --pam2-gear3 30000 --data-gear2 0 -- window=100000"` (and `--constellation 32`) |
+| echo return loss enhancement in the link, loop 1, 100,000 symbols | at least 50 dB | master 48.6 dB, slave 50.6 dB; with the crystals 100 ppm apart master 49.2 and 47.5 dB, slave 50.4 and 50.0 dB | `make test-link_cold_start`, `test-link_ppm_plus`, `test-link_ppm_minus` |
+| echo return loss enhancement, loop 1, 500,000 symbols, crystals 100 ppm apart | at least 50 dB | ML500_ERLE | `make model-link`, as above |
+| echo return loss enhancement, canceller unit on the DFE error with the loop 1 far end and reference noise | at least 50 dB | 51.2 and 51.6 dB after the steps back to the starting phase, 39.6 to 45.4 dB after the five steps away from it | `make test-ec_data_mode` |
+| mean sampling phase against the model's optimum, loop 1, 500,000 symbols, crystals 100 ppm apart | within 2/128 UI, RMS jitter at most 1/128 UI | ML500_PHASE | `make model-link`, as above; `make link-targets` for the RTL run |
+| beats from a silent line after a far-end reset or a cut line | every one marked suspect | none unmarked in the six cases, and the marker hit by an impulse is found and retrained | `make test-link_silent_reset_hard_master` and the six other `link_silent_*` tests |
+| far-end marker missed | found within the bound of the sequencer specification (547 symbols) | 488 and 486 symbols, on the sequencer's branch | `make model-link MODEL_LINK_ARGS="+miss_marker=slave"` (and `master`) |
+| long loops at their own rates, RTL, seed 1 | data mode within 300,000 symbols, SNR within 0.5 dB of the model | loop2 164,015 symbols, 25.54 and 25.44 dB (28.65); loop3 154,231 symbols, 25.95 and 27.17 dB (28.47); loop4 139,782 symbols, 29.22 and 29.48 dB (29.59), on the long-loop branch | `make link-loop2`, `link-loop3`, `link-loop4` |
+| RTL against the bit-exact model, one end against a model far end | symbol for symbol | equal into data mode for both roles, through a retrain and a reset, and for the master on loop5 in PAM-16 | `make test-replay_slave test-replay_master test-replay_retrain test-replay_reset test-replay_master_loop5` |
+| synthesized netlist against the bit-exact model, slave end | equal at every port | equal at every cycle from cold start through data mode (symbol 142,118) and 3,065 received beats, 25,026,671 checks, on the netlist before this round's merge | `make gate-replay` |
+| netlist leaving reset from unknown values | every control output known | 1,830 cycles checked, on the merged design's netlist | `make gate-reset` |
+| whole block synthesis, slow corner | 96 MHz | 202,380 cells; the layout estimate meets the clock with 0.02 ns to spare (-2.57 ns by ideal clocks before repair) | `make synth` |
+| whole block layout, slow and fast corners | no negative slack, every net routed, no DRC | merged design: setup -0.255 ns (slow) and 2.480 ns (fast), hold 0.693 and 0.134 ns, no router DRC, 272,207 cells; before the merge: setup 0.637 and 2.766 ns, hold 0.443 and 0.106 ns | `make pnr UNIT=gdf_top` |
+| unit layouts and their equivalence, slow and fast corners | no negative slack, no DRC, equal to the RTL | all 11 units pass and are proved equal, on the RTL before this round's merge; the whole block's routed netlist gave no answer in 3,600 s | `make pnr UNIT=...`, `make equiv UNIT=...` |
+| line and branch coverage, every unit, the passing tests of `make ci` | 90% | 96.5% or more a unit, 99.3% and 98.9% in all; 91 of 120 cover point bins | `make coverage-report` |
+| mutants | every one killed or proved equivalent | 28 killed, 2 proved equivalent and waived | `make mutants` |
+| CI run on this 8-core machine, fresh clone | half an hour | 1,465 s for `make ci`, 116 checks passed and 9 failed, 8 of them listed as known issues, and the ninth (`link_impulse_long`, a new case that fails on the merged design) listed since | `.ci/run` |
 
 The schedule and timing of the CI run are in `doc/verification/ci.rst`. The layout, equivalence and gate-level figures are in `doc/physical.rst`, the proofs and coverage in `doc/verification/formal.rst`, the register tests in `doc/verification/registers.rst`, the mutant table in `doc/verification/mutants.rst`, and the loop model and the double-precision bounds in `doc/verification/channel.rst`.
 
