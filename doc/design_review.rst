@@ -266,7 +266,7 @@ A fix that reads "not built" belongs to a change, or part of one, that did not g
    * - R42
      - At a settled canceller shift of 12 and above most updates round to zero, because the coefficients carry no bits below the LSB that the product uses, so the settling cannot reach its stated time constant.
      - high
-     - Not built. Twelve bits below the product's LSB were built and passed the canceller's unit tests and replay, but merged with this round's equalizer changes the crystal-offset run on loop 1 let the slave's g jump after a PGA step and retrain the link (known issues), so they were taken back. On loop 1 the equalizer error keeps the updates moving (50.8 dB on the canceller's own testbench), but on long loops the error is far below the dead zone.
+     - Not built. Twelve bits below the product's LSB were built and passed the canceller's unit tests and replay, but merged with this round's equalizer changes the crystal-offset run on loop 1 let the slave's g jump after a PGA step inside the test window and retrain the link (known issues), so they were taken back. The same jump of g appears later without them, so they are not its only trigger. On loop 1 the equalizer error keeps the updates moving (50.8 dB on the canceller's own testbench), but on long loops the error is far below the dead zone.
      - ``ec_data_mode``, model link on loop 4 (known issues). No unit case on a long loop, because the canceller's testbench carries the loop 1 echo alone
    * - R43
      - The step taps learn from increments of the canceller adapting on its own residual in the dither stage, which carries the slave's signal above the echo, so they hold mostly gradient noise.

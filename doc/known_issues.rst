@@ -29,8 +29,8 @@ Failing checks
 Missed targets
 --------------
 
-* Slicer SNR on reference loop 1 at 4 MBd with the crystals at -50 and +50 ppm: the master gives 33.22 dB over 100,000 symbols against the model's 33.93 dB within 0.5 dB (``make test-link_ppm_minus``, the slave 33.76 dB). With equal crystal offsets the other way (``test-link_ppm_plus``, 33.59 dB) and in the cold start (``test-link_cold_start``, 33.54 dB) the master meets it. The equalizer alone on loop 1 is 0.14 dB below the double-precision model (``make dfe-channel``, 33.87 against 34.01 dB, measured on the equalizer's branch before the merge with the relative step of g).
-* Echo return loss enhancement after activation: 48.6 dB at the master over 100,000 symbols (``make test-link_cold_start``, the slave 50.6 dB), and 49.2 and 47.5 dB at the master with the crystals 100 ppm apart (``test-link_ppm_plus``, ``test-link_ppm_minus``, the slave 50.4 and 50.0 dB). The master's first step in data mode goes out with step taps that have not learned (the dither stage's four steps fall inside the learning hold, R78), and its settling takes gear 3 from shift 8 to 12 over the first 61,000 symbols of data mode. Eight dither steps at learning shift 1 after a lead on the equalizer's error learned the step taps to -15.0 dB of the true change (``ec_step_truth`` passed on the canceller's branch) and gave the master 48.1 dB in the cold start, but the cold start took 175,900 symbols and the rate step 5 cover run (``test-link_rate5_pam4``) no longer reached data mode (the master's echo-converged and margin flags stayed low in 3B), for a cause not found, so that change was not merged (R94).
+* Slicer SNR on reference loop 1 at 4 MBd with the crystals at -50 and +50 ppm: the master gives 33.22 dB over 100,000 symbols against the model's 33.93 dB within 0.5 dB (``make test-link_ppm_minus``, the slave 33.76 dB). With equal crystal offsets the other way (``test-link_ppm_plus``, 33.59 dB) and in the cold start (``test-link_cold_start``, 33.54 dB) the master meets it. The equalizer alone on loop 1 is 0.14 dB below the double-precision model (``make dfe-channel``, 33.87 against 34.01 dB, measured on the equalizer's branch before the merge with the relative step of g). Over 500,000 symbols with the crystals 100 ppm apart the model link gives 33.57 dB at the master and 32.74 dB at the slave, whose g was disturbed in one block (see the canceller's fraction bits below), and the master's RMS jitter is 1.04/128 UI against at most 1/128 UI (mean phase -0.88/128 UI, the slave -1.18/128 UI with 0.91).
+* Echo return loss enhancement after activation: 48.6 dB at the master over 100,000 symbols (``make test-link_cold_start``, the slave 50.6 dB), and 49.2 and 47.5 dB at the master with the crystals 100 ppm apart (``test-link_ppm_plus``, ``test-link_ppm_minus``, the slave 50.4 and 50.0 dB). The master's first step in data mode goes out with step taps that have not learned (the dither stage's four steps fall inside the learning hold, R78), and its settling takes gear 3 from shift 8 to 12 over the first 61,000 symbols of data mode. Eight dither steps at learning shift 1 after a lead on the equalizer's error learned the step taps to -15.0 dB of the true change (``ec_step_truth`` passed on the canceller's branch) and gave the master 48.1 dB in the cold start, but the cold start took 175,900 symbols and the rate step 5 cover run (``test-link_rate5_pam4``) no longer reached data mode (the master's echo-converged and margin flags stayed low in 3B), for a cause not found, so that change was not merged (R94). Over 500,000 symbols with the crystals 100 ppm apart the model link gives 47.1 dB at the master and 50.8 dB at the slave (``make model-link MODEL_LINK_ARGS="+ppm_master=50 +ppm_slave=-50 +traffic=500000"``).
 * Reference loops 2 to 4 at their own rates, on the RTL with each rate's beta table (``make link-loop2``, ``link-loop3``, ``link-loop4``, seed 1 unless the row names ``LINK_SEED``), measured on the long-loop branch before this round's merge: every loop reached data mode in its first activation at seed 1 for the first time, but no loop meets all its targets. Loops 2 and 3 stay 1.3 to 3.9 dB below the model, and loops 3 and 4 mark 535 to 1,331 of the slave's beats suspect in steady traffic. Staying at the tracking optimum instead of the model's MMSE-optimal phase costs 0.81 dB on loop2, 0.92 dB on loop3 and 0.70 dB on loop4 (receiver model with NEXT), and no path to the MMSE-optimal phase is built. On the model link at seeds 1 to 3 loop4 holds data mode at every seed (master 28.15 to 29.23 dB, slave 29.74 to 29.87 dB), loop2 at seeds 1 and 2 (about 26 dB) with the master's phase 2 timing out at seed 3, and loop3 reaches data mode at seed 2 alone and the master retrains on its margin 72,500 symbols later.
 
   .. list-table::
@@ -84,7 +84,7 @@ Design weaknesses
 
 * The step taps learn only after the canceller has spent 16,384 passes at one gear and error source, and the dither stage switches to the DFE error at gear 3 when its first step is sent, so with four dither steps 4,160 symbols apart (the timing loop's reset values) no dither step learns. A master step in data mode is then uncompensated until the first one has been learned, and on a loop where the echo is far above the far-end signal such a step can start a decision-error burst (design review R53). Eight dither steps with phase 3A's limit at 34,000 symbols learn before data mode, but on the model link of loop 1 with this round's step interval they gave the master 45.8 dB and 32.98 dB of SNR over 100,000 symbols against 46.6 and 33.16 dB with four, for a cold start 30,600 symbols longer, so the reset values stay at four steps and 20,000.
 * Step taps learn only on logical taps 0 to 15. On loop 1 at 4 MBd the rest hold 28 to 30 dB less of a step's change, but a loop whose echo spreads further would leave more of the change uncompensated.
-* The canceller carries no bits below the coefficient LSB that the product uses, so an error below 2^(mu - 1) line LSB moves no coefficient. At the settled shift 12 that is 2,048 line LSB, and on the long loops, where the DFE error lies about 60 dB below the echo, already gear 3 stops (R42). The same limit stops step tap learning on a clean own residual: at shift 8 the windows after the second and fourth dither steps on the loop 1 echo without a far end moved no step tap, because a compensated step leaves an error below 128 line LSB. On loop 1 the DFE error (about 1,200 line LSB RMS) dithers the rounding, so no fraction bits were added in this round. Twelve fraction bits were built this round and passed the canceller's unit tests and both replays, but together with the equalizer's FBF word, its FFE settling and the relative step of g at gear 2, the run with the crystals 100 ppm apart (``make model-link MODEL_LINK_ARGS="+ppm_master=50 +ppm_slave=-50 +traffic=100000"``, and ``test-link_ppm_plus`` on the RTL, which gave the same figures) saw the slave's g jump from 9,023 to 9,827 within 1,000 symbols, about 36,000 symbols into data mode and after PGA steps between codes 4 and 5, with no burst, release or steer in the status trace. The slave retrained on its margin (cause 5) at 183,628 symbols. The canceller's branch alone and the equalizer's two changes without the fraction bits hold data mode in the same run, and the canceller's branch with its dither change showed a jump of g after PGA steps near 631,000 symbols as well. The cause was not found, so the fraction bits were taken back.
+* The canceller carries no bits below the coefficient LSB that the product uses, so an error below 2^(mu - 1) line LSB moves no coefficient. At the settled shift 12 that is 2,048 line LSB, and on the long loops, where the DFE error lies about 60 dB below the echo, already gear 3 stops (R42). The same limit stops step tap learning on a clean own residual: at shift 8 the windows after the second and fourth dither steps on the loop 1 echo without a far end moved no step tap, because a compensated step leaves an error below 128 line LSB. On loop 1 the DFE error (about 1,200 line LSB RMS) dithers the rounding, so no fraction bits were added in this round. Twelve fraction bits were built this round and passed the canceller's unit tests and both replays, but together with the equalizer's FBF word, its FFE settling and the relative step of g at gear 2, the run with the crystals 100 ppm apart (``make model-link MODEL_LINK_ARGS="+ppm_master=50 +ppm_slave=-50 +traffic=100000"``, and ``test-link_ppm_plus`` on the RTL, which gave the same figures) saw the slave's g jump from 9,023 to 9,827 within 1,000 symbols, about 36,000 symbols into data mode and after PGA steps between codes 4 and 5, with no burst, release or steer in the status trace. The slave retrained on its margin (cause 5) at 183,628 symbols. The canceller's branch alone and the equalizer's two changes without the fraction bits hold data mode in the same run, and the canceller's branch with its dither change showed a jump of g after PGA steps near 631,000 symbols as well. The cause was not found. The fraction bits were taken back because with them the event fell inside the 100,000-symbol window of the crystal-offset tests and retrained the link. They are not its only trigger: without them the same 500,000-symbol run disturbed the slave's g once, about 450,000 symbols in (one block of 50,000 symbols at 28.45 dB with a burst, 3 margin dips and 2,850 beats marked suspect), and ``test-link_agc_step_slave`` and ``test-link_impulse_long`` show a slow recovery of g after a disturbance on the merged design, so the event belongs to the equalizer's gain path as merged this round (its finer FBF word, FFE settling and relative step of g at gear 2).
 * The canceller's full-duplex error is shifted by the exponent of g, so its scale is g over the power of two below it. With the relative step of g at gear 2 the loop3 slave's g settles near 4.03, and a g that falls just below 4.0 at the end of the stage enters full duplex with the canceller's step and error clip 6 dB apart from one that does not (R115). No run has shown the effect, and nothing latches the shift.
 * Leakage rounded toward zero at shift 18 reaches only the largest taps and no step tap (R46).
 * The slave's flywheel in phase 2 runs on the frequency estimate held at the handover. The handover waits for the estimate to hold within 4 ppm over 2,048 symbols, which stops only an unfinished pull-in, and at gear 2 the M&M integrator wanders by about +-1.5 ppm, so the flywheel can drift up to 8 steps over a 41,000-symbol phase 2 (R23, R32). A lower-noise estimate is not built.

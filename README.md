@@ -46,13 +46,13 @@ The figures give the design they were measured on: the merged design of the late
 | data after data mode, 110,000 symbols both ways | error free | 100,000 beats each way in order over the window, none wrong, none marked suspect, no retrain | `make test-link_cold_start` |
 | slicer SNR in data mode, loop 1, 100,000 symbols | within 0.5 dB of the model (33.93 dB) | master 33.54 dB, slave 33.84 dB | `make test-link_cold_start` |
 | slicer SNR, loop 1, crystals 100 ppm apart, 100,000 symbols | within 0.5 dB of the model (33.93 dB) | master 33.59 and 33.22 dB, slave 33.69 and 33.76 dB | `make test-link_ppm_plus`, `test-link_ppm_minus` |
-| slicer SNR, loop 1, 500,000 symbols, crystals 100 ppm apart | within 0.5 dB of the model (33.93 dB) | ML500_SNR | `make model-link MODEL_LINK_ARGS="+ppm_master=50 +ppm_slave=-50 +traffic=500000"` |
+| slicer SNR, loop 1, 500,000 symbols, crystals 100 ppm apart | within 0.5 dB of the model (33.93 dB) | master 33.57 dB, slave 32.74 dB (the slave's g was disturbed in one block of 50,000 symbols, 28.45 dB with a burst and 3 margin dips, 33.6 to 33.8 dB in the others) | `make model-link MODEL_LINK_ARGS="+ppm_master=50 +ppm_slave=-50 +traffic=500000"` |
 | equalizer alone on the receiver model's loop 1 | within 0.5 dB of the model (34.01 dB at that phase) | 33.87 dB | `make dfe-channel DFE_CHANNEL_ARGS="--symbols 1000000 -- window=200000"` |
 | equalizer alone on loop5, PAM-16 and PAM-32 | within 0.5 dB of the model (45.12 dB) | 45.03 and 45.02 dB, on the equalizer's branch | `make dfe-channel DFE_CHANNEL_ARGS="--loop loop5 --constellation 16 --symbols 400000 --pam2-gear3 30000 --data-gear2 0 -- window=100000"` (and `--constellation 32`) |
 | echo return loss enhancement in the link, loop 1, 100,000 symbols | at least 50 dB | master 48.6 dB, slave 50.6 dB; with the crystals 100 ppm apart master 49.2 and 47.5 dB, slave 50.4 and 50.0 dB | `make test-link_cold_start`, `test-link_ppm_plus`, `test-link_ppm_minus` |
-| echo return loss enhancement, loop 1, 500,000 symbols, crystals 100 ppm apart | at least 50 dB | ML500_ERLE | `make model-link`, as above |
+| echo return loss enhancement, loop 1, 500,000 symbols, crystals 100 ppm apart | at least 50 dB | master 47.1 dB, slave 50.8 dB | `make model-link`, as above |
 | echo return loss enhancement, canceller unit on the DFE error with the loop 1 far end and reference noise | at least 50 dB | 51.2 and 51.6 dB after the steps back to the starting phase, 39.6 to 45.4 dB after the five steps away from it | `make test-ec_data_mode` |
-| mean sampling phase against the model's optimum, loop 1, 500,000 symbols, crystals 100 ppm apart | within 2/128 UI, RMS jitter at most 1/128 UI | ML500_PHASE | `make model-link`, as above; `make link-targets` for the RTL run |
+| mean sampling phase against the model's optimum, loop 1, 500,000 symbols, crystals 100 ppm apart | within 2/128 UI, RMS jitter at most 1/128 UI | master -0.88/128 UI (jitter 1.04), slave -1.18/128 UI (jitter 0.91) | `make model-link`, as above; `make link-targets` for the RTL run |
 | beats from a silent line after a far-end reset or a cut line | every one marked suspect | none unmarked in the six cases, and the marker hit by an impulse is found and retrained | `make test-link_silent_reset_hard_master` and the six other `link_silent_*` tests |
 | far-end marker missed | found within the bound of the sequencer specification (547 symbols) | 488 and 486 symbols, on the sequencer's branch | `make model-link MODEL_LINK_ARGS="+miss_marker=slave"` (and `master`) |
 | long loops at their own rates, RTL, seed 1 | data mode within 300,000 symbols, SNR within 0.5 dB of the model | loop2 164,015 symbols, 25.54 and 25.44 dB (28.65); loop3 154,231 symbols, 25.95 and 27.17 dB (28.47); loop4 139,782 symbols, 29.22 and 29.48 dB (29.59), on the long-loop branch | `make link-loop2`, `link-loop3`, `link-loop4` |
