@@ -32,7 +32,7 @@ The specification is in `doc/spec/` (one section a unit, every word length, roun
 Both ends train from cold start to data mode over the loop model in about 143,500 symbols and hold it.
 In `make test-link_cold_start` the link stays in data mode for the whole 110,000-symbol window with no retrain, no wrong beat and no suspect beat at either port, and both ends meet the slicer SNR target on loop 1.
 Resets of either end, hard and soft, receive backpressure, an impulse burst, a margin retrain, a rate change, the crossed pair and PAM-4 traffic pass at the top level, and every beat decoded from a silent line after a far-end reset or a cut line arrives marked suspect.
-Still missed: the master's echo return loss enhancement on loop 1 (47.5 to 49.2 dB against 50), the master's slicer SNR with the crystals at -50 and +50 ppm (0.21 dB short), the 3 dB and 0.5 dB steps of the far-end level (suspect beats, and a retrain when the slave's level steps), a long impulse that leaves the slave low for several thousand symbols, PAM-32 on the short loop, which needs software to lower the entry guard and then holds data mode with beats marked suspect, and the long reference loops 2 to 4, which now reach data mode on the RTL in the first activation at seed 1 but miss their SNR targets, loop3 at other seeds too.
+Still missed: the master's echo return loss enhancement on loop 1 (47.1 to 49.2 dB against 50), the master's slicer SNR with the crystals at -50 and +50 ppm (0.21 dB short) and its RMS jitter over 500,000 symbols (1.04/128 UI), a disturbance of the slave's g once in that run, the 3 dB and 0.5 dB steps of the far-end level (suspect beats, and a retrain when the slave's level steps), a long impulse that leaves the slave low for several thousand symbols, PAM-32 on the short loop, which needs software to lower the entry guard and then holds data mode with beats marked suspect, and the long reference loops 2 to 4, which now reach data mode on the RTL in the first activation at seed 1 but miss their SNR targets, loop3 at other seeds too.
 The whole block lays out in one piece and closed on the RTL before this round's merge, but on the merged RTL it misses the slow corner by 0.255 ns on the register read path from the APB address port.
 These failures and every missed target are listed in `doc/known_issues.rst`, and the run prints them as known.
 
