@@ -136,6 +136,10 @@ The worst setup path at the slow corner runs from the input port ``i_paddr[5]`` 
 The worst path between registers runs from ``u_ec.ctx_r[49]`` into the step-tap ring of lane 4 (``u_ec.g_lane[4].u_lane.ring_r[19][15]``) with 0.72 ns to spare, and the worst hold path at the fast corner from ``u_ec.u_sum.acc_lo_r[16]`` to ``u_ec.u_sum.est_r[16]``.
 The paths between units are timed end to end in this layout, and the worst paths lie inside units or behind the block's ports.
 
+On the RTL of this round's merge the same flow (one attempt, ``JOBS=2``) gives 272,207 cells, no router DRC, hold slack of 0.693 and 0.134 ns and setup slack of 2.480 ns at the fast corner, but -0.255 ns at the slow corner, so it fails.
+The violating path runs from the input port ``i_paddr[4]``, behind its 30% input delay, to ``u_regs.read_word_r[5]``, the same register read decode that limits the layout at bf60001.
+A merge that still held the canceller's fraction bits, a larger netlist, closed at 0.375 ns (slow setup) and 0.122 ns (fast hold), so this path sits near the limit and moves with placement, and its fix belongs in the register file's read path.
+
 ``make equiv UNIT=gdf_top EQ_BUDGET=3600`` gave no answer: the checker used up its budget of 3,600 s without finding a relation between the registers of the RTL and of the routed netlist, and left 3,692 registers without a partner.
 It ended with exit status 2, which fails the check.
 Its diagnosis suggests naming the reset (``i_rst_n`` low) for the search, which no unit needed.
