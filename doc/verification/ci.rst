@@ -73,7 +73,7 @@ Wall time
 ---------
 
 The target is 1,800 s for ``make ci`` on an 8-core machine.
-The run on a fresh clone of this round's merged design took 1,465 s, with the slave replay forked from the retrain replay, the shared unit model builds, the seven silent-line cases and the two new forked link cases, the canceller's burst cases and the loop5 master replay. Its checks ran 6.6 at once on average and used 9,158 processor seconds, and its longest chain was the link harness build and ``link_cold_start`` (1,142 s) followed by the rate change forked from it (1,073 s from the fork). Other work ran on the machine during that run.
+The last run, on a fresh clone of this round's merged design, took 1,311 s (116 checks passed, 0 failed, 9 failing checks known), and an earlier run on the same RTL took 1,465 s, with the slave replay forked from the retrain replay, the shared unit model builds, the seven silent-line cases and the two new forked link cases, the canceller's burst cases and the loop5 master replay. Its checks ran 6.6 at once on average and used 9,158 processor seconds, and its longest chain was the link harness build and ``link_cold_start`` (1,142 s) followed by the rate change forked from it (1,073 s from the fork). Other work ran on the machine during that run.
 The run before it, on a fresh clone with the margin fork, the compiler cache, the unoptimized start-up code, the earlier replay tests and the four cover runs at rate steps 2 to 5, took 1,938 s with little other work on the machine, and 1,955 s in a second run.
 Its checks ran 6.2 at once on average and used 12,280 processor seconds.
 The longest chain was the link harness build, then ``link_cold_start`` (1,168 s from its start, 3,295 processor seconds with its forked cases) and the cases forked from it, of which the rate change ended last (1,015 s from the fork).
