@@ -201,6 +201,8 @@ Each is written after the role, before the link leaves phase 1.
 The far-end symbol of every beat formed at the other end is found from the lag at which that end's decisions in the window match the levels the far end sent, and the run fails unless every beat decoded from a symbol that was not sent arrives with ``tuser[0]``.
 It prints how many decisions after the first such beat the monitor's silence detector rose, and where the first marked beat lies against the far end's last real symbol.
 In every run the window also gives the silence detector's lowest fast over reference power while the far end is in data mode, and a rise of the detector there fails the run.
+``+dump=PREFIX`` writes ``PREFIX_master.txt`` and ``PREFIX_slave.txt`` with one line for every equalizer input of the window (``r``, the canceller's residual, the canceller's input less its exact echo part and the normalization shift) and one for every decision (``d``, the level, g and c[-1]).
+``make model-link-fit`` runs the model link with it and fits the equalizer to each end's window (Channel, noise and receiver models, section Data-mode loss on the long loops).
 
 Three switches exist in the model link alone and are never set in a bit-exact run.
 ``+echo_scale`` scales the hybrid's echo at both ends.

@@ -4,6 +4,7 @@
 #include <chrono>
 #include <cmath>
 #include <cstdio>
+#include <cstdlib>
 #include <cstring>
 #include <deque>
 #include <fstream>
@@ -72,6 +73,7 @@ struct Options {
   bool crossed = false;  // far-end path negated at both ends, as the crossed-pair link tests
   int silence = -1;  // end that falls silent after the window
   std::string silence_kind = "hard";  // hard or soft reset, or retrain command
+  std::string dump;  // file prefix for each end's equalizer input and decisions in the window
   std::vector<Override> overrides[2];  // master, slave
 };
 
@@ -277,6 +279,9 @@ class End {
   std::map<int64_t, uint64_t> lag_matches;
   uint64_t lag_decisions = 0;
 
+  // equalizer inputs and decisions of the window, one text line each, for an offline fit
+  std::FILE* dump = nullptr;
+
   // margin and monitor
   bool margin_ok = false;
   bool burst_active = false;
@@ -352,6 +357,15 @@ Link::Link(const Options& link_options) : options(link_options), names(link_opti
   for (int i = 0; i < 2; ++i)
     ends[i].reset(new End(names[i], ppm[i], first_edge[i], options.seed * 2 + 1 + static_cast<uint64_t>(i),
                           noise_seed(i, 0), noise_settings(0)));
+  if (!options.dump.empty())
+    for (int i = 0; i < 2; ++i) {
+      const std::string path = options.dump + "_" + names[i] + ".txt";
+      ends[i]->dump = std::fopen(path.c_str(), "w");
+      if (!ends[i]->dump) {
+        std::printf("FAIL: cannot write %s\n", path.c_str());
+        std::exit(1);
+      }
+    }
   for (int i = 0; i < 2; ++i) {
     if (!options.ideal_canceller[i]) continue;
     End& end = *ends[i];
@@ -499,6 +513,9 @@ void Link::track_symbols(End& end, int index, const gdf_tlm::StreamOut& port) {
   if (end.in.reset) return;
   const int64_t far_slot = static_cast<int64_t>(far.slot_strobes / 4);
   if (out.dec_valid && out.decision.data_const) {
+    if (measuring && end.link_up && end.dump)
+      std::fprintf(end.dump, "d %d %lld %lld\n", out.decision.level,
+                   static_cast<long long>(out.decision.g), static_cast<long long>(out.decision.cm1));
     end.beat_slot.push_back(far_slot);
     ++end.formed_beats;
     if (measuring && end.link_up && end.lag_decisions < 20000) {
@@ -588,6 +605,9 @@ void Link::observe(End& end, int index) {
       end.steps_seen = end.afe.steps;
       end.since_step = 0;
     }
+    if (measuring && end.link_up && end.dump)
+      std::fprintf(end.dump, "r %lld %lld %d\n", static_cast<long long>(end.out.residual),
+                   static_cast<long long>(input.first - input.second), end.out.norm_shift);
     if (measuring && end.link_up) {
       const double echo = static_cast<double>(input.second);
       const double left = echo - static_cast<double>(input.first - end.out.residual);
@@ -1156,6 +1176,7 @@ bool parse(int argc, char** argv, Options& options) {
     if (plusarg(argv[i], "crossed", value)) options.crossed = value != "0";
     if (plusarg(argv[i], "silence", value)) options.silence = value == "master" ? 0 : value == "slave" ? 1 : -1;
     if (plusarg(argv[i], "silence_kind", value)) options.silence_kind = value;
+    if (plusarg(argv[i], "dump", value)) options.dump = value;
     if (plusarg(argv[i], "level_step", value)) options.level_step = value == "master" ? 0 : value == "slave" ? 1 : -1;
     if (plusarg(argv[i], "miss_marker", value)) options.miss_marker = value == "master" ? 0 : (value == "slave" ? 1 : -1);
     if (plusarg(argv[i], "ideal_canceller", value)) {

@@ -132,3 +132,16 @@ $(MODEL_LINK_DIR)/model_link: $(MODEL_LINK_SRC) $(MODEL_LINK_HDR)
 model-link: model-link-build link-model
 	@status=0; $(MODEL_LINK_DIR)/model_link +channel=$(LINK_MODEL) +model=$(LINK_MODEL) +header=sw/gdf_regs.h \
 	  $(MODEL_LINK_ARGS) > $(MODEL_LINK_LOG) 2>&1 || status=$$?; cat $(MODEL_LINK_LOG); exit $$status
+
+# EQUALIZER FIT ON THE LINK'S WINDOW
+# The model link with each end's equalizer input and decisions written out, then a least-squares
+# fit of the equalizer's structure and the bit-exact equalizer from reset on the same input.
+.PHONY: model-link-fit
+
+model-link-fit: model-link-build link-model $(DFE_CHANNEL_DIR)/dfe_channel
+	@status=0; $(MODEL_LINK_DIR)/model_link +channel=$(LINK_MODEL) +model=$(LINK_MODEL) +header=sw/gdf_regs.h \
+	  +dump=$(MODEL_LINK_DIR)/window $(MODEL_LINK_ARGS) > $(MODEL_LINK_LOG) 2>&1 || status=$$?; \
+	  grep '^result: .*slicer SNR' $(MODEL_LINK_LOG); \
+	  for end in master slave; do echo "$$end:"; \
+	    python3 dv/replay/equalizer_fit.py $(MODEL_LINK_DIR)/window_$$end.txt --driver $(DFE_CHANNEL_DIR)/dfe_channel || status=1; \
+	  done; exit $$status
