@@ -1,5 +1,6 @@
 #!/usr/bin/env python3
 import argparse
+import dataclasses
 import os
 import subprocess
 import sys
@@ -74,6 +75,20 @@ def step_ratio(setup, rx, phase):
     fbf_held = (conditional_cm1(setup, rx, phase + 1, old, True) - old.c_m1) / full
     ffe_held = (conditional_cm1(setup, rx, phase + 1, old, False) - old.c_m1) / full
     return full, fbf_held, ffe_held
+
+
+def filter_sizes(duplex, rx):
+    """MMSE SNR at the tracking optimum and the MMSE-optimal phase for other FFE and FBF sizes."""
+    result = receiver.analyse(duplex, rx)
+    phases = (result.tracking.phase, result.best_feasible.phase)
+    for ffe, fbf in ((rx.ffe_taps, rx.fbf_taps), (48, rx.fbf_taps), (rx.ffe_taps, 160), (64, 200)):
+        sized = dataclasses.replace(rx, ffe_taps=ffe, fbf_taps=fbf)
+        snr = [receiver.solve(duplex, phase, sized).snr_db for phase in phases]
+        print(f"ffe {ffe} fbf {fbf} tracking {phases[0]} snr_dB {snr[0]:.2f} optimum {phases[1]} snr_dB {snr[1]:.2f}")
+    acf = duplex.noise_acf.copy()
+    acf[0] -= duplex.residual_echo
+    snr = [receiver.solve(duplex, phase, rx, acf).snr_db for phase in phases]
+    print(f"no residual echo tracking {phases[0]} snr_dB {snr[0]:.2f} optimum {phases[1]} snr_dB {snr[1]:.2f}")
 
 
 def scrambled_levels(count, word):
@@ -151,6 +166,7 @@ def main(argv=None):
     parser.add_argument("--pam2-gear3", type=int, default=0, help="2-PAM symbols at gear 3 before the switch")
     parser.add_argument("--data-gear2", type=int, default=DATA_GEAR2_SYMBOLS, help="data symbols at gear 2")
     parser.add_argument("--step-ratio", action="store_true", help="c[-1]'s share of a step's move with slow taps held")
+    parser.add_argument("--sizes", action="store_true", help="the model's SNR with other filter sizes and no residual echo")
     parser.add_argument("--receive-alone", action="store_true", help="2-PAM with no echo at the stage's gear times")
     parser.add_argument("--lms", choices=("sign", "full"), help="the double-precision LMS instead of the model")
     parser.add_argument("--train", type=int, default=0, help="decisions replaced by the sent levels, -1 for all")
@@ -173,6 +189,9 @@ def main(argv=None):
     pulses = channel.loop_pulses(loop, rate)
     setup = receiver.setup_loop(loop, rate, rx, scenario, pulses, receive_alone=alone)
     duplex = receiver.setup_loop(loop, rate, rx, scenario, pulses)
+    if args.sizes:
+        filter_sizes(duplex, rx)
+        return 0
     if not alone:
         setup.noise_acf[0] -= setup.residual_echo
     setup.noise_acf *= args.noise_scale**2
