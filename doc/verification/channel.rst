@@ -1649,6 +1649,255 @@ The window is the 100,000 symbols after data mode, or what is left of it before 
 On loop1 at 4 MBd the rule with the new reset table leaves the cold start at 143,496 and 143,442 symbols against 143,164 and 143,110, the slicer SNR at 33.60 and 33.66 dB against 33.34 and 33.66 dB, and the echo return loss enhancement at 48.9 and 50.2 dB against 47.8 and 50.3 dB (``make model-link``, seed 1).
 The master's phase 2 of the first activation on loop2 and loop3 now reaches 20 to 23 dB, against the 23 dB that the margin asks, and where it misses, its 80,000 symbols run out. On loop4 both ends reach data mode at every seed and hold it, the slave meets its SNR and echo targets at every seed, and the master meets both at seed 3 and stays 0.9 and 1.4 dB below the model at seeds 2 and 1, with about 1,000 beats marked suspect at every seed. On loops 2 and 3 both ends stay 1.3 to 3.9 dB below the model where they reach data mode.
 
+Data-mode loss on the long loops
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+We looked for the loss of the long loops in data mode with the model link at seed 1, each loop at its own rate with the rate's beta table and ``CFG_SEQ.MASTER_LOOP_GEAR`` at 1, as in the section above.
+Every run below has ``MODEL_LINK_ARGS="+loop=loopN +rate=R +cfg=CFG_BETA_0=...,CFG_SEQ.MASTER_LOOP_GEAR=1 +seed=1"`` followed by the listed plusargs.
+
+.. list-table::
+   :header-rows: 1
+
+   * - loop, plusargs
+     - slicer SNR, master and slave (dB)
+     - echo return loss enhancement (dB)
+     - what changes
+   * - loop2
+     - 24.98 and 26.27
+     - 47.4 and 53.3
+     -
+   * - loop2, ``+ideal_canceller=1``
+     - 25.21 and 26.38
+     - not measured
+     - no residual echo at the equalizer
+   * - loop2, ``+ppm_master=0 +ppm_slave=0``
+     - 24.83 and 25.12
+     - 49.8 and 53.7
+     - no phase steps against a crystal offset
+   * - loop2, ``+cfg=...,CFG_DFE_LEAK.SETTLE_MAX=0``
+     - 25.88 and 26.50
+     - 46.2 and 53.1
+     - the slow taps keep their gear 3 steps in data mode
+   * - loop2, ``+traffic=400000``
+     - 24.54 and 26.42
+     - not measured
+     - master retrained about 214,000 symbols into data mode
+   * - loop2, ``+ppm_master=0 +ppm_slave=0 +cfg=...,CFG_KP.SHIFT_3=31,CFG_KI.SHIFT_3=31``
+     - 23.94 and 24.21 over 30,000 symbols
+     - 51.0 and 52.8
+     - loop held at gear 3, both ends retrained about 40,000 symbols into data mode
+   * - loop2, ``+noise=0``
+     - 28.03 and 34.75
+     - 48.3 and 55.5
+     - no line noise
+   * - loop3
+     - 26.16 and 26.96
+     - 51.9 and 54.2
+     -
+   * - loop4
+     - 29.06 and 29.79
+     - 52.9 and 55.5
+     -
+
+The ideal canceller gains 0.1 to 0.2 dB, so residual echo is not the loss on loop2.
+Without the crystal offset the slave reads less, not more, so its steps are not the loss either.
+Holding the loop at gear 3 leaves each end at the phase that training left, the master 15 steps earlier than with the loop running and the slave drifting on its learned frequency (406 steps in 32,000 symbols), and both ends fall to 24 dB.
+Without line noise the master is held at 28 dB by its residual echo, and the slave reads 34.75 dB.
+Over 400,000 symbols the slave climbs from 26.1 dB in the first 40,000 to 26.9 dB in the fifth, which is an equalizer still converging.
+In the same run the master's echo return loss enhancement falls from 48.7 to 36.6 dB over 240,000 symbols, with one or two own steps in every 40,000, and the master retrains on its margin.
+
+Fit on the link's own input
+^^^^^^^^^^^^^^^^^^^^^^^^^^^
+
+``make model-link-fit`` runs the model link with ``+dump``, which writes each end's equalizer input and decisions over the window, and then ``dv/replay/equalizer_fit.py`` on each end.
+The script fits the equalizer's structure (24 FFE taps with the cursor on the oldest, 96 FBF taps on the decisions) by least squares to the window, once over the whole window and once for every 10,000 symbols.
+It then runs the bit-exact equalizer from reset on the same input, three copies of the window in a row, through the driver's data schedule (20,000 symbols at gears 0 to 2, 10,000 at gear 2, then gear 3 with settling) on the link's decisions, and measures the last 100,000 symbols.
+The fitted c[-1] also places the link's phase on the model's curve.
+
+.. list-table::
+   :header-rows: 1
+
+   * - loop, end
+     - link (dB)
+     - least squares, whole window and per 10,000 symbols (dB)
+     - bit-exact from reset on the same input (dB)
+     - c[-1], link and fit
+     - model at the phase of the fit (dB)
+   * - loop2, master
+     - 24.98
+     - 27.49 and 27.66
+     - 26.55
+     - -0.194 and -0.140
+     - 27.79 (-71 steps)
+   * - loop2, slave
+     - 26.27
+     - 27.57 and 27.91
+     - 27.27
+     - -0.199 and -0.161
+     - 27.82 (-67 steps)
+   * - loop3, master
+     - 26.16
+     - 26.82 and 27.71
+     - 25.21
+     - -0.211 and -0.163
+     - 27.48 (-64 steps)
+   * - loop3, slave
+     - 26.96
+     - 27.51 and 28.00
+     - 25.26
+     - -0.210 and -0.175
+     - 27.50 (-62 steps)
+   * - loop4, master
+     - 29.06
+     - 29.49 and 30.00
+     - 29.29
+     - -0.174 and -0.156
+     - 28.83 (-33 steps)
+   * - loop4, slave
+     - 29.79
+     - 30.09 and 30.19
+     - 29.73
+     - -0.178 and -0.163
+     - 28.85 (-31 steps)
+
+The steps are counted from the pulse peak as in the results table, and the phase that the fit gives agrees with the link's measured phase against the MMSE-optimal one (-30.0 and -26.0 steps on loop2, -34.2 and -32.2 on loop3, -29.7 and -28.2 on loop4, which lie 9, 5, 11, 9, 10 and 8 steps before the tracking optimum).
+On loop4 both ends see more than the model, because their cancellers reach 52.9 and 55.5 dB where the model assumes 50 dB, and loop4 is the loop most sensitive to residual echo.
+
+We read the fit as follows.
+
+* The signal at the equalizer input carries the model's SNR at the link's phase to within 0.3 dB on loop2 and at loop3's slave, and more than it on loop4. At loop3's master the fit over the whole window is 0.66 dB below the model, while the fits of 10,000 symbols are above it, so the master's input changes within the window. The front end, the residual echo, the ADC clipping, the jitter and the word lengths together are not the loss.
+* On loop2 the link's equalizer sits 1.3 dB (slave) and 2.5 dB (master) below the fit of its own structure on its own input, and on loop3 0.55 and 0.66 dB. Its c[-1] is 0.04 to 0.05 more negative than the fit's on both loops. The timing loop holds c[-1] at -beta (0.201 on loop2), so the phase it holds is set by an equalizer that has not converged.
+* The same bit-exact equalizer from reset on the same input comes within 0.2 to 0.9 dB of the fit on loops 2 and 4, so there the step sizes and the sign-error update leave less than half of the loss. On loop3 it reads 25.2 and 25.3 dB, below the link, because the link's input there is about 0.6 of the normalization target (g near 3.6) and the driver's start from g at 2.0 does not reach it in the schedule.
+* What remains is the equalizer's state. Both ends enter full duplex with the receive-alone solution (2-PAM, no echo, the receive-alone phase) and adapt from then on only at gear 3, and in data mode the slow taps settle 8 times slower than that.
+* On loop4 the slave is within 0.4 dB of its fit, and the master's loss comes from its own phase steps. A block with an own step reads 26.99 dB with 47.1 dB of echo return loss enhancement, against 29.5 to 29.9 dB and 58 dB in the blocks before it, and the canceller takes tens of thousands of symbols to recover.
+
+Model and equalizer alone
+^^^^^^^^^^^^^^^^^^^^^^^^^
+
+The receiver model at the tracking optimum with other filter sizes gives the following (``make dfe-channel DFE_CHANNEL_ARGS="--loop loopN --sizes"``, the last two columns at the reset sizes).
+
+.. list-table::
+   :header-rows: 1
+
+   * - loop
+     - 24 FFE and 96 FBF taps (dB)
+     - 48 and 96 (dB)
+     - 24 and 160 (dB)
+     - 64 and 200 (dB)
+     - no residual echo (dB)
+     - MMSE-optimal phase (dB)
+   * - loop2
+     - 27.84
+     - 27.84
+     - 27.91
+     - 27.92
+     - 28.06
+     - 28.65
+   * - loop3
+     - 27.55
+     - 27.55
+     - 27.55
+     - 27.55
+     - 28.23
+     - 28.47
+   * - loop4
+     - 28.89
+     - 28.92
+     - 28.89
+     - 28.96
+     - 30.72
+     - 29.59
+
+So neither the FFE's length with the cursor on its oldest tap nor the FBF's span on the long tail costs more than 0.07 dB.
+The tracking optimum itself lies 0.81, 0.92 and 0.70 dB below the MMSE-optimal phase on loops 2 to 4, and the phase the link holds costs another 0.02 to 0.07 dB.
+Because the window around the target is 0.5 dB, no equalizer that tracks at the tracking optimum meets the target on these loops at the model's 50 dB of echo return loss enhancement, and the link would have to reach the MMSE-optimal phase, about 105 to 108 steps earlier, where c[-1] is 1.6 to 1.9.
+
+The bit-exact equalizer alone on loop2 with the reference noise and no residual echo (``make dfe-channel DFE_CHANNEL_ARGS="--loop loop2 --phase tracking -- reference=sign"``, 160,000 symbols, the last 100,000 measured) reads 27.93 dB at the tracking optimum against the model's 28.06 dB there, with no wrong decision.
+At the MMSE-optimal phase (``--phase optimum``) it settles one symbol late at 27.73 dB against its own decisions, against the model's 28.90 dB.
+In both runs the driver's double-precision LMS reaches only 17.1 and 21.8 dB, because its g has no relative acquisition at gear 2 and reaches only 2.2 and 2.6 in 160,000 symbols, against the block's 2.9, so that reference no longer stands for the block on the long loops.
+
+Re-acquisition at the start of full duplex
+^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^
+
+To size the share of the equalizer's state, we ran the model link with a scratch change of the sequencer model that is not in the repository.
+It sets the equalizer's gear to 2 for the first 10,000 symbols of each end's first full-duplex phase (3A at the slave, 3B at the master), while the detector, the loop and the canceller keep gear 3.
+The second variant does this at the slave alone.
+
+.. list-table::
+   :header-rows: 1
+
+   * - loop
+     - design (dB)
+     - gear 2 at both ends (dB)
+     - gear 2 at the slave (dB)
+   * - loop2
+     - 24.98 and 26.27
+     - 26.78 and 27.70 in the first 10,000 symbols, then the master steps later 2 to 3 times every 10,000 symbols, falls to 23.27 dB and retrains about 50,000 symbols into data mode
+     - 23.95 and 26.59 over 31,000 symbols, then the master retrains
+   * - loop3
+     - 26.16 and 26.96
+     - 26.64 and 27.69 in the first 10,000 symbols, then the master steps later 8 times, falls to 23.65 dB and retrains about 45,000 symbols into data mode
+     - 25.27 and 27.80, no retrain
+   * - loop4
+     - 29.06 and 29.79
+     - 27.62 and 29.89, no retrain, the master's own step comes in the second block
+     -
+
+The slave gains 1.4 dB on loop2 and 0.7 to 0.8 dB on loop3 and ends within 0.15 dB of the model at its tracking optimum or above it, which confirms the equalizer's state as the cause at the slave.
+At the master the converged equalizer moves the zero of the detector, so the master's loop steps later toward the tracking optimum. On loop2 every step costs its canceller echo return loss enhancement (50 down to 43 dB over the window) and SNR until the margin falls. On loop3 the SNR falls with the steps while the echo return loss enhancement holds 52 to 55 dB, which we have not explained.
+So the change is not in the design. A re-acquisition needs the master's loop and its canceller's step handling to follow it, and the master would still need the MMSE-optimal phase to meet the target.
+
+Loss by loop
+^^^^^^^^^^^^
+
+.. list-table::
+   :header-rows: 1
+
+   * - loop, end
+     - link (dB)
+     - model at the MMSE-optimal phase (dB)
+     - tracking optimum against it (dB)
+     - equalizer state and steps (dB)
+     - residual echo and front end (dB)
+   * - loop2, master
+     - 24.98
+     - 28.65
+     - -0.86
+     - -2.51
+     - -0.30
+   * - loop2, slave
+     - 26.27
+     - 28.65
+     - -0.83
+     - -1.30
+     - -0.25
+   * - loop3, master
+     - 26.16
+     - 28.47
+     - -0.99
+     - -0.66
+     - -0.66
+   * - loop3, slave
+     - 26.96
+     - 28.47
+     - -0.97
+     - -0.55
+     - +0.01
+   * - loop4, master
+     - 29.06
+     - 29.59
+     - -0.76
+     - -0.43 from its own steps
+     - +0.66
+   * - loop4, slave
+     - 29.79
+     - 29.59
+     - -0.74
+     - -0.30
+     - +1.24
+
+The tracking column is the model at the link's own phase against the MMSE-optimal phase, the equalizer column the link against the least-squares fit of the whole window, and the last column the fit against the model at the link's phase.
+
 Checks
 ------
 
