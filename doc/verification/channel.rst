@@ -1847,6 +1847,60 @@ The slave gains 1.4 dB on loop2 and 0.7 to 0.8 dB on loop3 and ends within 0.15 
 At the master the converged equalizer moves the zero of the detector, so the master's loop steps later toward the tracking optimum. On loop2 every step costs its canceller echo return loss enhancement (50 down to 43 dB over the window) and SNR until the margin falls. On loop3 the SNR falls with the steps while the echo return loss enhancement holds 52 to 55 dB, which we have not explained.
 So the change is not in the design. A re-acquisition needs the master's loop and its canceller's step handling to follow it, and the master would still need the MMSE-optimal phase to meet the target.
 
+Gear 2 through the receive-alone stage
+^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^
+
+A receive-alone stage ends on its settle rule, about 41,500 to 43,500 symbols after the far end's signal appears, and that rule does not wait for gear 3.
+With ``gear_time_3`` at 48,000 (``+cfg=...,CFG_GEAR_TIME3=48000``) the stage's equalizer therefore adapts at gear 2 from 12,000 symbols to the end of the stage and never at gear 3, while full duplex and data mode keep gear 3.
+The beta tables were not generated again for this schedule.
+
+.. list-table::
+   :header-rows: 1
+
+   * - loop, seed
+     - data mode (master)
+     - slicer SNR, master and slave (dB)
+     - echo return loss enhancement (dB)
+     - phase from the MMSE-optimal one (steps)
+     - what followed
+   * - loop2, 1
+     - 152,495
+     - 27.42 and 27.73
+     - 50.1 and 53.2
+     - -19.4 and -20.4
+     - no beat marked suspect, master RMS jitter 1.99/128 UI against 0.64
+   * - loop2, 2
+     - 153,378
+     - 27.56 and 27.83
+     - 49.9 and 53.0
+     - -19.9 and -20.4
+     - no beat marked suspect, master RMS jitter 1.31/128 UI
+   * - loop3, 1
+     - none in 300,000 symbols
+     - not measured
+     - not measured
+     - not measured
+     - the slave retrained on a burst 4,800 and 12,900 symbols into its phase 3A in the two activations
+   * - loop3, 2
+     - 268,436, second activation
+     - not measured
+     - not measured
+     - not measured
+     - the slave retrained on a burst 12,500 symbols into its phase 3A in the first activation
+   * - loop4, 1
+     - 140,996
+     - 27.92 and 29.84
+     - 48.5 and 55.6
+     - -26.1 and -26.9
+     - the master stepped earlier 6 times, 979 beats marked suspect
+
+On loop2 both ends end at the tracking optimum (-21 steps from the MMSE-optimal fraction) and within 0.01 to 0.42 dB of the model there at both seeds, so the equalizer's share of the loss is gone and only the tracking optimum's 0.81 dB remains.
+On loop4 the master's loop walks earlier instead and pays with its canceller, as the re-acquisition above did later, and on loop3 the entry into full duplex fails.
+Every change of the equalizer's state moves the zero of the detector against the beta table, which was measured at the reset schedule, and the master's steps then cost echo return loss enhancement.
+A schedule change therefore has to come with tables generated at that schedule, and we did not take one into the design.
+
+At seed 2 on loop2 (``+seed=2``) the design reads 24.85 and 26.16 dB, and the fit of its window gives 26.91 and 27.81 dB over the whole window (27.67 and 27.97 dB per 10,000 symbols), with the link's c[-1] at -0.191 and -0.201 against the fit's -0.141 and -0.162, so seed 2 shows the same equalizer state as seed 1.
+
 Loss by loop
 ^^^^^^^^^^^^
 
