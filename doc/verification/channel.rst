@@ -1699,7 +1699,7 @@ Every run below has ``MODEL_LINK_ARGS="+loop=loopN +rate=R +cfg=CFG_BETA_0=...,C
      - 52.9 and 55.5
      -
 
-The ideal canceller gains 0.1 to 0.2 dB, so residual echo is not the loss on loop2.
+The ideal canceller gains 0.23 and 0.11 dB, so residual echo is not the loss on loop2.
 Without the crystal offset the slave reads less, not more, so its steps are not the loss either.
 Holding the loop at gear 3 leaves each end at the phase that training left, the master 15 steps earlier than with the loop running and the slave drifting on its learned frequency (406 steps in 32,000 symbols), and both ends fall to 24 dB.
 Without line noise the master is held at 28 dB by its residual echo, and the slave reads 34.75 dB.
