@@ -1031,7 +1031,7 @@ The far end sends 2-PAM for 20,000 symbols (gears 0, 1 and 2 for 4,000, 4,000 an
 The input is scaled so that its 2-PAM mean square is the reset normalization target (2048 times 2^14), and the noise has the model's own autocorrelation at the sampling phase.
 The run fails on any wrong decision in its window.
 ``--loop`` and ``--constellation`` pick another reference loop and data constellation, ``--pam2-gear3`` adds 2-PAM symbols at gear 3 in phase 3B before the switch, as the link has them, and ``--data-gear2`` sets the data symbols at gear 2.
-After ``--`` the driver's ``reference=sign`` (or ``reference=full,K``) runs a double-precision LMS of the same structure, steps, leakage and settle shift beside the model and prints its SNR on the same symbols.
+After ``--`` the driver's ``reference=sign`` (or ``reference=full,K``) runs a double-precision LMS of the same structure, steps, leakage and settle shift beside the model and prints its SNR on the same symbols. At gear 2 its g takes the block's relative step, 2^-9 of g a decision, and stays at or above half of ``g_init``.
 It takes ``reference_quant=C,G,B`` (fraction bits of the c, g and b that its filter reads), ``reference_settle=ffe`` (``ffe-cm1`` to keep c[-1] out, ``ffe,g`` for g as well) and ``reference_train=1`` (the sent symbols in place of its decisions).
 With full error the gear 3 steps are scaled by e/K in place of sign(e), and the earlier gears keep the sign.
 ``--step-ratio`` prints, in place of a run, how far c[-1] moves after a phase step while slower taps hold (section Settling the FFE).
@@ -1814,7 +1814,7 @@ Because the window around the target is 0.5 dB, no equalizer that tracks at the 
 
 The bit-exact equalizer alone on loop2 with the reference noise and no residual echo (``make dfe-channel DFE_CHANNEL_ARGS="--loop loop2 --phase tracking -- reference=sign"``, 160,000 symbols, the last 100,000 measured) reads 27.93 dB at the tracking optimum against the model's 28.06 dB there, with no wrong decision.
 At the MMSE-optimal phase (``--phase optimum``) it settles one symbol late at 27.73 dB against its own decisions, against the model's 28.90 dB.
-In both runs the driver's double-precision LMS reaches only 17.1 and 21.8 dB, because its g has no relative acquisition at gear 2 and reaches only 2.2 and 2.6 in 160,000 symbols, against the block's 2.9, so that reference no longer stands for the block on the long loops.
+The driver's double-precision LMS (``reference=sign``) first reached only 17.1 and 21.8 dB in these runs, because its g had no relative acquisition at gear 2 and climbed to only 2.2 and 2.6 in 160,000 symbols, against the block's 2.9. With gear 2's relative step of g and its floor at half the start, as in the block, it reads 27.92 and 27.65 dB, within 0.1 dB of the bit-exact equalizer, and on loop 1 it still reads 33.74 dB (``--symbols 1000000 -- reference=sign window=200000``), as in the table of section Equalizer against the model.
 
 Re-acquisition at the start of full duplex
 ^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^
