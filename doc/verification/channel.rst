@@ -1887,6 +1887,18 @@ The beta tables were not generated again for this schedule.
      - not measured
      - not measured
      - the slave retrained on a burst 12,500 symbols into its phase 3A in the first activation
+   * - loop2, 1, master alone (``+cfg_master=CFG_GEAR_TIME3=48000``)
+     - 151,360
+     - 27.51 and 25.72
+     - 47.1 and 52.0
+     - -19.5 and -25.9
+     - master RMS jitter 0.94/128 UI
+   * - loop3, 1, master alone
+     - none in 300,000 symbols
+     - not measured
+     - not measured
+     - not measured
+     - the master's phase 2 timed out in both activations
    * - loop4, 1
      - 140,996
      - 27.92 and 29.84
@@ -1895,6 +1907,7 @@ The beta tables were not generated again for this schedule.
      - the master stepped earlier 6 times, 979 beats marked suspect
 
 On loop2 both ends end at the tracking optimum (-21 steps from the MMSE-optimal fraction) and within 0.01 to 0.42 dB of the model there at both seeds, so the equalizer's share of the loss is gone and only the tracking optimum's 0.81 dB remains.
+With the master's stage alone at gear 2 on loop2 the master gains 2.5 dB and the slave does not, so each end's own receive-alone stage sets its SNR in data mode.
 On loop4 the master's loop walks earlier instead and pays with its canceller, as the re-acquisition above did later, and on loop3 the entry into full duplex fails.
 Every change of the equalizer's state moves the zero of the detector against the beta table, which was measured at the reset schedule, and the master's steps then cost echo return loss enhancement.
 A schedule change therefore has to come with tables generated at that schedule, and we did not take one into the design.
