@@ -1883,10 +1883,10 @@ The beta tables were not generated again for this schedule.
      - the slave retrained on a burst 4,800 and 12,900 symbols into its phase 3A in the two activations
    * - loop3, 2
      - 268,436, second activation
-     - not measured
-     - not measured
-     - not measured
-     - the slave retrained on a burst 12,500 symbols into its phase 3A in the first activation
+     - 27.34 and 27.64
+     - 54.6 and 54.8
+     - -28.1 and -27.5
+     - the slave retrained on a burst 12,500 symbols into its phase 3A in the first activation, and the second activation marked 66 and 711 beats suspect
    * - loop2, 1, master alone (``+cfg_master=CFG_GEAR_TIME3=48000``)
      - 151,360
      - 27.51 and 25.72
@@ -1908,6 +1908,7 @@ The beta tables were not generated again for this schedule.
 
 On loop2 both ends end at the tracking optimum (-21 steps from the MMSE-optimal fraction) and within 0.01 to 0.42 dB of the model there at both seeds, so the equalizer's share of the loss is gone and only the tracking optimum's 0.81 dB remains.
 With the master's stage alone at gear 2 on loop2 the master gains 2.5 dB and the slave does not, so each end's own receive-alone stage sets its SNR in data mode.
+Where loop3 reaches data mode (seed 2, second activation) both ends read within 0.2 dB of the model at its tracking optimum (27.55 dB).
 On loop4 the master's loop walks earlier instead and pays with its canceller, as the re-acquisition above did later, and on loop3 the entry into full duplex fails.
 Every change of the equalizer's state moves the zero of the detector against the beta table, which was measured at the reset schedule, and the master's steps then cost echo return loss enhancement.
 A schedule change therefore has to come with tables generated at that schedule, and we did not take one into the design.
