@@ -1908,7 +1908,7 @@ The beta tables were not generated again for this schedule.
 
 On loop2 both ends end at the tracking optimum (-21 steps from the MMSE-optimal fraction) and within 0.01 to 0.42 dB of the model there at both seeds, so the equalizer's share of the loss is gone and only the tracking optimum's 0.81 dB remains.
 With the master's stage alone at gear 2 on loop2 the master gains 2.5 dB and the slave does not, so each end's own receive-alone stage sets its SNR in data mode.
-Where loop3 reaches data mode (seed 2, second activation) both ends read within 0.2 dB of the model at its tracking optimum (27.55 dB).
+Where loop3 reaches data mode (seed 2, second activation) the master reads 0.21 dB below and the slave 0.09 dB above the model at its tracking optimum (27.55 dB).
 On loop4 the master's loop walks earlier instead and pays with its canceller, as the re-acquisition above did later, and on loop3 the entry into full duplex fails.
 Every change of the equalizer's state moves the zero of the detector against the beta table, which was measured at the reset schedule, and the master's steps then cost echo return loss enhancement.
 A schedule change therefore has to come with tables generated at that schedule, and we did not take one into the design.
