@@ -1887,6 +1887,12 @@ The beta tables were not generated again for this schedule.
      - 54.6 and 54.8
      - -28.1 and -27.5
      - the slave retrained on a burst 12,500 symbols into its phase 3A in the first activation, and the second activation marked 66 and 711 beats suspect
+   * - loop2, 3
+     - 155,616
+     - 24.75 and 27.20 over 53,000 symbols
+     - 48.7 and 52.8
+     - -16.9 and -21.1
+     - the master stepped earlier 7 times and retrained on its margin about 63,000 symbols into data mode (the design reached no data mode at this seed)
    * - loop2, 1, master alone (``+cfg_master=CFG_GEAR_TIME3=48000``)
      - 151,360
      - 27.51 and 25.72
@@ -1905,11 +1911,17 @@ The beta tables were not generated again for this schedule.
      - 48.5 and 55.6
      - -26.1 and -26.9
      - the master stepped earlier 6 times, 979 beats marked suspect
+   * - loop4, 2
+     - 140,584
+     - 27.83 and 29.99
+     - 48.0 and 55.6
+     - -25.9 and -26.6
+     - the master stepped earlier 4 times, 1,045 beats marked suspect (the design read 28.71 and 29.80 dB at this seed)
 
-On loop2 both ends end at the tracking optimum (-21 steps from the MMSE-optimal fraction) and within 0.01 to 0.42 dB of the model there at both seeds, so the equalizer's share of the loss is gone and only the tracking optimum's 0.81 dB remains.
+On loop2 at seeds 1 and 2 both ends end at the tracking optimum (-21 steps from the MMSE-optimal fraction) and within 0.01 to 0.42 dB of the model there, so the equalizer's share of the loss is gone and only the tracking optimum's 0.81 dB remains. At seed 3 the master's loop walked earlier and the master retrained.
 With the master's stage alone at gear 2 on loop2 the master gains 2.5 dB and the slave does not, so each end's own receive-alone stage sets its SNR in data mode.
 Where loop3 reaches data mode (seed 2, second activation) the master reads 0.21 dB below and the slave 0.09 dB above the model at its tracking optimum (27.55 dB).
-On loop4 the master's loop walks earlier instead and pays with its canceller, as the re-acquisition above did later, and on loop3 the entry into full duplex fails.
+On loop4 the master's loop walks earlier instead and pays with its canceller, as the re-acquisition above did later, and on loop3 the first entry into full duplex fails at both seeds.
 Every change of the equalizer's state moves the zero of the detector against the beta table, which was measured at the reset schedule, and the master's steps then cost echo return loss enhancement.
 A schedule change therefore has to come with tables generated at that schedule, and we did not take one into the design.
 
