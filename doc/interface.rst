@@ -999,8 +999,8 @@ The configuration path names the field of ``cfg_t`` that the register drives.
    * - CFG_G_MU
      - 28:24
      - MU_SHIFT_3
-     - 0xA
-     - step shift, gear 3 (``cfg.dfe.g_mu_shift_3``)
+     - 5
+     - shift of the relative step of gear 3, 2^-(9 + shift) of g a decision (``cfg.dfe.g_mu_shift_3``)
    * - CFG_DFE_LEAK
      - 4:0
      - LEAK_SHIFT

@@ -241,7 +241,9 @@ REGS = [
     Reg("CFG_G_MU", 0x128, "RW", "gain step shifts",
         shifts4("MU_SHIFT", "dfe.g_mu_shift", [4, 5, 6, 10], "step shift")[:2] + [
             f("MU_SHIFT_2", 16, 5, 6, "unused, gear 2 acquires g by the relative step", "dfe.g_mu_shift_2"),
-        ] + shifts4("MU_SHIFT", "dfe.g_mu_shift", [4, 5, 6, 10], "step shift")[3:]),
+            f("MU_SHIFT_3", 24, 5, 5, "shift of the relative step of gear 3, 2^-(9 + shift) of g a decision",
+              "dfe.g_mu_shift_3"),
+        ]),
     Reg("CFG_DFE_LEAK", 0x12C, "RW", "equalizer leakage and data-mode settling", [
         f("LEAK_SHIFT", 0, 5, 18, "leakage shift", "dfe.leak_shift"),
         f("LEAK_INTERVAL", 8, 8, 64, "symbols between leakage steps, 0 off", "dfe.leak_interval"),

@@ -355,7 +355,7 @@ package gdf_regs_map_pkg;
   localparam int CFG_G_MU_MU_SHIFT_2_RESET = 'h6;
   localparam int CFG_G_MU_MU_SHIFT_3_LSB = 24;
   localparam int CFG_G_MU_MU_SHIFT_3_W = 5;
-  localparam int CFG_G_MU_MU_SHIFT_3_RESET = 'hA;
+  localparam int CFG_G_MU_MU_SHIFT_3_RESET = 'h5;
 
   // CFG_DFE_LEAK
   localparam int CFG_DFE_LEAK_ADDR = 'h12C;
@@ -809,7 +809,7 @@ package gdf_regs_map_pkg;
       32'h10048000,
       32'h06020101,
       32'h0A060504,
-      32'h0A060504,
+      32'h05060504,
       32'h10034012,
       32'h10002000,
       32'h00013051,
