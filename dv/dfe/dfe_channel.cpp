@@ -87,7 +87,10 @@ struct ReferenceLms {
         const int mu = i == 1 && !settle_cm1 ? cfg.dfe.ffe_mu_shift[gear] : ffe_mu;
         c[i] += s * std::ldexp(window[i - 1], -(mu + 22)) - leak_factor * c[i];
       }
-      g += s * std::ldexp(prev_u, -(g_mu + 20)) - leak_factor * g;
+      if (gear == 3)
+        g += s * (prev_u < 0.0 ? -1.0 : 1.0) * std::ldexp(g, -(g_mu + 9)) - leak_factor * g;
+      else
+        g += s * std::ldexp(prev_u, -(g_mu + 20)) - leak_factor * g;
       for (int j = 1; j <= kFbfTaps; ++j) b[j] -= s * std::ldexp(decisions[j], -fbf_mu) + leak_factor * b[j];
     }
     if (!decides) return 0.0;

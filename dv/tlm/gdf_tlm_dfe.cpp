@@ -164,13 +164,17 @@ DfeModel::Start DfeModel::residual(int64_t cycle, int64_t r, int idx, int norm_s
       }
     }
     if (out.g_update) {
+      const int64_t relative_step = prev_u_ < 0 ? -(g_ >> kGainRelativeShift) : g_ >> kGainRelativeShift;
       int64_t step = round_step(prev_u_, cfg.dfe.g_mu_shift[gear]);
       int direction = s;
       if (g_steer != 0) {
         step = g_ >> kGainRelativeShift;
         direction = g_steer;
       } else if (relative) {
-        step = prev_u_ < 0 ? -(g_ >> kGainRelativeShift) : g_ >> kGainRelativeShift;
+        step = relative_step;
+      } else if (gear == 3) {
+        // Gear 3 scales the released step down, so g returns from a steer or release at any input scale
+        step = round_step(relative_step, cfg.dfe.g_mu_shift[gear]);
       }
       int64_t leak = out.leak ? leak_of(g_, leak_shift) : 0;
       g_ = bound(g_ + direction * step - leak, 0, kGainHigh, out.sat_g);

@@ -161,15 +161,18 @@ module gdf_dfe_ctrl
   // A released g adapts through the burst on large errors as well. It skips a decision beyond the
   // grid, because clipped impulse samples there would pull g down. Gear 2 acquires g by the same
   // relative step, which reaches the loop's g at any input scale, and the floor in gdf_dfe_ffe keeps
-  // an FBF that has taken over the decisions from driving g to zero.
+  // an FBF that has taken over the decisions from driving g to zero. Gear 3 takes the same regressor
+  // at its own shift, so g comes back from a steer or a release within a few thousand decisions.
   logic g_acquire;
   logic g_relative;
+  logic g_fine;
   logic upd_release;
   logic upd_steer;
 
   always_comb begin
     g_acquire = i_mode.dfe_gear == 2'd2 && !i_g_release && !i_g_steer;
     g_relative = i_g_release || g_acquire;
+    g_fine = i_mode.dfe_gear == 2'd3 && !i_g_release && !i_g_steer;
     upd_base    = i_err_valid && !quiet && !i_freeze && !i_snap_hold && !(i_mode.burst_arm && i_err_large);
     upd_release = i_err_valid && !quiet && !i_snap_hold && g_relative && !i_err_outside;
     upd_steer = i_err_valid && !quiet && !i_snap_hold && i_g_steer;
@@ -203,7 +206,7 @@ module gdf_dfe_ctrl
       o_upd_ffe    <= upd_base && !i_g_steer && i_mode.ffe_adapt;
       o_upd_fbf    <= upd_base && !i_g_steer && i_mode.fbf_adapt;
       o_upd_g      <= (upd_base || upd_release || upd_steer) && i_mode.g_adapt;
-      o_g_relative <= g_relative || i_g_steer;
+      o_g_relative <= g_relative || i_g_steer || g_fine;
       o_g_floor    <= g_acquire;
       o_g_steer    <= i_g_steer;
       o_g_steer_up <= i_g_steer_up;

@@ -155,7 +155,8 @@ module gdf_dfe_ffe
   end
 
   // A released g steps by 2^-G_RELATIVE_SHIFT of itself, in the direction of sign(u), so that it
-  // follows a level step at the same rate in both directions and on every loop.
+  // follows a level step at the same rate in both directions and on every loop. Gear 3 shifts the
+  // same regressor by its own step shift.
   localparam int G_RELATIVE_SHIFT = 9;
   // A steered g takes its direction from the AGC instead of the error.
   x_t   g_regressor;
