@@ -196,6 +196,8 @@ An override names a register or a field of ``sw/gdf_regs.h`` with its value, for
 Each is written after the role, before the link leaves phase 1.
 ``+beta=VALUE`` writes every entry of the beta table at both ends.
 ``+level_step=master`` (or ``slave``) raises the far-end signal at that end by 3 dB for the first half of the window and sets it back for the second, as the AGC step tests do.
+``+impulse=master`` (or ``slave``) starts one impulse burst of the noise model at that end's input at the start of the window, ten burst lengths long as in ``link_impulse_long``, or ``+impulse_lengths=N`` lengths.
+The burst model is then loaded without its schedule, so it draws no sample before the burst.
 ``+crossed=1`` negates the far-end path at both ends, as the crossed-pair link tests do.
 ``+silence=master`` (or ``slave``) silences that end after the window by a hard reset, or by a soft reset or a retrain command with ``+silence_kind=soft`` or ``retrain``, and runs 6,000 more symbols.
 The far-end symbol of every beat formed at the other end is found from the lag at which that end's decisions in the window match the levels the far end sent, and the run fails unless every beat decoded from a symbol that was not sent arrives with ``tuser[0]``.

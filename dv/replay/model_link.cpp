@@ -68,6 +68,8 @@ struct Options {
   bool ideal_canceller[2] = {false, false};  // model only: the equalizer takes the input less its exact echo
   int miss_marker = -1;  // model only: the end whose sequencer misses the far end's first marker
   uint64_t trace = 0;
+  int impulse = -1;              // end hit by one burst at the start of the window
+  uint64_t impulse_lengths = 10;  // the burst's length in noise-model burst lengths
   int level_step = -1;  // end whose far-end level steps 3 dB up and back in the window, as agc_step
   bool crossed = false;  // far-end path negated at both ends, as the crossed-pair link tests
   int silence = -1;  // end that falls silent after the window
@@ -300,6 +302,7 @@ class Link {
   RegisterNames names;
   std::unique_ptr<End> ends[2];
   bool measuring = false;
+  uint64_t burst_length = 0;  // ADC samples of one burst of the noise model
   double far_gain[2] = {1.0, 1.0};
   double optimum_fraction = -1.0;
   std::string failure;
@@ -396,8 +399,11 @@ const linkbench::Pulse& Link::pulse(int rate, bool echo) {
 linkbench::NoiseSettings Link::noise_settings(int rate) {
   linkbench::NoiseSettings noise;
   std::string error;
-  if (options.noise && !linkbench::load_noise(options.channel_dir, rate, true, true, false, noise, error))
+  // The burst model is loaded without its schedule, so it draws nothing until the window starts a burst.
+  if (options.noise && !linkbench::load_noise(options.channel_dir, rate, true, true, options.impulse >= 0, noise, error))
     fail("noise model: " + error);
+  burst_length = noise.burst_length;
+  noise.burst_starts.clear();
   return noise;
 }
 
@@ -1037,6 +1043,13 @@ int run(Link& link) {
       earlier[i] = link.ends[i]->afe.steps_earlier;
     }
     if (options.level_step >= 0) link.ends[options.level_step]->far_gain = block < blocks / 2 ? kLevelStep : 1.0;
+    if (options.impulse >= 0 && block == 0) {
+      const uint64_t length = link.burst_length * options.impulse_lengths;
+      check(length > 0, "impulse model gives a burst length");
+      link.ends[options.impulse]->afe.start_burst(length);
+      std::printf("impulse: %llu ADC samples at the %s's input\n", static_cast<unsigned long long>(length),
+                  link.ends[options.impulse]->name.c_str());
+    }
     link.run_cycles(0, options.traffic / blocks * static_cast<uint64_t>(clocks));
     for (int i = 0; i < 2; ++i) {
       const End& end = *link.ends[i];
@@ -1156,6 +1169,8 @@ bool parse(int argc, char** argv, Options& options) {
     if (plusarg(argv[i], "crossed", value)) options.crossed = value != "0";
     if (plusarg(argv[i], "silence", value)) options.silence = value == "master" ? 0 : value == "slave" ? 1 : -1;
     if (plusarg(argv[i], "silence_kind", value)) options.silence_kind = value;
+    if (plusarg(argv[i], "impulse", value)) options.impulse = value == "master" ? 0 : value == "slave" ? 1 : -1;
+    if (plusarg(argv[i], "impulse_lengths", value)) options.impulse_lengths = std::stoull(value);
     if (plusarg(argv[i], "level_step", value)) options.level_step = value == "master" ? 0 : value == "slave" ? 1 : -1;
     if (plusarg(argv[i], "miss_marker", value)) options.miss_marker = value == "master" ? 0 : (value == "slave" ? 1 : -1);
     if (plusarg(argv[i], "ideal_canceller", value)) {
