@@ -265,9 +265,9 @@ In a pass with mode.dfe_gear = 3 in which i_g_release and i_g_steer are low, the
 This is the released step made 2^g_mu_shift_3 times smaller, so at the reset shift of 5 g moves by 2^-14 of itself a decision toward sign(e) sign(u).
 No floor applies.
 A steer, a release or a burst can leave g a few tenths of a dB off when it ends, and on reference loop 1 an error of 0.1 dB in g already costs about 1 dB of slicer SNR.
-The step R(u, 10) is about 2^-19 of g a decision at the reference input scale, and in the model link with the crystals 100 ppm apart a steer that lifted the slave's g by 0.88 dB had recovered only a third of it 7,000 symbols later, with one block of 50,000 symbols at 28.45 dB.
-With the relative step at 2^-14 the same run has no such block, and the master's RMS jitter fell from 1.04 to 0.52/128 UI.
-A sign-sign step of 2^-14 leaves g within about 0.01 dB RMS of its optimum.
+The sign-error step R(u, 10) is about 2^-19 of g a decision at the reference input scale, so such an error took tens of thousands of decisions to return.
+A sign-sign step of 2^-14 returns it within a few thousand and leaves g within about 0.01 dB RMS of its optimum.
+Note that a steer takes precedence, so while the AGC keeps steering g toward a wrong level this step cannot return it.
 
 sign(e) is +1 for e > 0, -1 for e < 0 and 0 for e = 0.
 mu is the filter's shift for the gear in mode.dfe_gear (for example cfg.dfe.ffe_mu_shift_2 at gear 2), plus the settle shift y for the FBF and for c[-2] .. c[-23] on a settling pass (see Settling below).
@@ -422,6 +422,7 @@ The reset values were set by replaying residuals recorded from the loop1 link te
 * ``ffe_mu_shift`` = 1, 1, 2, 6, ``fbf_mu_shift`` = 4, 5, 6, 10 and ``g_mu_shift`` = 4, 5, 6 open the eye from a cold start within about 20,000 symbols, and the last gear leaves the slicer error about 1 dB above the least-squares equalizer's.
   ``g_mu_shift_2`` is not used, because gear 2 acquires g by the relative step.
   ``g_mu_shift_3`` = 5 scales the relative step of gear 3 to 2^-14 of g.
+  Its useful range is 0 to 8, because G >> 9 is only about 2,700 at g = 1.3, so a shift of 13 rounds the step to zero.
   A faster FBF or g at gear 0 lets the FBF take over the decisions and drives g to zero.
   A slower c[-1] makes the master's loop see c[-1] follow each of its steps later, and its slicer SNR fell by up to 1.1 dB in the two-end model of loop 1, so c[-1] keeps the gear 3 step in data mode while the other FFE taps settle.
 * ``leak_shift`` = 18 at ``leak_interval`` = 64 pulls back every c above 1/16, every b above 1/8 of a level per level and g, and costs 0.01 dB of slicer SNR in the equalizer's channel run on loop 1, where shift 16 costs 0.32 dB against the settled FBF step.
