@@ -241,3 +241,78 @@ After the link testbench started its corner cases from a copy of the cold start'
 The difference was not traced, so the model link's figures are taken as close to the RTL's, not equal.
 
 The model link ran at 142,000 to 221,000 clock cycles a second (both ends together), 57 to 89 s for the run, where the fast link harness ran at 33,000 and took 378 s, on the same loaded machine.
+
+Disturbances of g
+-----------------
+
+On the merged design three runs showed a g that was moved off its value and then came back slowly: the slave's block at 28.45 dB in the 500,000-symbol run with the crystals 100 ppm apart, the slave's retrain in ``link_agc_step_slave`` and the slave at 27.29 dB after the burst of ``link_impulse_long``.
+We bisected them on the model link with the bit-exact model, building a scratch copy of the model once for each variant with the equalizer's merged changes reverted one at a time and all together.
+The beta table was set back to its previous entries through register overrides (``+cfg=CFG_BETA_4=0xF8E`` and so on).
+
+.. list-table::
+   :header-rows: 1
+
+   * - model
+     - ``+level_step=slave +traffic=40000``
+     - ``+ppm_master=50 +ppm_slave=-50 +traffic=500000``
+   * - merged design
+     - slave retrains on its margin (cause 5) at symbol 177,523
+     - slave block 6 at 28.45 dB, 2,850 suspect beats
+   * - without the FBF fraction bits, the FFE settling and the acquisition of g at gear 2
+     - slave retrains at symbol 177,360
+     - not run
+   * - merged design, beta table before its regeneration
+     - no retrain, 5,741 beats marked suspect
+     - no block below 33.63 dB
+   * - all three reverted, beta table before its regeneration
+     - no retrain, 4,971 beats marked suspect (the design before the merge gave 4,971 as well)
+     - not run
+
+So none of the equalizer's merged changes is needed for either failure, and the only merged change that moved the level step case is the beta table, whose index 4 went from 0x0F8E to 0x0F00 when it was generated again with the acquisition of g at gear 2.
+That case is marginal on either table.
+After the 3 dB drop the slave's MSE stays near 26,000 for about 2,500 symbols while the monitor's release moves g, because loop 1's postcursors are as large as the cursor and a wrong g leaves a share of them in z.
+With the old table the margin returned at symbol 177,700, about 200 symbols before the retrain of the new table's run.
+
+A status trace every 20 symbols of the crystal-offset run (``+trace=20``) shows what moved g there.
+At symbol 474,740 the AGC's gain steering asked for a higher g with no level change, no burst, no release and no PGA step before it, and 52 steered decisions took the slave's g from 9,026 to 9,987 (0.88 dB).
+At gear 3 the sign-error step R(u, 10) is about 2^-19 of g a decision, so g was still at 9,378 seven thousand symbols later and the block fell to 28.45 dB.
+With the old table the steer did not fire in this realization.
+The steer's false trigger belongs to the gain control, and the slow return of g to the equalizer.
+
+We therefore gave gear 3 a relative step of g of 2^-14 of itself a decision (Decision feedback equalizer, section Coefficient update).
+The model link on it gave:
+
+.. list-table::
+   :header-rows: 1
+
+   * - run
+     - result
+   * - ``make model-link MODEL_LINK_ARGS="+ppm_master=50 +ppm_slave=-50 +traffic=500000"``
+     - pass, master 33.72 dB with an RMS jitter of 0.52/128 UI and 50.1 dB of echo return loss enhancement, slave 33.79 dB and 51.3 dB, no block below 33.31 dB, no suspect beat (merged design: master 33.57 dB and 1.04/128 UI, slave 32.74 dB)
+   * - ``+level_step=slave +traffic=40000``
+     - no retrain, 5,458 beats marked suspect, the four blocks after the drop at 31.8 to 33.9 dB
+   * - ``+impulse=slave +traffic=10000``
+     - no retrain, 2,088 beats marked suspect, as on the merged design (2,083)
+
+The level step run was made on a scratch model with the step fixed at 2^-14, which is the reset value of the branch.
+A shift of 4 (2^-13) retrained the slave in the same level step run, so that case stays marginal until the gain steering stops acting on a noisy level estimate.
+The trace of this 500,000-symbol run was not taken, so whether the steer fired in it is not known, and the run was made at seed 1 alone.
+The model link's impulse case does not reproduce the RTL's 2,695 suspect beats, so it does not show the change on that failure.
+
+On the RTL with the change, ``make test-link_cold_start LINK_BRANCHES="link_agc_step_slave link_impulse_long"`` gave:
+
+.. list-table::
+   :header-rows: 1
+
+   * - test
+     - result
+     - merged design
+   * - ``link_impulse_long``
+     - pass, recovered in data mode, 2,112 beats marked suspect, SNR 33.50 dB before the burst and 33.25 dB after
+     - fail, 2,695 suspect, 4,235 of 5,000 beats in order after the burst, 27.29 dB
+   * - ``link_agc_step_slave``
+     - fail, no retrain at either end, 6,115 beats marked suspect, 17,746 and 16,139 of the two 20,000-symbol halves in order at the slave, slave 19.34 dB over the window
+     - fail, the slave retrains on the burst cause (6) about 3,000 symbols after the rise
+
+Before the merge ``link_agc_step_slave`` held data mode with 5,126 beats marked suspect, so it no longer retrains but marks about 1,000 beats more.
+In the equalizer alone the change leaves loop 1 at 33.87 dB (``make dfe-channel DFE_CHANNEL_ARGS="--symbols 1000000 -- window=200000"``, as before) and costs loop5 in PAM-16 0.04 dB (44.99 against 45.03 dB, ``DFE_CHANNEL_ARGS="--loop loop5 --constellation 16 --symbols 400000 --pam2-gear3 30000 --data-gear2 0 -- window=100000"``).
