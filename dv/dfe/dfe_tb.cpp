@@ -822,6 +822,35 @@ void dfe_gain_release(DfeBench& bench) {
   std::printf("result: g ratio %.4f after the PAM-4 step down against %.4f\n", rise, kStep);
   bench.checks.expect(std::fabs(rise / kStep - 1.0) < 0.05, "released g follows a PAM-4 step down, ratio " + fixed(rise));
   bench.overdrive = 1.0;
+
+  bench.freeze = true;
+  bench.g_release = true;
+  bench.run(2000);
+  bench.g_release = false;
+  bench.freeze = false;
+
+  // Gear 3 follows a 0.5 dB step by its relative step of 2^-14, without a release
+  constexpr double kSmallStep = 1.0593;
+  const int64_t g_level = bench.model().g_visible();
+  bench.cfg.dfe.g_mu_shift[3] = 5;
+  bench.stage();
+  bench.overdrive = kSmallStep;
+  bench.run(8000);
+  const double back = static_cast<double>(bench.model().g_visible()) / static_cast<double>(g_level);
+  std::printf("result: g ratio %.4f after 8,000 decisions at gear 3 against %.4f\n", back, 1.0 / kSmallStep);
+  bench.checks.expect(std::fabs(back * kSmallStep - 1.0) < 0.01, "gear 3 follows a 0.5 dB step, g ratio " + fixed(back));
+  bench.checks.equal(bench.quality(150).errors, 0, "decision errors after g followed at gear 3");
+
+  // Past its useful range the shift rounds the step to zero below g = 2.0
+  bench.cfg.dfe.g_mu_shift[3] = 13;
+  bench.stage();
+  bench.run(10);
+  const int64_t g_fixed = bench.model().g_visible();
+  bench.run(500);
+  if (g_fixed < 8192 - 64)
+    bench.checks.equal(bench.model().g_visible(), g_fixed, "gear 3 step of g zero at shift 13 below g = 2.0");
+  else
+    bench.checks.expect(bench.model().g_visible() != g_fixed, "gear 3 step of g moves g at shift 13 from g = 2.0");
 }
 
 }  // namespace
