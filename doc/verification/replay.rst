@@ -315,4 +315,12 @@ On the RTL with the change, ``make test-link_cold_start LINK_BRANCHES="link_agc_
      - fail, the slave retrains on the burst cause (6) about 3,000 symbols after the rise
 
 Before the merge ``link_agc_step_slave`` held data mode with 5,126 beats marked suspect, so it no longer retrains but marks about 1,000 beats more.
+
+The cold start of the same run (``link_cold_start``) held data mode with no suspect or wrong beat, but the master's slicer SNR fell to 33.26 dB (merged design 33.54 dB), below the model's 33.93 dB less 0.5 dB, with 48.7 dB of echo return loss enhancement (48.6 dB) and an RMS jitter of 0.83/128 UI.
+The slave gave 33.67 dB and 50.7 dB.
+The model link's cold start gives the same figures, and with the gear-3 shift overridden the master gave 33.47 dB at shift 6 and 33.44 dB at shift 7 (``+cfg=CFG_G_MU.MU_SHIFT_3=N``), with 0.69 and 0.86/128 UI, against 33.54 dB and 0.63/128 UI on the merged design.
+These differences are within what one seed shows, and the reset shift was not changed on them.
+With the crystals 100 ppm apart shift 7 also kept every block between 33.21 and 33.89 dB at the master and between 33.57 and 33.85 dB at the slave, with the master's RMS jitter at 0.56/128 UI but its echo return loss enhancement at 49.0 dB.
 In the equalizer alone the change leaves loop 1 at 33.87 dB (``make dfe-channel DFE_CHANNEL_ARGS="--symbols 1000000 -- window=200000"``, as before) and costs loop5 in PAM-16 0.04 dB (44.99 against 45.03 dB, ``DFE_CHANNEL_ARGS="--loop loop5 --constellation 16 --symbols 400000 --pam2-gear3 30000 --data-gear2 0 -- window=100000"``).
+
+The replays on the change: ``make test-replay_reset`` passed with 28,541,706 checks over 60,000 symbols, and ``make test-replay_retrain test-replay_slave REPLAY_BRANCHES=replay_slave`` passed both, the slave in data mode at symbol 142,164 (145,291 received symbols, 69,055,407 checks) and the retrain in data mode again at symbol 291,004 (294,131 received symbols, 139,795,240 checks).
