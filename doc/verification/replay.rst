@@ -324,3 +324,6 @@ With the crystals 100 ppm apart shift 7 also kept every block between 33.21 and 
 In the equalizer alone the change leaves loop 1 at 33.87 dB (``make dfe-channel DFE_CHANNEL_ARGS="--symbols 1000000 -- window=200000"``, as before) and costs loop5 in PAM-16 0.04 dB (44.99 against 45.03 dB, ``DFE_CHANNEL_ARGS="--loop loop5 --constellation 16 --symbols 400000 --pam2-gear3 30000 --data-gear2 0 -- window=100000"``).
 
 The replays on the change: ``make test-replay_reset`` passed with 28,541,706 checks over 60,000 symbols, and ``make test-replay_retrain test-replay_slave REPLAY_BRANCHES=replay_slave`` passed both, the slave in data mode at symbol 142,164 (145,291 received symbols, 69,055,407 checks) and the retrain in data mode again at symbol 291,004 (294,131 received symbols, 139,795,240 checks).
+``make test-replay_master`` passed with 61,762,652 checks over its 130,000 symbols, and ``make test-replay_master_loop5`` passed with 68,120,389 checks, the twin in data mode at symbol 140,236.
+
+``make test-link_ppm_plus`` on the change gave the master 33.55 dB with 48.4 dB of echo return loss enhancement and an RMS jitter of 0.63/128 UI, and the slave 33.68 dB and 50.1 dB (merged design: 33.59 dB and 49.2 dB at the master, 50.4 dB at the slave), and it fails on the master's echo return loss enhancement alone, as before.
