@@ -296,7 +296,8 @@ The model link on it gave:
 
 The level step run was made on a scratch model with the step fixed at 2^-14, which is the reset value of the branch.
 A shift of 4 (2^-13) retrained the slave in the same level step run, so that case stays marginal until the gain steering stops acting on a noisy level estimate.
-The trace of this 500,000-symbol run was not taken, so whether the steer fired in it is not known, and the run was made at seed 1 alone.
+The trace of this 500,000-symbol run was not taken, so whether the steer fired in it is not known.
+At seed 2 (``+seed=2``) the same run failed on the master's echo return loss enhancement alone (49.8 dB), with every block between 33.12 and 33.90 dB at the master and between 33.68 and 33.97 dB at the slave and an RMS jitter of 0.54/128 UI at the master. The merged design was not run at seed 2.
 The model link's impulse case does not reproduce the RTL's 2,695 suspect beats, so it does not show the change on that failure.
 
 On the RTL with the change, ``make test-link_cold_start LINK_BRANCHES="link_agc_step_slave link_impulse_long"`` gave:
