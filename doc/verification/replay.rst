@@ -328,3 +328,4 @@ The replays on the change: ``make test-replay_reset`` passed with 28,541,706 che
 ``make test-replay_master`` passed with 61,762,652 checks over its 130,000 symbols, and ``make test-replay_master_loop5`` passed with 68,120,389 checks, the twin in data mode at symbol 140,236.
 
 ``make test-link_ppm_plus`` on the change gave the master 33.55 dB with 48.4 dB of echo return loss enhancement and an RMS jitter of 0.63/128 UI, and the slave 33.68 dB and 50.1 dB (merged design: 33.59 dB and 49.2 dB at the master, 50.4 dB at the slave), and it fails on the master's echo return loss enhancement alone, as before.
+``make test-link_ppm_minus`` gave the master 33.33 dB, 47.9 dB and 0.86/128 UI and the slave 33.71 dB and 50.1 dB (merged design: 33.22 and 47.5 dB at the master, 33.76 and 50.0 dB at the slave), and it fails on the master's slicer SNR and echo return loss enhancement, as before.
