@@ -91,6 +91,8 @@ struct ReferenceLms {
         // gear 2 acquires g by a relative step, floored at half its start, as the block does
         g += s * (prev_u < 0.0 ? -1.0 : 1.0) * std::ldexp(g, -9) - leak_factor * g;
         g = std::max(g, std::ldexp(cfg.dfe.g_init, -13));
+      } else if (gear == 3) {
+        g += s * (prev_u < 0.0 ? -1.0 : 1.0) * std::ldexp(g, -(g_mu + 9)) - leak_factor * g;
       } else {
         g += s * std::ldexp(prev_u, -(g_mu + 20)) - leak_factor * g;
       }
