@@ -40,6 +40,7 @@ Counters
 ~~~~~~~~
 
 Each phase has a symbol count c, which the tick that enters the phase sets to 0.
+In a slave's phase 1, every tick that leaves the receive-alone stage in WAIT also sets c to 0.
 Every later tick in the phase is evaluated with the current c and then adds one (saturating at 2^20 - 1).
 A phase that ends on "c >= T" therefore lasts T + 1 symbols.
 The receive-alone stages below have their own count s, kept the same way within each stage.
@@ -160,7 +161,7 @@ A change of role in the quiet state returns the receive-alone stages to WAIT.
      - master
      - silence
      - nothing
-     - c >= ``quiet_time``: phase 1
+     - c >= ``quiet_time`` and ``i_los`` high, or c >= ``quiet_time`` + ``p2_limit``: phase 1
    * - QUIET
      - slave
      - silence
@@ -176,7 +177,7 @@ A change of role in the quiet state returns the receive-alone stages to WAIT.
      - silence
      - receive-alone stages
      - stage ADAPT, settled, margin counted in this ADAPT stage, and ``i_los`` high: phase 2.
-       Timeout at c >= ``p1_limit``
+       Timeout at c >= ``p1_limit``, so counted from the last tick in WAIT
    * - 2
      - master
      - silence
@@ -232,7 +233,7 @@ From the tick after the first such tick a margin age counts the ticks in ADAPT (
 The margin counts at a tick when it has been seen and the age, as the previous tick left it, is at least ``cfg.mon.los_time``.
 Both are cleared when the stage leaves ADAPT.
 A slave that loses the master (``i_los`` high) in ADAPT before its margin counts goes back to WAIT.
-A master in phase 2 that loses the slave in any stage also goes back to WAIT.
+A master in phase 2 that loses the slave in any stage also goes back to WAIT, and one whose stage finds WAIT at a tick with s >= ``quiet_time`` and ``i_los`` high retrains (section Restarts).
 
 The age closes a gap between the master going silent and the slave's loss of signal.
 On the silent line the slave's equalizer still adapts, and the margin flag can rise before loss of signal does.
@@ -406,7 +407,7 @@ Causes are taken at a tick in this order, and the first that applies wins.
      - where ``burst_arm`` is set in the current mode
    * - loss of signal (``i_los`` high)
      - ``CAUSE_LOS`` (4)
-     - phases 3A, 3B and 4
+     - phases 3A, 3B and 4, and a master's phase 2 whose stage is in WAIT with s >= ``quiet_time``
    * - margin low (``i_margin_ok`` low) for ``margin_time`` + 1 ticks in a row
      - ``CAUSE_MARGIN`` (5)
      - phase 4
@@ -452,6 +453,54 @@ A burst in 3B that hides the words for about ``OPEN_LIMIT`` - 48 symbols (464) a
 That is deliberate: the far marker may have fallen into the burst, and ``burst_limit`` (4,000 decisions at reset) would retrain only later, with ``CAUSE_BURST``.
 A far end that goes quiet in 3B is reported with this cause too when the own loss of signal comes later than the limit, as it does at the reset values (1,000 updates).
 
+Restarts
+~~~~~~~~
+
+The two ends meet again after a reset or retrain of either end only through a master's phase 1 that the slave hears from its start.
+Three rules make sure that such a phase 1 always comes:
+
+* A master leaves the quiet state only once ``i_los`` is high, that is, once the slave has stopped sending.
+  A master that resets or retrains while the slave is settled in phase 1 falls silent just as at the end of phase 1, so the slave enters phase 2 and sends.
+  The master then waits in the quiet state until the slave's ``p2_limit`` ends that phase, instead of starting a phase 1 that the sending slave cannot hear.
+  It leaves at c >= ``quiet_time`` + ``p2_limit`` in any case, and at a saturated c, so a line that never falls quiet cannot hold it for good.
+* A slave's phase 1 count restarts at every tick in WAIT, so ``p1_limit`` counts from the master's signal.
+  A slave that hears no master waits in phase 1 without a timeout, and a master's phase 1 that starts late is never cut short.
+* A master whose phase-2 stage waits in WAIT for ``quiet_time`` symbols with ``i_los`` high retrains with ``CAUSE_LOS``.
+  The slave starts to send L symbols after the master falls silent, where L is the fall of the slave's residual average plus ``los_time``.
+  A longer silence means the slave did not leave phase 1, or has timed out in phase 2, and is now listening.
+
+The master's stage left WAIT 1,560 to 2,642 symbols into phase 2 in model link runs on loops 1 to 4 (the most on loop 1 at 4 MBd), so ``quiet_time`` leaves 1,450 symbols of margin at the reset values.
+``quiet_time`` must stay above 2L for the same reason that it must stay above the far end's loss-of-signal time.
+
+Bound: after any reset or retrain of either end, and with every stage that follows succeeding at its first full attempt, the master starts a phase 1 that the slave hears from its start within the longest of these cases:
+
+.. list-table::
+   :header-rows: 1
+
+   * - case
+     - master's phase 1 starts within
+     - at the reset values, with L = 2,600
+   * - the master restarts while the slave is settled in phase 1 or sends in phase 2
+     - L + ``p2_limit`` + 1 + L
+     - 85,201
+   * - the slave restarts in the master's phase 1 and cannot settle before it ends
+     - ``p1_time`` + 1 + 2 (``quiet_time`` + 1)
+     - 68,195
+   * - the slave restarts in the master's phase 2, 3A, 3B or 4
+     - L + 2 (``quiet_time`` + 1)
+     - 10,794
+   * - the master restarts while the slave is quiet, in phase 1 without its exit, or in 3A, 3B or 4
+     - the longer of ``quiet_time`` + 1 and 2L
+     - 5,200
+
+The link then trains as in a cold start counted from the master's phase 1, which took 139,385 symbols on loop 1 in the model link (data mode at 143,482 symbols from reset) and takes at most 220,005 symbols with every stage at its limit.
+At the reset values both ends are therefore back in data mode within about 85,200 + 139,400 = 224,600 symbols of the event.
+With every stage at its limit the same sum reaches 305,206 symbols, above the 300,000-symbol cold-start target.
+A stage that fails repeats the cycle, so these figures bound the return only when the line allows the activation to succeed.
+
+With the master reset 40,000 symbols into its phase 1 and the slave settled, ``make model-link MODEL_LINK_ARGS="+reset_end=master"`` gave data mode at both ends 223,932 and 223,874 symbols after the reset.
+Before these rules the slave's phase 2 and the master's phase 1 overlapped, the slave timed out in phase 2 at 126,697 symbols and the master in phase 2 at 188,196, and the two ends then timed out in turn with no data mode.
+
 Timers and defaults
 -------------------
 
@@ -466,13 +515,13 @@ The defaults below are the reset values of the registers.
      - use
    * - ``quiet_time``
      - 4,096
-     - quiet state, longer than the far end's loss-of-signal time
+     - quiet state, longer than the far end's loss-of-signal time, and the master's wait for the slave in phase 2
    * - ``p1_time``
      - 60,000
      - master phase 1, the master's echo canceller and the slave's whole receive-alone acquisition
    * - ``p1_limit``
      - 100,000
-     - slave phase 1, covers a master that starts a quiet time plus its phase 1 later
+     - slave phase 1 from the master's signal, covers the master's phase 1 with a margin for a late start
    * - ``p2_limit``
      - 80,000
      - phase 2 at both ends, slave echo canceller and master receive-alone acquisition
