@@ -156,6 +156,8 @@ Sequencer
      - ``o_mode``, ``o_retrain_evt`` and ``o_data_up_evt`` change only two cycles after an ``i_rx_valid``
    * - retrain through quiet
      - the phase only moves forward by one (quiet, 1, 2, 3A, 3B, 4) or back to the quiet state, a retrain event always shows the quiet state with a cause other than none, and the quiet state is left only once its count has reached ``quiet_time``
+   * - restarts
+     - a master leaves the quiet state only after a tick with ``i_los`` high or once its count has reached ``quiet_time`` + ``p2_limit`` or saturated, a slave's phase 1 counts again from every tick that leaves its stage in WAIT (seen from the ports as no AGC field set), and a retrain from phase 2 with ``CAUSE_LOS`` comes only at a master with ``i_los`` high
    * - phase timers bound each stay
      - the count of ticks since the phase was entered, kept by the harness from the ports, equals the sequencer's ``cnt_r`` and never passes the phase's limit while the timer settings are unchanged since reset
    * - dither and step taps at a master
@@ -174,11 +176,11 @@ Phase 4 has no timer and is left by a retrain only.
    * - phase
      - T
    * - quiet
-     - ``quiet_time``
+     - ``quiet_time`` + ``p2_limit``, which only a master that hears the slave reaches
    * - 1, master
      - ``p1_time``
    * - 1, slave
-     - ``p1_limit``
+     - ``p1_limit``, counted from the last tick in WAIT
    * - 2
      - ``p2_limit``
    * - 3A

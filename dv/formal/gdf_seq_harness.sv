@@ -110,6 +110,8 @@ module gdf_seq_harness
   logic  data_mode_past_r;
   logic  cfg_held_r;
   logic  cfg_held;  // timer settings unchanged since reset
+  logic  los_r;
+  logic  los_past_r;  // i_los two cycles back, at the tick that decided the mode
 
   assign cfg_held = cfg_held_r && (!live_r || (i_cfg.seq == cfg_past_r.seq));
 
@@ -123,6 +125,8 @@ module gdf_seq_harness
       mode_past_r      <= '0;
       data_mode_past_r <= 1'b0;
       cfg_held_r       <= 1'b1;
+      los_r            <= 1'b0;
+      los_past_r       <= 1'b0;
     end else begin
       live_r           <= 1'b1;
       tick_r           <= i_rx_valid;
@@ -132,19 +136,25 @@ module gdf_seq_harness
       mode_past_r      <= mode;
       data_mode_past_r <= data_mode;
       cfg_held_r       <= cfg_held;
+      los_r            <= i_los;
+      los_past_r       <= los_r;
     end
   end
 
   // PHASE COUNT
   // Ticks since the phase was entered, counted from the ports. A change of phase or a
-  // retrain event shows the entry one cycle after the deciding tick.
+  // retrain event shows the entry one cycle after the deciding tick. A slave's phase 1 counts
+  // again from every tick that leaves its stage in WAIT, where no AGC field is set.
   logic [TIMER_W-1:0] count_r;
   logic [TIMER_W-1:0] count;
   logic entered;
   logic phase_changed;
+  logic slave_waits;
 
   assign phase_changed = (mode.phase != mode_past_r.phase);
-  assign entered = retrain_evt || phase_changed;
+  assign slave_waits = (mode.phase == PHASE_1) && !mode.master && !mode.agc_acquire && !mode.norm_latch &&
+      !mode.agc_track;
+  assign entered = retrain_evt || phase_changed || slave_waits;
 
   always_comb begin
     count = count_r;
@@ -168,16 +178,19 @@ module gdf_seq_harness
   // Each timed phase ends at the tick that finds its count at the limit. A master's 3A runs
   // p3a_time + 1 symbols and then a dither stage of at most p3a_time + 1.
   logic [TIMER_W:0] limit;
+  logic [TIMER_W:0] quiet_hold;  // longest quiet state of a master that hears the slave
   logic timed;
   logic [TIMER_W:0] dither_phase_count;  // phase count that the dither stage count implies
 
   assign dither_phase_count = (TIMER_W + 1)'(u_seq.u_timers.ra_cnt_r) +
       (TIMER_W + 1)'(i_cfg.seq.p3a_time) + 1'b1;
 
+  assign quiet_hold = (TIMER_W + 1)'(i_cfg.seq.quiet_time) + (TIMER_W + 1)'(i_cfg.seq.p2_limit);
+
   always_comb begin
     timed = 1'b1;
     unique case (mode.phase)
-      PHASE_QUIET: limit = (TIMER_W + 1)'(i_cfg.seq.quiet_time);
+      PHASE_QUIET: limit = quiet_hold;
       PHASE_1:     limit = (TIMER_W + 1)'(mode.master ? i_cfg.seq.p1_time : i_cfg.seq.p1_limit);
       PHASE_2:     limit = (TIMER_W + 1)'(i_cfg.seq.p2_limit);
       PHASE_3A:    limit = mode.tloop_dither ? {i_cfg.seq.p3a_time, 1'b1} : (TIMER_W + 1)'(i_cfg.seq.p3a_time);
@@ -241,6 +254,12 @@ module gdf_seq_harness
       assert (mode.phase <= PHASE_4);
       assert (!(phase_changed && (mode_past_r.phase == PHASE_QUIET) && cfg_held) ||
               (count_r >= i_cfg.seq.quiet_time));
+      assert (!(phase_changed && (mode_past_r.phase == PHASE_QUIET) && mode_past_r.master && cfg_held) ||
+              los_past_r || (count_r == '1) || ((TIMER_W + 1)'(count_r) >= quiet_hold));
+      assert (!(phase_changed && (mode_past_r.phase == PHASE_QUIET) && !mode_past_r.master && cfg_held) ||
+              (count_r >= i_cfg.seq.quiet_time));
+      assert (!(retrain_evt && (cause == CAUSE_LOS) && (mode_past_r.phase == PHASE_2)) ||
+              (mode_past_r.master && los_past_r));
 
       // Phase count bounded by the phase timer
       assert (count == u_seq.u_timers.cnt_r);

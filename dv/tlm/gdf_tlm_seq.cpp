@@ -174,6 +174,10 @@ void SeqModel::tick(const Sample& t, const Cfg& cfg) {
     cause = kCauseBurst;
   } else if (in.los && (phase == kPhase3a || phase == kPhase3b || phase == kPhase4)) {
     cause = kCauseLos;
+  } else if (in.los && master_ && phase == kPhase2 && stage_ == kWait && t.wait_limit) {
+    // The slave sends from the master's silence on, so a master that hears nothing for a quiet
+    // time has lost it, and starts again rather than waiting out p2_limit.
+    cause = kCauseLos;
   } else if (phase == kPhase4 && !in.margin_ok && t.margin_count_done) {
     cause = kCauseMargin;
   } else if (phase == kPhase3b && !marker_found_session_ && t.words_absent) {
@@ -253,7 +257,9 @@ void SeqModel::tick(const Sample& t, const Cfg& cfg) {
   // PHASES
   switch (phase) {
     case kPhaseQuiet:
-      if (t.quiet_done) {
+      // A master waits until the slave has stopped sending, so that its phase 1 finds the slave
+      // listening.
+      if (t.quiet_done && (!master_ || in.los || t.quiet_hold_limit)) {
         enter(kPhase1);
         entered_phase = true;
         if (!master_ && stage_ == kAcquire) entered_stage = true;  // s restarts
@@ -328,7 +334,9 @@ void SeqModel::tick(const Sample& t, const Cfg& cfg) {
   // COUNTS
   const bool absent = phase_ == kPhase3b && !entered_phase && !words && !marker_found_session_;
   absent_count_ = absent ? std::min(absent_count_ + 1, kAbsentMax) : 0;
-  if (entered_phase) {
+  // A slave's phase 1 counts from the master's signal, so p1_limit never cuts a phase 1 of the
+  // master that started late.
+  if (entered_phase || (phase_ == kPhase1 && !master_ && stage_ == kWait)) {
     c_ = 0;
   } else {
     c_ = std::min(c_ + 1, kCountMax);
@@ -482,6 +490,8 @@ SeqOut SeqModel::clock(const SeqIn& in, const Cfg& cfg) {
     t.steady = steady_count_ >= seq.freq_window;
     t.settle_done = settle_count_ >= seq.settle_time;
     t.dither_limit = s_ >= seq.p3a_time;
+    t.quiet_hold_limit = c_ == kCountMax || c_ >= static_cast<int>(seq.quiet_time) + static_cast<int>(seq.p2_limit);
+    t.wait_limit = s_ >= seq.quiet_time;
     t.ready_count_done = ready_count_ >= seq.ready_count;
     t.margin_count_done = margin_low_ >= seq.margin_time;
     t.margin_aged = margin_age_ >= cfg.mon.los_time;

@@ -59,6 +59,8 @@ class SeqModel {
          p3b_limit = false, agc_done_s = false, agc_done_c = false, handover_s = false,
          handover_limit_s = false, steady = false;
     bool settle_done = false, dither_limit = false;
+    bool quiet_hold_limit = false;  // c past quiet_time + p2_limit
+    bool wait_limit = false;  // s past quiet_time
     bool ready_count_done = false;
     bool margin_count_done = false;
     bool margin_aged = false;

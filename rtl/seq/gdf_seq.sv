@@ -138,6 +138,9 @@ module gdf_seq
   logic margin_low;
   logic drain_start;
   logic quiet_done_r;
+  logic quiet_hold_limit_r;
+  logic wait_limit_r;
+  logic count_clear;
   logic p1_done_r;
   logic p1_limit_r;
   logic p2_limit_r;
@@ -155,31 +158,34 @@ module gdf_seq
   logic drain_done_r;
 
   gdf_seq_timers u_timers (
-      .i_clk           (i_clk),
-      .i_rst_n         (i_rst_n),
-      .i_cfg           (i_cfg),
-      .i_tick          (tick),
-      .i_retrain       (retrain),
-      .i_phase_entry   (phase_entry),
-      .i_stage_entry   (ra_entry),
-      .i_margin_low    (margin_low),
-      .i_drain_start   (drain_start),
-      .o_quiet_done    (quiet_done_r),
-      .o_p1_done       (p1_done_r),
-      .o_p1_limit      (p1_limit_r),
-      .o_p2_limit      (p2_limit_r),
-      .o_p3a_done      (p3a_done_r),
-      .o_p3b_limit     (p3b_limit_r),
-      .o_handover      (handover_r),
-      .o_handover_limit(handover_limit_r),
-      .o_dither_limit  (dither_limit_r),
-      .o_agc_done      (agc_done_r),
-      .o_stage_agc_done(ra_agc_done_r),
-      .o_gear_phase    (gear_phase),
-      .o_gear_stage    (gear_ra),
-      .o_margin_done   (margin_done_r),
-      .o_drain         (drain_r),
-      .o_drain_done    (drain_done_r)
+      .i_clk             (i_clk),
+      .i_rst_n           (i_rst_n),
+      .i_cfg             (i_cfg),
+      .i_tick            (tick),
+      .i_retrain         (retrain),
+      .i_phase_entry     (phase_entry),
+      .i_count_clear     (count_clear),
+      .i_stage_entry     (ra_entry),
+      .i_margin_low      (margin_low),
+      .i_drain_start     (drain_start),
+      .o_quiet_done      (quiet_done_r),
+      .o_quiet_hold_limit(quiet_hold_limit_r),
+      .o_wait_limit      (wait_limit_r),
+      .o_p1_done         (p1_done_r),
+      .o_p1_limit        (p1_limit_r),
+      .o_p2_limit        (p2_limit_r),
+      .o_p3a_done        (p3a_done_r),
+      .o_p3b_limit       (p3b_limit_r),
+      .o_handover        (handover_r),
+      .o_handover_limit  (handover_limit_r),
+      .o_dither_limit    (dither_limit_r),
+      .o_agc_done        (agc_done_r),
+      .o_stage_agc_done  (ra_agc_done_r),
+      .o_gear_phase      (gear_phase),
+      .o_gear_stage      (gear_ra),
+      .o_margin_done     (margin_done_r),
+      .o_drain           (drain_r),
+      .o_drain_done      (drain_done_r)
   );
 
   // PATTERNS AND READY EXCHANGE
@@ -235,6 +241,9 @@ module gdf_seq
   // RETRAIN CAUSE
   logic   timeout;
   logic   los_applies;
+  logic   master_unheard;
+  logic   ra_wait;
+  logic   ra_wait_nxt;
   cause_e cause_sel;
 
   // The ready word and the marker read the entry flag, and phase 4 reads the margin flag.
@@ -244,6 +253,9 @@ module gdf_seq
       ((phase_r == PHASE_2) && p2_limit_r) || ((phase_r == PHASE_3A) && dither_r && dither_limit_r) ||
       ((phase_r == PHASE_3B) && p3b_limit_r);
   assign los_applies = (phase_r == PHASE_3A) || (phase_r == PHASE_3B) || (phase_r == PHASE_4);
+  // The slave sends from the master's silence on, so a master that hears nothing in phase 2 for
+  // a quiet time has lost it and starts again instead of waiting out p2_limit.
+  assign master_unheard = role_r && (phase_r == PHASE_2) && ra_wait && wait_limit_r;
 
   always_comb begin
     cause_sel = CAUSE_NONE;
@@ -257,7 +269,7 @@ module gdf_seq
       cause_sel = CAUSE_REALIGN;
     end else if (burst_now && mode_r.burst_arm) begin
       cause_sel = CAUSE_BURST;
-    end else if (los_r && los_applies) begin
+    end else if (los_r && (los_applies || master_unheard)) begin
       cause_sel = CAUSE_LOS;
     end else if ((phase_r == PHASE_4) && !margin_ok_r && margin_done_r) begin
       cause_sel = CAUSE_MARGIN;
@@ -301,6 +313,8 @@ module gdf_seq
       .i_handover_limit(handover_limit_r),
       .i_agc_done      (ra_agc_done_r),
       .o_entry         (ra_entry),
+      .o_wait          (ra_wait),
+      .o_wait_nxt      (ra_wait_nxt),
       .o_adapt         (ra_adapt),
       .o_acquire_nxt   (ra_acquire_nxt),
       .o_latch_nxt     (ra_latch_nxt),
@@ -324,7 +338,9 @@ module gdf_seq
     end else begin
       unique case (phase_r)
         PHASE_QUIET: begin
-          if (quiet_done_r) begin
+          // A master waits until the slave has stopped sending, so that its phase 1 finds the
+          // slave listening.
+          if (quiet_done_r && (!role_r || los_r || quiet_hold_limit_r)) begin
             phase_nxt = PHASE_1;
           end
         end
@@ -354,6 +370,9 @@ module gdf_seq
   end
 
   assign phase_entry = retrain || (phase_nxt != phase_r);
+  // A slave's phase 1 counts from the master's signal, so p1_limit never cuts short a master's
+  // phase 1 that started late.
+  assign count_clear = !retrain && !role_r && (phase_nxt == PHASE_1) && ra_wait_nxt;
   assign role_nxt = (phase_nxt == PHASE_QUIET) ? i_cfg.common.master : role_r;
   assign dither_nxt = !phase_entry && role_r && (phase_r == PHASE_3A) && (dither_r || p3a_done_r);
   assign det_clear = tick && (phase_entry || arm);

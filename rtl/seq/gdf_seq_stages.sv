@@ -25,6 +25,8 @@ module gdf_seq_stages
     input logic                     i_agc_done,
 
     output logic o_entry,
+    output logic o_wait,
+    output logic o_wait_nxt,
     output logic o_adapt,
     output logic o_acquire_nxt,
     output logic o_latch_nxt,
@@ -204,6 +206,8 @@ module gdf_seq_stages
 
   // OUTPUTS
   assign o_entry        = ra_entry;
+  assign o_wait         = (ra_r == RA_WAIT);
+  assign o_wait_nxt     = (ra_nxt == RA_WAIT);
   assign o_adapt        = (ra_r == RA_ADAPT);
   assign o_acquire_nxt  = (ra_nxt == RA_ACQUIRE);
   assign o_latch_nxt    = (ra_nxt == RA_LATCH);

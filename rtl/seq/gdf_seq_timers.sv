@@ -10,11 +10,14 @@ module gdf_seq_timers
     input logic i_tick,
     input logic i_retrain,
     input logic i_phase_entry,
+    input logic i_count_clear,
     input logic i_stage_entry,
     input logic i_margin_low,
     input logic i_drain_start,
 
     output logic              o_quiet_done,
+    output logic              o_quiet_hold_limit,
+    output logic              o_wait_limit,
     output logic              o_p1_done,
     output logic              o_p1_limit,
     output logic              o_p2_limit,
@@ -50,7 +53,7 @@ module gdf_seq_timers
       drain_r      <= 1'b0;
       drain_cnt_r  <= '0;
     end else if (i_tick) begin
-      cnt_r    <= i_phase_entry ? '0 : ((cnt_r == '1) ? cnt_r : cnt_r + 1'b1);
+      cnt_r    <= (i_phase_entry || i_count_clear) ? '0 : ((cnt_r == '1) ? cnt_r : cnt_r + 1'b1);
       ra_cnt_r <= i_stage_entry ? '0 : ((ra_cnt_r == '1) ? ra_cnt_r : ra_cnt_r + 1'b1);
 
       if (!i_margin_low) begin
@@ -75,6 +78,8 @@ module gdf_seq_timers
   // Counters move only at ticks, which are at least 22 cycles apart, so every compare is
   // registered and read at the next tick.
   logic quiet_done_r;
+  logic quiet_hold_limit_r;  // phase count past quiet_time + p2_limit
+  logic wait_limit_r;  // stage count past quiet_time
   logic p1_done_r;
   logic p1_limit_r;
   logic p2_limit_r;
@@ -92,23 +97,29 @@ module gdf_seq_timers
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      quiet_done_r     <= 1'b0;
-      p1_done_r        <= 1'b0;
-      p1_limit_r       <= 1'b0;
-      p2_limit_r       <= 1'b0;
-      p3a_done_r       <= 1'b0;
-      p3b_limit_r      <= 1'b0;
-      handover_r       <= 1'b0;
-      handover_limit_r <= 1'b0;
-      dither_limit_r   <= 1'b0;
-      agc_done_r       <= 1'b0;
-      gear_phase_r     <= '0;
-      ra_agc_done_r    <= 1'b0;
-      gear_ra_r        <= '0;
-      margin_done_r    <= 1'b0;
-      drain_done_r     <= 1'b0;
+      quiet_done_r       <= 1'b0;
+      quiet_hold_limit_r <= 1'b0;
+      wait_limit_r       <= 1'b0;
+      p1_done_r          <= 1'b0;
+      p1_limit_r         <= 1'b0;
+      p2_limit_r         <= 1'b0;
+      p3a_done_r         <= 1'b0;
+      p3b_limit_r        <= 1'b0;
+      handover_r         <= 1'b0;
+      handover_limit_r   <= 1'b0;
+      dither_limit_r     <= 1'b0;
+      agc_done_r         <= 1'b0;
+      gear_phase_r       <= '0;
+      ra_agc_done_r      <= 1'b0;
+      gear_ra_r          <= '0;
+      margin_done_r      <= 1'b0;
+      drain_done_r       <= 1'b0;
     end else begin
       quiet_done_r <= (cnt_r >= i_cfg.seq.quiet_time);
+      // A saturated count also ends the hold, so a sum past the counter never holds for good.
+      quiet_hold_limit_r <= (cnt_r == '1) ||
+          ((CNT_W + 1)'(cnt_r) >= (CNT_W + 1)'(i_cfg.seq.quiet_time) + (CNT_W + 1)'(i_cfg.seq.p2_limit));
+      wait_limit_r <= (ra_cnt_r >= i_cfg.seq.quiet_time);
       p1_done_r <= (cnt_r >= i_cfg.seq.p1_time);
       p1_limit_r <= (cnt_r >= i_cfg.seq.p1_limit);
       p2_limit_r <= (cnt_r >= i_cfg.seq.p2_limit);
@@ -146,23 +157,25 @@ module gdf_seq_timers
     return 2'd0;
   endfunction
 
-  assign o_gear_phase     = i_phase_entry ? '0 : schedule(gear_phase_r);
-  assign o_gear_stage     = i_stage_entry ? '0 : schedule(gear_ra_r);
+  assign o_gear_phase       = i_phase_entry ? '0 : schedule(gear_phase_r);
+  assign o_gear_stage       = i_stage_entry ? '0 : schedule(gear_ra_r);
 
   // OUTPUTS
-  assign o_quiet_done     = quiet_done_r;
-  assign o_p1_done        = p1_done_r;
-  assign o_p1_limit       = p1_limit_r;
-  assign o_p2_limit       = p2_limit_r;
-  assign o_p3a_done       = p3a_done_r;
-  assign o_p3b_limit      = p3b_limit_r;
-  assign o_handover       = handover_r;
-  assign o_handover_limit = handover_limit_r;
-  assign o_dither_limit   = dither_limit_r;
-  assign o_agc_done       = agc_done_r;
-  assign o_stage_agc_done = ra_agc_done_r;
-  assign o_margin_done    = margin_done_r;
-  assign o_drain          = drain_r;
-  assign o_drain_done     = drain_done_r;
+  assign o_quiet_done       = quiet_done_r;
+  assign o_quiet_hold_limit = quiet_hold_limit_r;
+  assign o_wait_limit       = wait_limit_r;
+  assign o_p1_done          = p1_done_r;
+  assign o_p1_limit         = p1_limit_r;
+  assign o_p2_limit         = p2_limit_r;
+  assign o_p3a_done         = p3a_done_r;
+  assign o_p3b_limit        = p3b_limit_r;
+  assign o_handover         = handover_r;
+  assign o_handover_limit   = handover_limit_r;
+  assign o_dither_limit     = dither_limit_r;
+  assign o_agc_done         = agc_done_r;
+  assign o_stage_agc_done   = ra_agc_done_r;
+  assign o_margin_done      = margin_done_r;
+  assign o_drain            = drain_r;
+  assign o_drain_done       = drain_done_r;
 
 endmodule

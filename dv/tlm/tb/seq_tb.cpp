@@ -156,6 +156,12 @@ int main(int argc, char** argv) {
     bool late_margin = false;
     int64_t symbol = 0, margin_first = -1;
     uint64_t slave_exits = 0, late_sessions = 0, late_exits = 0;
+    // Restarts: a slave still sending while the master is quiet, a master that falls silent and
+    // starts again while the slave listens, and a slave that never answers the master's phase 2
+    enum Listen { kOnce = 0, kBursts, kLong };
+    int talk_ticks = 0, listen = kOnce, since_wait = 0;
+    bool p2_silent = false, last_master = false;
+    uint64_t held_quiets = 0, quiet_exits = 0, p1_timeouts = 0, unheard = 0;
 
     const uint64_t cycles = missed_marker ? 2400000 : 900000;
     for (uint64_t cycle = 0; cycle < cycles; ++cycle) {
@@ -176,6 +182,19 @@ int main(int argc, char** argv) {
         checks.equal(dut->o_retrain_evt, expected.retrain_evt, "retrain event, " + at);
         checks.equal(dut->o_data_up_evt, expected.data_up_evt, "data up event, " + at);
         if (checks.failed > 0) break;
+        // Phase 1 of a slave times out only p1_limit ticks after its stage left WAIT, and a master's
+        // phase 2 retrains on loss of signal a quiet time after its stage found nothing.
+        if (expected.retrain_evt && !last_master && last_phase == kPhase1) {
+          checks.expect(expected.cause != SeqModel::kCauseTimeout || since_wait == cfg.seq.p1_limit,
+                        "slave phase 1 timed out p1_limit ticks after the master's signal, " + at);
+          p1_timeouts += expected.cause == SeqModel::kCauseTimeout;
+        }
+        if (expected.retrain_evt && last_master && last_phase == kPhase2 &&
+            expected.cause == SeqModel::kCauseLos) {
+          checks.expect(p2_silent && phase_ticks == cfg.seq.quiet_time + 1,
+                        "master phase 2 retrained a quiet time after finding no slave, " + at);
+          ++unheard;
+        }
         if (expected.retrain_evt && expected.cause == SeqModel::kCauseMissedMarker) {
           ++kind_retrains[kind];
           if (kind == kBroken) {
@@ -208,6 +227,13 @@ int main(int argc, char** argv) {
       if (slot == 0 && !reset) {
         const Mode& m = expected.mode;
         int phase = m.phase;
+        // A master leaves the quiet state on loss of signal, or at its hold limit.
+        if (m.master && last_phase == kPhaseQuiet && phase == kPhase1) {
+          checks.expect(los || phase_ticks >= cfg.seq.quiet_time + cfg.seq.p2_limit,
+                        "master left the quiet state with the far end silent, " + at);
+          ++quiet_exits;
+          held_quiets += talk_ticks > cfg.seq.quiet_time;
+        }
         if (!m.master && last_phase == kPhase1 && phase == kPhase2) {
           // The exit was decided at the previous tick, and the margin cannot have been seen
           // before the symbol at which the testbench first raised it in ADAPT.
@@ -221,15 +247,25 @@ int main(int argc, char** argv) {
           if (phase == kPhase1 && !m.master) {
             late_margin = pick(0, 3) == 0;
             late_sessions += late_margin;
+            listen = pick(0, 3) == 0 ? kBursts : (pick(0, 3) == 0 ? kLong : kOnce);
           }
+          if (phase == kPhaseQuiet) talk_ticks = pick(0, 2) == 0 ? pick(0, 3 * cfg.seq.quiet_time) : 0;
+          if (phase == kPhase2) p2_silent = pick(0, 3) == 0;
+        }
+        // The slave's stage is in WAIT when no AGC field is set.
+        if (!m.master && phase == kPhase1) {
+          since_wait = !m.agc_acquire && !m.norm_latch && !m.agc_track ? 0 : since_wait + 1;
         }
         last_phase = phase;
+        last_master = m.master;
         ++symbol;
         ++phase_ticks;
         ++phase_seen[phase];
         if (cycle % 50000 < static_cast<uint64_t>(spacing)) {
           cfg.common.master = pick(0, 1);
-          far.complement = pick(0, 4) == 0;
+          // A flip of the far polarity breaks a word's run, so it waits for a phase without words
+          // that the marker checks time.
+          if (phase != kPhase3a && phase != kPhase3b) far.complement = pick(0, 4) == 0;
           spacing = pick(24, 48);
           const int handover[] = {0, 20, 30};
           const int settle[] = {0, 8, 20};
@@ -309,7 +345,13 @@ int main(int argc, char** argv) {
         bool own_marker = (m.tx_src == kTxPattern && m.tx_pattern == kPatMarker) || m.tx_src == kTxData;
         if (phase == kPhase3b && own_marker && own_marker_at < 0) own_marker_at = phase_ticks;
         if (m.master) {
-          if (phase <= kPhase1) {
+          if (phase == kPhaseQuiet && phase_ticks < talk_ticks) {
+            far.send(2, kPatEchoConv);
+            los = false;
+          } else if (phase <= kPhase1) {
+            far.send(0);
+            los = true;
+          } else if (phase == kPhase2 && p2_silent) {
             far.send(0);
             los = true;
           } else if (phase == kPhase2) {
@@ -322,7 +364,9 @@ int main(int argc, char** argv) {
           }
         } else {
           if (phase <= kPhase1) {
-            bool present = phase == kPhase1 && phase_ticks < 80;
+            const int limit = static_cast<int>(cfg.seq.p1_limit);
+            bool present = phase == kPhase1 && (listen == kBursts ? phase_ticks % 200 < 80
+                                                : phase_ticks < (listen == kLong ? limit + 100 : 80));
             far.send(present ? 1 : 0);
             los = !present;
           } else if (phase == kPhase2) {
@@ -380,6 +424,7 @@ int main(int argc, char** argv) {
         echo_conv = phase_ticks > 15 ? pick(0, 30) != 0 : pick(0, 3) == 0;
         margin_ok = phase_ticks > 10 ? pick(0, 40) != 0 : pick(0, 2) == 0;
         if (!m.master && phase == kPhase1 && late_margin) margin_ok = phase_ticks > 78;
+        if (!m.master && phase == kPhase1 && listen == kLong) margin_ok = false;
         const bool slave_adapt = !m.master && phase == kPhase1 && m.ffe_adapt;
         if (!slave_adapt) {
           margin_first = -1;
@@ -494,6 +539,11 @@ int main(int argc, char** argv) {
     std::printf("result: %llu slave exits from phase 1, %llu late-margin sessions, %llu of them left phase 1\n",
                 (unsigned long long)slave_exits, (unsigned long long)late_sessions, (unsigned long long)late_exits);
     checks.expect(slave_exits > 0 && late_sessions > 0, "slave exits from phase 1 and late-margin sessions run");
+    std::printf("result: %llu master exits from the quiet state, %llu of them held by the far end, %llu slave phase 1 "
+                "timeouts, %llu master phase 2 retrains on a silent slave\n",
+                (unsigned long long)quiet_exits, (unsigned long long)held_quiets, (unsigned long long)p1_timeouts,
+                (unsigned long long)unheard);
+    checks.expect(held_quiets > 0 && p1_timeouts > 0 && unheard > 0, "restart cases run");
     if (far_apart) {
       std::printf("result: ready far apart, this end first: %llu as expected, %llu not; far end first: %llu as expected, %llu not\n",
                   (unsigned long long)order_ok[1], (unsigned long long)order_bad[1], (unsigned long long)order_ok[2],
