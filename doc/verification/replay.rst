@@ -197,6 +197,8 @@ Each is written after the role, before the link leaves phase 1.
 ``+beta=VALUE`` writes every entry of the beta table at both ends.
 ``+level_step=master`` (or ``slave``) raises the far-end signal at that end by 3 dB for the first half of the window and sets it back for the second, as the AGC step tests do.
 ``+crossed=1`` negates the far-end path at both ends, as the crossed-pair link tests do.
+``+reset_end=master`` (or ``slave``) hard resets that end ``+reset_into=N`` symbols (40,000 unless given) into the master's first phase 1 and configures it again, as ``link_reset_phase1_master`` does, or sends it a retrain command with ``+reset_kind=retrain``. The link-up times are then counted from that event.
+``+master_p2_shift=N`` moves the master's ADC strobes N/128 UI later at its first phase 2, an offset the design does not know of, to try other start phases of its receive-alone stage.
 ``+silence=master`` (or ``slave``) silences that end after the window by a hard reset, or by a soft reset or a retrain command with ``+silence_kind=soft`` or ``retrain``, and runs 6,000 more symbols.
 The far-end symbol of every beat formed at the other end is found from the lag at which that end's decisions in the window match the levels the far end sent, and the run fails unless every beat decoded from a symbol that was not sent arrives with ``tuser[0]``.
 It prints how many decisions after the first such beat the monitor's silence detector rose, and where the first marked beat lies against the far end's last real symbol.

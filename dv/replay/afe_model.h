@@ -79,6 +79,8 @@ class FrontEnd {
   void follow_pga(int code);
   void follow_clock(bool loop_timed, double at);
   void change_rate(int rate, double at);
+  // Moves the ADC strobes later by whole rotator steps, as an offset the design does not know of.
+  void shift_rx(int64_t steps) { phase_ += steps; }
 
   // Inputs of the cycle that starts at the edge just taken.
   AfeInputs next(const Received& received);

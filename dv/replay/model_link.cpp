@@ -72,6 +72,10 @@ struct Options {
   bool crossed = false;  // far-end path negated at both ends, as the crossed-pair link tests
   int silence = -1;  // end that falls silent after the window
   std::string silence_kind = "hard";  // hard or soft reset, or retrain command
+  int reset_end = -1;  // end that is hard reset in the master's phase 1, as link_reset_phase1
+  std::string reset_kind = "hard";  // hard reset or retrain command
+  uint64_t reset_into = 40000;  // symbols into the master's phase 1
+  int master_p2_shift = 0;  // model only: steps the master's ADC strobes move later at its first phase 2
   std::vector<Override> overrides[2];  // master, slave
 };
 
@@ -236,6 +240,7 @@ class End {
   bool rst_cycle = true, rst_prev = false;
   bool link_up = false;
   int64_t link_up_cycle = -1;
+  bool p2_shifted = false;
   uint64_t link_up_rises = 0, link_up_falls = 0;
   int afe_rate = 0;
   uint64_t dac_zero_run = 0;
@@ -658,6 +663,11 @@ void Link::after_edge(End& end, int index) {
     log(end.name + ": front end rate step " + std::to_string(rate));
   }
   end.afe.follow_clock(seq.mode.loop_timed != 0, t);
+  if (index == 0 && options.master_p2_shift > 0 && !end.p2_shifted && seq.mode.phase == 2) {
+    end.p2_shifted = true;
+    end.afe.shift_rx(options.master_p2_shift);
+    log(end.name + ": receive phase moved " + std::to_string(options.master_p2_shift) + "/128 UI later");
+  }
 
   // strobes, and the PGA code from the next ADC sample on
   end.afe_in = end.afe.next([this, index](double instant, double& echo) { return received(index, instant, echo); });
@@ -971,14 +981,13 @@ int run(Link& link) {
     };
   }
   link.run_until([&] { return id_done[0] && id_done[1]; }, 0, 1000, "first register read after reset");
-  const uint64_t start[2] = {link.ends[0]->last_reset_cycle, link.ends[1]->last_reset_cycle};
 
   // role, rate and overrides
   const uint32_t data_const =
       options.data_const >= 0
           ? static_cast<uint32_t>(options.data_const)
           : (GDF_CFG_COMMON_RESET & GDF_CFG_COMMON_DATA_CONST_MASK) >> GDF_CFG_COMMON_DATA_CONST_SHIFT;
-  for (int i = 0; i < 2; ++i) {
+  auto configure = [&](int i) {
     uint32_t word = link.read(i, GDF_CFG_COMMON_OFFSET);
     word = (word & ~GDF_CFG_COMMON_MASTER_MASK) | ((i == 0 ? 1u : 0u) << GDF_CFG_COMMON_MASTER_SHIFT);
     word = (word & ~GDF_CFG_COMMON_DATA_CONST_MASK) | (data_const << GDF_CFG_COMMON_DATA_CONST_SHIFT);
@@ -996,13 +1005,38 @@ int run(Link& link) {
       link.write(i, item.addr, (value & ~item.mask) | item.value);
       link.log(link.ends[i]->name + ": " + item.text);
     }
-  }
+  };
+  for (int i = 0; i < 2; ++i) configure(i);
   link.read(0, GDF_ACTIVE_OFFSET);
 
-  // cold start
+  // cold start, or a reset or retrain of one end in the master's phase 1
   const int rate = options.rate;
+  uint64_t start[2] = {link.ends[0]->last_reset_cycle, link.ends[1]->last_reset_cycle};
+  if (options.reset_end >= 0) {
+    const int index = options.reset_end;
+    End& end = *link.ends[index];
+    const uint64_t clocks = static_cast<uint64_t>(kClocksPerSymbol[rate]);
+    link.run_until([&] { return link.ends[0]->model.seq_out().mode.phase == 1; }, 0, kColdStartSymbols * clocks,
+                   "master in phase 1");
+    link.run_cycles(0, options.reset_into * clocks);
+    link.log(end.name + ": " + options.reset_kind + " " + std::to_string(options.reset_into) +
+             " symbols into the master's phase 1, the other end in phase " +
+             std::to_string(link.ends[1 - index]->model.seq_out().mode.phase));
+    for (int i = 0; i < 2; ++i) start[i] = link.ends[i]->afe.cycle;
+    if (options.reset_kind == "retrain") {
+      link.write(index, GDF_CTRL_OFFSET, GDF_CTRL_RETRAIN_MASK);
+    } else {
+      bool done = false;
+      end.on_last_reset_cycle = [&end, &done] {
+        end.apb.push_back({false, GDF_ID_OFFSET, 0, [&done](uint32_t) { done = true; }});
+      };
+      end.reset_left = kResetCycles;
+      link.run_until([&] { return done; }, 0, 1000, "first register read after the reset");
+      configure(index);
+    }
+  }
   link.run_until([&] { return link.ends[0]->link_up && link.ends[1]->link_up; }, 0,
-                 options.budget * static_cast<uint64_t>(kClocksPerSymbol[rate]), "data mode at both ends");
+                 (options.budget + 10000) * static_cast<uint64_t>(kClocksPerSymbol[rate]), "data mode at both ends");
   for (int i = 0; i < 2; ++i) {
     const End& end = *link.ends[i];
     if (end.link_up_cycle < 0) {
@@ -1156,6 +1190,10 @@ bool parse(int argc, char** argv, Options& options) {
     if (plusarg(argv[i], "crossed", value)) options.crossed = value != "0";
     if (plusarg(argv[i], "silence", value)) options.silence = value == "master" ? 0 : value == "slave" ? 1 : -1;
     if (plusarg(argv[i], "silence_kind", value)) options.silence_kind = value;
+    if (plusarg(argv[i], "reset_end", value)) options.reset_end = value == "master" ? 0 : value == "slave" ? 1 : -1;
+    if (plusarg(argv[i], "reset_kind", value)) options.reset_kind = value;
+    if (plusarg(argv[i], "reset_into", value)) options.reset_into = std::stoull(value);
+    if (plusarg(argv[i], "master_p2_shift", value)) options.master_p2_shift = std::stoi(value) & 127;
     if (plusarg(argv[i], "level_step", value)) options.level_step = value == "master" ? 0 : value == "slave" ? 1 : -1;
     if (plusarg(argv[i], "miss_marker", value)) options.miss_marker = value == "master" ? 0 : (value == "slave" ? 1 : -1);
     if (plusarg(argv[i], "ideal_canceller", value)) {
