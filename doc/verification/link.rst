@@ -315,11 +315,11 @@ The link cases written for open rows of the design review gave these results at 
      - fail in the same way. With the far end 3 dB quieter the master retrains on its margin about 4,400 symbols into the drop, from PGA code 0. ``make test-link_pam16`` on the same design holds PAM-16 on loop5 for 60,000 symbols with no retrain at 43.24 and 43.13 dB, so the step, not the constellation alone, ends data mode
      - 288 s
    * - link_reset_phase1_slave
-     - pass, data mode at both ends 134,308 symbols after the slave's reset
-     - 195 s
+     - pass, data mode at both ends 134,589 symbols after the slave's reset
+     - 276 s
    * - link_reset_phase1_master
-     - fail. The master is reset at about symbol 44,100 of the run, the slave enters phase 2 within 3,000 symbols of it and times out there (cause 3) at about symbol 127,000, the master times out in phase 2 at about 189,000, the two ends then time out in turn, and neither is in data mode 300,000 symbols after the reset
-     - 471 s
+     - pass, data mode at both ends 223,631 symbols after the master's reset. The slave enters phase 2 on the master's silence as before, the master stays in its quiet state until the slave's phase 2 has timed out, and the two ends then train from the master's next phase 1. On the design before the restart rules of the sequencer (Sequencer specification, section Restarts) the two ends timed out in turn and reached no data mode
+     - 567 s
 
 Target runs
 -----------
