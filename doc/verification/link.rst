@@ -217,8 +217,8 @@ Every test starts with an ID read whose access phase falls in the first cycle af
      - the same with the named end's transmit signal cut from the line (``line_cut``), so the far end hears only its own echo and noise while the named end goes on sending
    * - link_silent_marker_burst
      - a software retrain of the master, then an impulse burst at the slave's input that starts 70 symbols before the master's transmit port opens, so its 100 symbols cover the master's switch marker and gap. The run goes on until the slave has retrained, and the master has left data mode, or until both ends carry data, and in both directions every unmarked beat from the burst on is the next beat sent
-   * - link_reset_phase1_slave, link_reset_phase1_master
-     - a cold start in which the slave is hard reset 5,000 symbols into the master's phase 1, or the master 40,000 symbols into it while the slave adapts, and both ends reach data mode within 300,000 symbols of that reset, outside CI
+   * - link_reset_phase1_slave, link_reset_phase1_master, link_retrain_phase1_master
+     - a cold start in which the slave is hard reset 5,000 symbols into the master's phase 1, or the master is hard reset or retrained by software 40,000 symbols into it while the slave adapts, and both ends reach data mode within 300,000 symbols of that event, outside CI
    * - link_ppm_plus, link_ppm_minus
      - as link_cold_start with the crystals at +50 and -50 ppm, and the other way round
    * - link_rate2_pam8, link_rate3_pam16, link_rate4_pam4, link_rate5_pam4, link_rate6_pam8, link_rate7_pam16, link_rate2_third_pam8

@@ -15,7 +15,7 @@ LINK_TESTS += link_silent_reset_soft_slave link_silent_cut_master link_silent_cu
 LINK_TESTS += link_rate2_pam8 link_rate3_pam16 link_rate4_pam4 link_rate5_pam4 link_rate6_pam8 link_rate7_pam16
 LINK_TESTS += link_rate2_third_pam8
 LINK_TESTS += link_agc_step_small link_impulse_long link_agc_step_master_pam16 link_agc_drop_master_pam16
-LINK_TESTS += link_reset_phase1_slave link_reset_phase1_master
+LINK_TESTS += link_reset_phase1_slave link_reset_phase1_master link_retrain_phase1_master
 
 LINK_DIR      = $(TEST_BUILD)/link
 LINK_MODEL    = $(LINK_DIR)/model
@@ -259,6 +259,7 @@ link-loops:
 LINK_EXTENDED := link_pam8 link_pam16 link_pam32 link_crossed_pam8 link_crossed_pam16 link_crossed_pam32
 LINK_EXTENDED += link_rate6_pam8 link_rate7_pam16 link_rate2_third_pam8
 LINK_EXTENDED += link_agc_step_master_pam16 link_agc_drop_master_pam16 link_reset_phase1_slave link_reset_phase1_master
+LINK_EXTENDED += link_retrain_phase1_master
 
 .PHONY: link-extended
 link-extended:

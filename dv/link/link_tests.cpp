@@ -1270,12 +1270,12 @@ bool link_silent_marker_burst(LinkTest& test) {
 
 // RESETS IN THE MASTER'S PHASE 1
 // A hard reset of one end while the master sends phase 1. The slave is reset early in that phase,
-// and the master once the slave adapts on it. Both ends must reach data mode within the cold start
-// budget of 300,000 symbols counted from that reset.
+// and the master once the slave adapts on it, or the master retrains by software there. Both ends
+// must reach data mode within the cold start budget of 300,000 symbols counted from that event.
 constexpr uint64_t kSlaveResetSymbols = 5000;    // into the master's phase 1
 constexpr uint64_t kMasterResetSymbols = 40000;  // into the master's phase 1, the slave in ADAPT
 
-bool reset_in_phase1(LinkTest& test, int index, uint64_t into_phase) {
+bool reset_in_phase1(LinkTest& test, int index, uint64_t into_phase, bool retrain = false) {
   Bench& bench = test.bench;
   test.leave_reset({0, 1});
   test.configure(0, true);
@@ -1295,21 +1295,25 @@ bool reset_in_phase1(LinkTest& test, int index, uint64_t into_phase) {
   }
   if (!bench.run_cycles(0, into_phase * static_cast<uint64_t>(test.clocks(0)))) return false;
   uint32_t status = bench.read(1 - index, regs::kPhase.addr);
-  std::printf("result: %s reset %llu symbols into the master's phase 1, %s in phase %s\n", test.name(index).c_str(),
-              static_cast<unsigned long long>(into_phase), test.name(1 - index).c_str(),
-              regs::phase_name(regs::kPhase.get(status)));
+  std::printf("result: %s %s %llu symbols into the master's phase 1, %s in phase %s\n", test.name(index).c_str(),
+              retrain ? "retrains" : "reset", static_cast<unsigned long long>(into_phase),
+              test.name(1 - index).c_str(), regs::phase_name(regs::kPhase.get(status)));
 
   bench.run_until([&] { return bench.ends[index]->apb.idle(); }, index, 1000, "idle register bus");
   uint64_t reset_cycle = bench.ends[0]->cycle;
-  bench.hard_reset(index, 24);
-  test.leave_reset({index});
-  test.configure(index, index == 0);
+  if (retrain) {
+    bench.write(index, regs::kCtrlAddr, GDF_CTRL_RETRAIN_MASK);
+  } else {
+    bench.hard_reset(index, 24);
+    test.leave_reset({index});
+    test.configure(index, index == 0);
+  }
 
   bool up = test.wait_link_up(kColdStartSymbols, bench.ends[0]->rate);
   uint64_t symbols = (bench.ends[0]->cycle - reset_cycle) / static_cast<uint64_t>(test.clocks(0));
-  std::printf("result: %s at both ends %llu symbols after the reset, requirement at most 300,000\n",
+  std::printf("result: %s at both ends %llu symbols after the event, requirement at most 300,000\n",
               up ? "data mode" : "no data mode", static_cast<unsigned long long>(symbols));
-  test.checks.expect(up, "both ends reach data mode within 300,000 symbols of the reset");
+  test.checks.expect(up, "both ends reach data mode within 300,000 symbols of the event");
   if (!up || !test.traffic(2000)) return false;
   test.start_measure();
   if (!test.traffic(5000)) return false;
@@ -1322,6 +1326,7 @@ bool reset_in_phase1(LinkTest& test, int index, uint64_t into_phase) {
 
 bool link_reset_phase1_slave(LinkTest& test) { return reset_in_phase1(test, 1, kSlaveResetSymbols); }
 bool link_reset_phase1_master(LinkTest& test) { return reset_in_phase1(test, 0, kMasterResetSymbols); }
+bool link_retrain_phase1_master(LinkTest& test) { return reset_in_phase1(test, 0, kMasterResetSymbols, true); }
 
 // Crystals 100 ppm apart; the main program sets the signs.
 bool link_ppm(LinkTest& test) { return link_cold_start(test); }
@@ -1599,6 +1604,7 @@ int main(int argc, char** argv) {
       {"link_impulse_long", link_impulse_long},
       {"link_reset_phase1_slave", link_reset_phase1_slave},
       {"link_reset_phase1_master", link_reset_phase1_master},
+      {"link_retrain_phase1_master", link_retrain_phase1_master},
       {"link_margin", link_margin},
       {"link_silent_reset_hard_master", link_silent_reset_hard_master},
       {"link_silent_reset_hard_slave", link_silent_reset_hard_slave},
