@@ -317,6 +317,9 @@ The link cases written for open rows of the design review gave these results at 
    * - link_reset_phase1_slave
      - pass, data mode at both ends 134,589 symbols after the slave's reset
      - 276 s
+   * - link_retrain_phase1_master
+     - pass, data mode at both ends 223,824 symbols after the master's software retrain, in the same way as after its reset below
+     - 535 s
    * - link_reset_phase1_master
      - pass, data mode at both ends 223,631 symbols after the master's reset. The slave enters phase 2 on the master's silence as before, the master stays in its quiet state until the slave's phase 2 has timed out, and the two ends then train from the master's next phase 1. On the design before the restart rules of the sequencer (Sequencer specification, section Restarts) the two ends timed out in turn and reached no data mode
      - 567 s
