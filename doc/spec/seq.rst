@@ -469,7 +469,7 @@ Three rules make sure that such a phase 1 always comes:
   The slave starts to send L symbols after the master falls silent, where L is the fall of the slave's residual average plus ``los_time``.
   A longer silence means the slave did not leave phase 1, or has timed out in phase 2, and is now listening.
 
-The master's stage left WAIT 1,560 to 2,642 symbols into phase 2 in model link runs on loops 1 to 4 (the most on loop 1 at 4 MBd), so ``quiet_time`` leaves 1,450 symbols of margin at the reset values.
+The master's stage left WAIT 1,560 to 3,128 symbols into phase 2 in model link runs on loops 1 to 5 (the most on loop5 at 4 MBd, 2,642 on loop 1), so ``quiet_time`` leaves 968 symbols of margin at the reset values.
 ``quiet_time`` must stay above 2L for the same reason that it must stay above the far end's loss-of-signal time.
 
 Bound: after any reset or retrain of either end, and with every stage that follows succeeding at its first full attempt, the master starts a phase 1 that the slave hears from its start within the longest of these cases:
@@ -479,26 +479,26 @@ Bound: after any reset or retrain of either end, and with every stage that follo
 
    * - case
      - master's phase 1 starts within
-     - at the reset values, with L = 2,600
+     - at the reset values, with L = 3,100
    * - the master restarts while the slave is settled in phase 1 or sends in phase 2
      - L + ``p2_limit`` + 1 + L
-     - 85,201
+     - 86,201
    * - the slave restarts in the master's phase 1 and cannot settle before it ends
      - ``p1_time`` + 1 + 2 (``quiet_time`` + 1)
      - 68,195
    * - the slave restarts in the master's phase 2, 3A, 3B or 4
      - L + 2 (``quiet_time`` + 1)
-     - 10,794
+     - 11,294
    * - the master restarts while the slave is quiet, in phase 1 without its exit, or in 3A, 3B or 4
      - the longer of ``quiet_time`` + 1 and 2L
-     - 5,200
+     - 6,200
 
 The link then trains as in a cold start counted from the master's phase 1, which took 139,385 symbols on loop 1 in the model link (data mode at 143,482 symbols from reset) and takes at most 220,005 symbols with every stage at its limit.
-At the reset values both ends are therefore back in data mode within about 85,200 + 139,400 = 224,600 symbols of the event.
-With every stage at its limit the same sum reaches 305,206 symbols, above the 300,000-symbol cold-start target.
+At the reset values both ends are therefore back in data mode within about 86,200 + 139,400 = 225,600 symbols of the event.
+With every stage at its limit the same sum reaches 306,206 symbols, above the 300,000-symbol cold-start target.
 A stage that fails repeats the cycle, so these figures bound the return only when the line allows the activation to succeed.
 
-With the master reset 40,000 symbols into its phase 1 and the slave settled, ``make model-link MODEL_LINK_ARGS="+reset_end=master"`` gave data mode at both ends 223,932 and 223,874 symbols after the reset.
+With the master reset 40,000 symbols into its phase 1 and the slave settled, ``make model-link MODEL_LINK_ARGS="+reset_end=master"`` gave data mode at both ends 223,932 and 223,874 symbols after the reset, and the RTL link test ``make test-link_reset_phase1_master`` 223,631 symbols (``test-link_retrain_phase1_master``, a software retrain at the same point, 223,824).
 Before these rules the slave's phase 2 and the master's phase 1 overlapped, the slave timed out in phase 2 at 126,697 symbols and the master in phase 2 at 188,196, and the two ends then timed out in turn with no data mode.
 
 Timers and defaults
