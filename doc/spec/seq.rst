@@ -499,6 +499,7 @@ With every stage at its limit the same sum reaches 306,206 symbols, above the 30
 A stage that fails repeats the cycle, so these figures bound the return only when the line allows the activation to succeed.
 
 With the master reset 40,000 symbols into its phase 1 and the slave settled, ``make model-link MODEL_LINK_ARGS="+reset_end=master"`` gave data mode at both ends 223,932 and 223,874 symbols after the reset, and the RTL link test ``make test-link_reset_phase1_master`` 223,631 symbols (``test-link_retrain_phase1_master``, a software retrain at the same point, 223,824).
+With the slave reset 30,000 symbols into the master's phase 1, too late to settle before that phase ends, ``make model-link MODEL_LINK_ARGS="+reset_end=slave +reset_into=30000"`` showed the master retrain 4,097 symbols into its phase 2 and both ends in data mode 177,798 and 177,743 symbols after the reset.
 Before these rules the slave's phase 2 and the master's phase 1 overlapped, the slave timed out in phase 2 at 126,697 symbols and the master in phase 2 at 188,196, and the two ends then timed out in turn with no data mode.
 
 Timers and defaults

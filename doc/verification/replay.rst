@@ -151,8 +151,9 @@ The rows of ``replay_slave`` and ``replay_master`` are from ``make test-replay_s
 The simulation times were taken on a machine loaded by the rest of the run.
 With the equalizer's acquisition of g at gear 2, ``make test-replay_slave test-replay_master`` passed again: the slave reached data mode at symbol 142,307 (145,434 received symbols, 69,123,314 checks, 277 s) and the master ran its 130,000 symbols (61,762,497 checks, 248 s).
 ``make test-replay_reset test-replay_retrain`` passed on it as well, with 28,541,706 checks over 60,000 symbols (103 s) and, for the retrain, data mode again at symbol 306,049 and 146,943,372 checks over 309,176 symbols (379 s).
-With the restart rules of the sequencer (Sequencer specification, section Restarts) the four passed again, one at a time on a loaded machine.
+With the restart rules of the sequencer (Sequencer specification, section Restarts) all five passed again, one at a time on a loaded machine.
 ``replay_slave`` reached data mode at symbol 142,148 (145,275 received symbols, 69,047,817 checks, 389 s), ``replay_master`` ran its 130,000 symbols (61,763,588 checks, 278 s), ``replay_reset`` gave 28,541,706 checks over 60,000 symbols (141 s), and ``replay_retrain`` reached data mode again at symbol 294,214 (297,341 received symbols, 141,321,109 checks, 877 s).
+``replay_master_loop5`` passed as well, with data mode at symbol 140,067 (143,194 received symbols, 68,039,716 checks, 296 s).
 
 On loop5 in PAM-16 at seed 1 the slave replays into data mode at symbol 139,623 with 67,842,135 checks (``make test-replay_slave REPLAY_ARGS="+loop=loop5 +const=3"``, 332 s). On the design before the sequencer was split into sub-modules, the master did not (``make test-replay_master_loop5``).
 The twin enters phase 3B at symbol 139,317 and counts the slave as ready from symbol 139,364, 47 symbols later, once the ready word has run 32 bits again after the phase change clears the detector.
