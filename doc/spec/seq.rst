@@ -463,6 +463,7 @@ Three rules make sure that such a phase 1 always comes:
   A master that resets or retrains while the slave is settled in phase 1 falls silent just as at the end of phase 1, so the slave enters phase 2 and sends.
   The master then waits in the quiet state until the slave's ``p2_limit`` ends that phase, instead of starting a phase 1 that the sending slave cannot hear.
   It leaves at c >= ``quiet_time`` + ``p2_limit`` in any case, and at a saturated c, so a line that never falls quiet cannot hold it for good.
+  The slave stops sending at most L + ``p2_limit`` + 1 symbols after the master fell silent (L below), and L is below ``quiet_time``, so this limit never ends the hold while the slave still sends.
 * A slave's phase 1 count restarts at every tick in WAIT, so ``p1_limit`` counts from the master's signal.
   A slave that hears no master waits in phase 1 without a timeout, and a master's phase 1 that starts late is never cut short.
 * A master whose phase-2 stage waits in WAIT for ``quiet_time`` symbols with ``i_los`` high retrains with ``CAUSE_LOS``.
@@ -481,8 +482,8 @@ Bound: after any reset or retrain of either end, and with every stage that follo
      - master's phase 1 starts within
      - at the reset values, with L = 3,100
    * - the master restarts while the slave is settled in phase 1 or sends in phase 2
-     - L + ``p2_limit`` + 1 + L
-     - 86,201
+     - the shorter of L + ``p2_limit`` + 1 + L and ``quiet_time`` + ``p2_limit`` + 1
+     - 84,097
    * - the slave restarts in the master's phase 1 and cannot settle before it ends
      - ``p1_time`` + 1 + 2 (``quiet_time`` + 1)
      - 68,195
@@ -494,13 +495,15 @@ Bound: after any reset or retrain of either end, and with every stage that follo
      - 6,200
 
 The link then trains as in a cold start counted from the master's phase 1, which took 139,385 symbols on loop 1 in the model link (data mode at 143,482 symbols from reset) and takes at most 220,005 symbols with every stage at its limit.
-At the reset values both ends are therefore back in data mode within about 86,200 + 139,400 = 225,600 symbols of the event.
-With every stage at its limit the same sum reaches 306,206 symbols, above the 300,000-symbol cold-start target.
+At the reset values both ends are therefore back in data mode within about 84,100 + 139,400 = 223,500 symbols of the event.
+With every stage at its limit the same sum reaches 304,102 symbols, above the 300,000-symbol cold-start target.
 A stage that fails repeats the cycle, so these figures bound the return only when the line allows the activation to succeed.
 
-With the master reset 40,000 symbols into its phase 1 and the slave settled, ``make model-link MODEL_LINK_ARGS="+reset_end=master"`` gave data mode at both ends 223,932 and 223,874 symbols after the reset, and the RTL link test ``make test-link_reset_phase1_master`` 223,631 symbols (``test-link_retrain_phase1_master``, a software retrain at the same point, 223,824).
+With the master reset 40,000 symbols into its phase 1 and the slave settled, ``make model-link MODEL_LINK_ARGS="+reset_end=master"`` gave data mode at both ends 223,932 and 223,874 symbols after the reset.
+There the hold ended at its limit, 84,096 symbols after the reset and 1,497 after the slave's phase 2 timed out, before the master's own loss of signal.
+The RTL link test ``make test-link_reset_phase1_master`` gave 223,631 symbols, and ``make test-link_retrain_phase1_master``, a software retrain at the same point, 223,824.
 With the slave reset 30,000 symbols into the master's phase 1, too late to settle before that phase ends, ``make model-link MODEL_LINK_ARGS="+reset_end=slave +reset_into=30000"`` showed the master retrain 4,097 symbols into its phase 2 and both ends in data mode 177,798 and 177,743 symbols after the reset.
-Before these rules the slave's phase 2 and the master's phase 1 overlapped, the slave timed out in phase 2 at 126,697 symbols and the master in phase 2 at 188,196, and the two ends then timed out in turn with no data mode.
+Before these rules the slave's phase 2 and the master's phase 1 overlapped, the slave timed out in phase 2 at symbol 126,697 of the run and the master in phase 2 at symbol 188,196, and the two ends then timed out in turn with no data mode.
 
 Timers and defaults
 -------------------
