@@ -254,7 +254,7 @@ Every output is compared in every cycle, except where the list says otherwise.
      - the unit looped onto itself over a line of five symbols, the testbench acting as transmitter and far slicer, about 130 sessions of random constellation that end with the receiver closing first, the transmitter closing first, a soft or a hard reset, slow sources that underrun and sink stalls that overflow; checked from the stream specification's rule alone, not from the model: transmit ready, FIFO head, underruns and overflows in their cycles, every receive beat with its first and suspect marks, and at the end that every accepted beat arrived once and in order or was lost for a cause the rule names
    * - ``tlm_seq``
      - a scripted far end that follows this end's phase with noise, idle, its patterns (sometimes complemented), the marker and data, flags that drop now and then, random retrain pulses and role changes, small timers, handover and settle times, beta settling a few ticks after the handover and dropping now and then, a dither that ends after a few ticks or never; the mode vector, slicer switch and index, data mode, cause and events in every cycle. It must see the tracking detector in phases 1 and 2 and a master leave its dither stage.
-       Restarts are scripted as well: in half of a master's quiet states the far end still sends for up to three quiet times, in a third of a slave's phase 1 sessions the master's signal comes in bursts of 80 ticks every 200, in a quarter of the rest it stays on for ``p1_limit`` + 100 ticks with the margin low, and in a third of a master's phase 2 sessions the slave never answers. Checked from the specification besides the model: a master leaves the quiet state only on loss of signal or at its hold limit, a slave's phase 1 times out exactly ``p1_limit`` ticks after its stage left WAIT, and a master's phase 2 with a silent slave retrains on loss of signal ``quiet_time`` + 1 ticks in. Each of the three must occur in the run
+       Restarts are scripted as well: in a third of a master's quiet states the far end still sends for up to three quiet times, in a quarter of a slave's phase 1 sessions the master's signal comes in bursts of 80 ticks every 200, in a quarter of the rest it stays on for ``p1_limit`` + 100 ticks with the margin low, and in a quarter of a master's phase 2 sessions the slave never answers. The far end's polarity changes only outside 3A and 3B, because a change breaks a word's run and would delay the detection that the marker checks time. Checked from the specification besides the model: a master leaves the quiet state only on loss of signal or at its hold limit, a slave's phase 1 times out exactly ``p1_limit`` ticks after its stage left WAIT, and a master's phase 2 with a silent slave retrains on loss of signal ``quiet_time`` + 1 ticks in. Each of the three must occur in the run
    * - ``tlm_seq_ready``
      - the same with fewer retrain pulses, and in 3B in turn: the far end's marker held until tick 200, so the end sends its own on the ready count alone; this end ready at once and the far end sending not-ready for 110 to 210 ticks and then its marker without the ready word; the far end ready at once and this end ready after 110 to 210 ticks, the far end answering its marker. In every fourth session the far end sends its ready word from the start of 3A, as a slave that entered 3B first does, and this end is ready from tick 3 of 3B. Both far-apart orders must reach data mode, the first with this end's marker after the far marker and the second with it at once. In the sessions with the ready word from 3A, the own marker must come more than 32 + ``ready_count`` ticks into 3B, because the word has to be found again after the phase change clears the detector, and within 54 + ``ready_count`` ticks, the switch bound counted from tick 3. The phase 3A time is 100 ticks here, so the word is found in 3A
    * - ``tlm_seq_missed``
