@@ -217,8 +217,8 @@ Every test starts with an ID read whose access phase falls in the first cycle af
      - the same with the named end's transmit signal cut from the line (``line_cut``), so the far end hears only its own echo and noise while the named end goes on sending
    * - link_silent_marker_burst
      - a software retrain of the master, then an impulse burst at the slave's input that starts 70 symbols before the master's transmit port opens, so its 100 symbols cover the master's switch marker and gap. The run goes on until the slave has retrained, and the master has left data mode, or until both ends carry data, and in both directions every unmarked beat from the burst on is the next beat sent
-   * - link_reset_phase1_slave, link_reset_phase1_master
-     - a cold start in which the slave is hard reset 5,000 symbols into the master's phase 1, or the master 40,000 symbols into it while the slave adapts, and both ends reach data mode within 300,000 symbols of that reset, outside CI
+   * - link_reset_phase1_slave, link_reset_phase1_master, link_retrain_phase1_master
+     - a cold start in which the slave is hard reset 5,000 symbols into the master's phase 1, or the master is hard reset or retrained by software 40,000 symbols into it while the slave adapts, and both ends reach data mode within 300,000 symbols of that event, outside CI
    * - link_ppm_plus, link_ppm_minus
      - as link_cold_start with the crystals at +50 and -50 ppm, and the other way round
    * - link_rate2_pam8, link_rate3_pam16, link_rate4_pam4, link_rate5_pam4, link_rate6_pam8, link_rate7_pam16, link_rate2_third_pam8
@@ -315,11 +315,14 @@ The link cases written for open rows of the design review gave these results at 
      - fail in the same way. With the far end 3 dB quieter the master retrains on its margin about 4,400 symbols into the drop, from PGA code 0. ``make test-link_pam16`` on the same design holds PAM-16 on loop5 for 60,000 symbols with no retrain at 43.24 and 43.13 dB, so the step, not the constellation alone, ends data mode
      - 288 s
    * - link_reset_phase1_slave
-     - pass, data mode at both ends 134,308 symbols after the slave's reset
-     - 195 s
+     - pass, data mode at both ends 134,589 symbols after the slave's reset
+     - 276 s
+   * - link_retrain_phase1_master
+     - pass, data mode at both ends 223,824 symbols after the master's software retrain, in the same way as after its reset below
+     - 535 s
    * - link_reset_phase1_master
-     - fail. The master is reset at about symbol 44,100 of the run, the slave enters phase 2 within 3,000 symbols of it and times out there (cause 3) at about symbol 127,000, the master times out in phase 2 at about 189,000, the two ends then time out in turn, and neither is in data mode 300,000 symbols after the reset
-     - 471 s
+     - pass, data mode at both ends 223,631 symbols after the master's reset. The slave enters phase 2 on the master's silence as before, the master stays in its quiet state until the slave's phase 2 has timed out, and the two ends then train from the master's next phase 1. On the design before the restart rules of the sequencer (Sequencer specification, section Restarts) the two ends timed out in turn and reached no data mode
+     - 567 s
 
 Target runs
 -----------
