@@ -103,6 +103,8 @@ TESTS += replay_slave
 TESTS += replay_retrain
 TESTS += replay_reset
 TESTS += replay_master_loop5
+TESTS += replay_impulse_long
+TESTS += replay_agc_step_slave
 include dv/replay/replay.mk
 
 TESTS += regs_reset

@@ -95,6 +95,10 @@ Tests
      - the design as slave for 60,000 received symbols, with a soft reset (``CTRL.SOFT_RESET``) at symbol 30,000 and a hard reset of 16 cycles at symbol 45,000, whose role write has its access phase in the first cycle after reset
    * - ``replay_master_loop5``
      - the design as master on loop5 in PAM-16 for 145,000 received symbols, through the switch to data mode. The slave sends its ready pattern from symbol 122,841, long before the master enters phase 3B, so the master's marker follows from the ready count alone
+   * - ``replay_impulse_long``
+     - as ``replay_slave``, with one burst of ten noise-model burst lengths (1,000 symbols) at the design's input after 10,000 data decisions, as in ``link_impulse_long``, and 16,000 data decisions in all
+   * - ``replay_agc_step_slave``
+     - as ``replay_slave``, with the far-end signal at the design raised by 3 dB after 10,000 data decisions and set back 20,000 decisions later, as in ``link_agc_step_slave``, and 50,000 data decisions in all
 
 Up to its retrain command, ``replay_retrain`` runs exactly the cold start of ``replay_slave``: the same role, seed, loop, far end and snapshots.
 ``make test`` and ``make ci`` therefore have the retrain's run fork a copy of itself at that point (``+fork_slave`` with ``+out``), and the copy ends as ``replay_slave`` does, with its last snapshot, under its own folder with its own log, coverage and exit code.
@@ -108,6 +112,9 @@ Its trainings time out in phase 2 or phase 3B and retrain, the same in the desig
 ``REPLAY_FULL=1`` runs it into data mode, with a larger watchdog.
 Seeds are fixed (``REPLAY_SEED``, default 1), assertions are on, and the watchdog is ``+max_cycles`` (``REPLAY_CYCLES``).
 ``REPLAY_ARGS`` passes ``+loop=loopN`` for another reference loop at 4 MBd, ``+const=N`` for a data constellation code, which both ends take with their role and an apply before training, and ``+crossed=1``, which negates the far-end path at both ends as on a crossed pair.
+``+impulse_at=N`` starts the burst after N data decisions (``+impulse_lengths`` gives its length in burst lengths), and ``+level_step_at=N`` with ``+level_step_symbols=M`` steps the level, in any test.
+The burst model is loaded without its schedule, so the noise before the burst is that of ``replay_slave`` and both tests replay its cold start.
+These disturbances are not the link tests' realizations, because the replay's far end, crystals and noise seeds are its own.
 With ``+status_from=N`` the harness reads ``STATUS`` and ``MSE`` back to back from received symbol N on and compares the margin, echo-converged and loss-of-signal flags and the MSE with the twin's monitor, allowing the register file up to three cycles.
 The log gives the twin's phase changes, the symbol at which the twin first counts the far end as ready, and every change of the pattern the far end sends.
 ``make test-replay_slave`` runs one test; each takes about 100 seconds of simulation on an idle machine.
@@ -196,6 +203,9 @@ An override names a register or a field of ``sw/gdf_regs.h`` with its value, for
 Each is written after the role, before the link leaves phase 1.
 ``+beta=VALUE`` writes every entry of the beta table at both ends.
 ``+level_step=master`` (or ``slave``) raises the far-end signal at that end by 3 dB for the first half of the window and sets it back for the second, as the AGC step tests do.
+``+burst=master`` (or ``slave``) runs the burst of ``impulse_case`` at that end after the settling: the ``IRQ_STATUS`` clear and the ``MSE`` read at that end, one burst of ten burst lengths (``+burst_lengths=N`` for N), and 2,000 symbols before the window.
+With ``+traffic=5000`` the window is the link test's 5,000 symbols after the burst, and the run prints the beats marked suspect at both ends from the burst on and the SNR register at the window's end.
+The burst model is then loaded without its schedule, as in the link testbench's impulse cases.
 ``+crossed=1`` negates the far-end path at both ends, as the crossed-pair link tests do.
 ``+silence=master`` (or ``slave``) silences that end after the window by a hard reset, or by a soft reset or a retrain command with ``+silence_kind=soft`` or ``retrain``, and runs 6,000 more symbols.
 The far-end symbol of every beat formed at the other end is found from the lag at which that end's decisions in the window match the levels the far end sent, and the run fails unless every beat decoded from a symbol that was not sent arrives with ``tuser[0]``.

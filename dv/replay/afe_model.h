@@ -68,6 +68,7 @@ class FrontEnd {
   double ui() const { return kClocksPerSymbol[rate_] * period_; }
   int rate() const { return rate_; }
   double noise() { return noise_.next(); }
+  void start_burst(uint64_t length) { noise_.start_burst(length); }
   std::mt19937_64& random() { return random_; }
   void setup_noise(const linkbench::NoiseSettings& noise, uint64_t seed) { noise_.setup(noise, seed); }
 

@@ -69,6 +69,8 @@ struct Options {
   int miss_marker = -1;  // model only: the end whose sequencer misses the far end's first marker
   uint64_t trace = 0;
   int level_step = -1;  // end whose far-end level steps 3 dB up and back in the window, as agc_step
+  int burst = -1;                // end hit by one burst after the settling, as impulse_case
+  uint64_t burst_lengths = 10;  // the burst's length in noise-model burst lengths
   bool crossed = false;  // far-end path negated at both ends, as the crossed-pair link tests
   int silence = -1;  // end that falls silent after the window
   std::string silence_kind = "hard";  // hard or soft reset, or retrain command
@@ -300,6 +302,7 @@ class Link {
   RegisterNames names;
   std::unique_ptr<End> ends[2];
   bool measuring = false;
+  uint64_t burst_length = 0;  // ADC samples of one burst of the noise model
   double far_gain[2] = {1.0, 1.0};
   double optimum_fraction = -1.0;
   std::string failure;
@@ -396,8 +399,12 @@ const linkbench::Pulse& Link::pulse(int rate, bool echo) {
 linkbench::NoiseSettings Link::noise_settings(int rate) {
   linkbench::NoiseSettings noise;
   std::string error;
-  if (options.noise && !linkbench::load_noise(options.channel_dir, rate, true, true, false, noise, error))
+  // The burst model is loaded without its schedule, as the link testbench does for its impulse cases,
+  // so it draws nothing until a burst is started.
+  if (options.noise && !linkbench::load_noise(options.channel_dir, rate, true, true, options.burst >= 0, noise, error))
     fail("noise model: " + error);
+  burst_length = noise.burst_length;
+  noise.burst_starts.clear();
   return noise;
 }
 
@@ -1020,6 +1027,25 @@ int run(Link& link) {
   // settling, then the window
   const int clocks = kClocksPerSymbol[link.ends[0]->afe.rate()];
   if (link.failure.empty()) link.run_cycles(0, options.settle * static_cast<uint64_t>(clocks));
+
+  // burst in the link testbench's order: interrupt clear, SNR read, burst, 2,000 symbols
+  uint64_t burst_suspect = 0;
+  uint64_t burst_falls = 0;
+  if (options.burst >= 0 && link.failure.empty()) {
+    End& hit = *link.ends[options.burst];
+    link.write(options.burst, GDF_IRQ_STATUS_OFFSET, 0xffffffffu);
+    const uint32_t mse = link.read(options.burst, GDF_MSE_OFFSET);
+    const double snr_before = 0.25 * ((mse & GDF_MSE_SNR_MASK) >> GDF_MSE_SNR_SHIFT);
+    const uint64_t length = link.burst_length * options.burst_lengths;
+    check(length > 0, "impulse model gives a burst length");
+    burst_suspect = link.ends[1 - options.burst]->suspect + hit.suspect;
+    burst_falls = hit.link_up_falls;
+    hit.afe.start_burst(length);
+    std::printf("burst: %llu ADC samples at the %s's input at cycle %llu, SNR %.2f dB before\n",
+                static_cast<unsigned long long>(length), hit.name.c_str(),
+                static_cast<unsigned long long>(hit.afe.cycle), snr_before);
+    link.run_cycles(0, 2000ull * static_cast<uint64_t>(clocks));
+  }
   for (int i = 0; i < 2; ++i) {
     link.ends[i]->measure = Measure();
     link.ends[i]->measure.steps_start = link.ends[i]->net_steps();
@@ -1058,6 +1084,14 @@ int run(Link& link) {
     }
   }
   link.measuring = false;
+  if (options.burst >= 0) {
+    const End& hit = *link.ends[options.burst];
+    const uint32_t mse = link.read(options.burst, GDF_MSE_OFFSET);
+    std::printf("result: burst %s, %llu beats marked suspect since the burst, SNR %.2f dB after\n",
+                hit.link_up_falls > burst_falls ? "retrained the link" : "recovered in data mode",
+                static_cast<unsigned long long>(link.ends[0]->suspect + link.ends[1]->suspect - burst_suspect),
+                0.25 * ((mse & GDF_MSE_SNR_MASK) >> GDF_MSE_SNR_SHIFT));
+  }
 
   // figures
   const double model = link.model_value("feasible_snr_dB");
@@ -1157,6 +1191,8 @@ bool parse(int argc, char** argv, Options& options) {
     if (plusarg(argv[i], "silence", value)) options.silence = value == "master" ? 0 : value == "slave" ? 1 : -1;
     if (plusarg(argv[i], "silence_kind", value)) options.silence_kind = value;
     if (plusarg(argv[i], "level_step", value)) options.level_step = value == "master" ? 0 : value == "slave" ? 1 : -1;
+    if (plusarg(argv[i], "burst", value)) options.burst = value == "master" ? 0 : value == "slave" ? 1 : -1;
+    if (plusarg(argv[i], "burst_lengths", value)) options.burst_lengths = std::stoull(value);
     if (plusarg(argv[i], "miss_marker", value)) options.miss_marker = value == "master" ? 0 : (value == "slave" ? 1 : -1);
     if (plusarg(argv[i], "ideal_canceller", value)) {
       options.ideal_canceller[0] = value == "1" || value == "master";

@@ -64,6 +64,10 @@ struct Options {
   int data_const = -1;  // data constellation code at both ends, the reset value when negative
   uint64_t status_from = 0;  // received symbol from which STATUS and MSE are read back-to-back, 0 for never
   bool crossed = false;      // the far-end path negated at both ends, as on a crossed pair
+  uint64_t impulse_at = 0;       // data decisions before one burst at the design's input, 0 for none
+  uint64_t impulse_lengths = 10;  // the burst's length in noise-model burst lengths
+  uint64_t level_step_at = 0;    // data decisions before the far-end level at the design steps 3 dB up, 0 for none
+  uint64_t level_step_symbols = 20000;  // data decisions until the level returns
   std::string out_dir;  // folder of the forked slave run's log, coverage and exit code
   bool fork_slave = false;
 };
@@ -134,6 +138,11 @@ class Replay {
   uint64_t dac_words_ = 0;
   uint64_t rx_beats_ = 0;
   int64_t link_up_symbol_ = -1;
+  uint64_t data_decisions_ = 0;  // over every data-mode session
+  uint64_t burst_length_ = 0;    // ADC samples
+  bool burst_sent_ = false;
+  double far_gain_ = 1.0;  // far-end path at the design's input
+  int level_stage_ = 0;    // 0 before the step, 1 raised, 2 back
   int last_phase_ = -1;
   bool last_req_ = false;
   bool last_design_req_ = false;
@@ -187,7 +196,11 @@ Replay::Replay(const Options& options, int argc, char** argv) : options_(options
       !linkbench::load_response(options.channel_dir, options.loop, 0, true, echo_pulse_, error))
     fail("loop model: " + error);
   NoiseSettings noise;
-  if (!linkbench::load_noise(options.channel_dir, 0, true, true, false, noise, error)) fail("noise model: " + error);
+  // The burst model is loaded without its schedule, so it draws nothing before the one burst.
+  if (!linkbench::load_noise(options.channel_dir, 0, true, true, options.impulse_at > 0, noise, error))
+    fail("noise model: " + error);
+  burst_length_ = noise.burst_length * options.impulse_lengths;
+  noise.burst_starts.clear();
   afe_[0].reset(new FrontEnd(master_ ? 20.0 : -30.0, 0.0, options.seed * 2 + 1, options.seed * 7919, noise));
   afe_[1].reset(
       new FrontEnd(master_ ? -30.0 : 20.0, 0.37 / kClockHz, options.seed * 2 + 2, options.seed * 7919 + 104729, noise));
@@ -261,7 +274,8 @@ void Replay::note(const std::string& event) {
 
 // Received voltage at one end's ADC instant: far end through the loop, own echo through the hybrid.
 double Replay::received(int index, double t) {
-  double v = afe_[1 - index]->dac.convolve(far_pulse_, t, options_.crossed ? -1.0 : 1.0);
+  const double gain = index == 0 ? far_gain_ : 1.0;
+  double v = afe_[1 - index]->dac.convolve(far_pulse_, t, options_.crossed ? -gain : gain);
   v += afe_[index]->dac.convolve(echo_pulse_, t, 1.0);
   return v + afe_[index]->noise();
 }
@@ -480,7 +494,10 @@ void Replay::edge_design() {
     if (out.dec_valid) {
       ++decisions_;
       last_dec_idx_ = out.decision.idx;
-      if (out.data_mode) ++data_symbols_;
+      if (out.data_mode) {
+        ++data_symbols_;
+        ++data_decisions_;
+      }
     }
     if (out.mode.phase != last_phase_) {
       note("phase " + std::to_string(out.mode.phase) + ", master " + std::to_string(out.mode.master));
@@ -702,6 +719,23 @@ int Replay::run() {
       apb_.push_back({true, GDF_CFG_COMMON_OFFSET, common, nullptr});
       std::printf("hard reset at symbol %llu\n", static_cast<unsigned long long>(symbols_));
     }
+    // disturbances at the design's input
+    if (options_.impulse_at > 0 && !burst_sent_ && data_decisions_ >= options_.impulse_at) {
+      burst_sent_ = true;
+      afe_[0]->start_burst(burst_length_);
+      std::printf("impulse burst of %llu ADC samples at the design's input at symbol %llu (cycle %llu)\n",
+                  static_cast<unsigned long long>(burst_length_), static_cast<unsigned long long>(symbols_),
+                  static_cast<unsigned long long>(afe_[0]->cycle));
+    }
+    if (options_.level_step_at > 0 && level_stage_ < 2 &&
+        data_decisions_ >= options_.level_step_at + (level_stage_ == 1 ? options_.level_step_symbols : 0)) {
+      far_gain_ = level_stage_ == 0 ? std::pow(10.0, 3.0 / 20.0) : 1.0;
+      ++level_stage_;
+      std::printf("far-end level at the design %s 3 dB at symbol %llu (cycle %llu)\n",
+                  level_stage_ == 1 ? "raised" : "lowered", static_cast<unsigned long long>(symbols_),
+                  static_cast<unsigned long long>(afe_[0]->cycle));
+    }
+
     // periodic snapshots, and a last one once enough data symbols were compared
     const bool done = link_up_symbol_ >= 0 && data_symbols_ >= options_.data_symbols;
     if (snap_ == Snap::kIdle && apb_.empty() && final_snapshot_ == 0) {
@@ -846,8 +880,23 @@ Options parse(int argc, char** argv) {
     if (plusarg(argv[i], "const", value)) options.data_const = std::stoi(value);
     if (plusarg(argv[i], "status_from", value)) options.status_from = std::stoull(value);
     if (plusarg(argv[i], "crossed", value)) options.crossed = value != "0";
+    if (plusarg(argv[i], "impulse_at", value)) options.impulse_at = std::stoull(value);
+    if (plusarg(argv[i], "impulse_lengths", value)) options.impulse_lengths = std::stoull(value);
+    if (plusarg(argv[i], "level_step_at", value)) options.level_step_at = std::stoull(value);
+    if (plusarg(argv[i], "level_step_symbols", value)) options.level_step_symbols = std::stoull(value);
     if (plusarg(argv[i], "out", value)) options.out_dir = value;
     if (plusarg(argv[i], "fork_slave", value)) options.fork_slave = value != "0";
+  }
+
+  // The slave through the disturbances of link_impulse_long and link_agc_step_slave, 10,000 data
+  // decisions into data mode.
+  if (options.test == "replay_impulse_long" && options.impulse_at == 0) {
+    options.impulse_at = 10000;
+    options.data_symbols = std::max<uint64_t>(options.data_symbols, 16000);
+  }
+  if (options.test == "replay_agc_step_slave" && options.level_step_at == 0) {
+    options.level_step_at = 10000;
+    options.data_symbols = std::max<uint64_t>(options.data_symbols, 50000);
   }
   return options;
 }
@@ -857,7 +906,8 @@ Options parse(int argc, char** argv) {
 int main(int argc, char** argv) {
   replay::Options options = replay::parse(argc, argv);
   if (options.test != "replay_master" && options.test != "replay_slave" && options.test != "replay_retrain" &&
-      options.test != "replay_reset" && options.test != "replay_master_loop5") {
+      options.test != "replay_reset" && options.test != "replay_master_loop5" &&
+      options.test != "replay_impulse_long" && options.test != "replay_agc_step_slave") {
     std::printf("FAIL: unknown test %s\n", options.test.c_str());
     return 2;
   }

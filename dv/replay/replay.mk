@@ -4,6 +4,7 @@
 # binary and reads the loop and noise model files that the link tests use.
 
 REPLAY_TESTS := replay_master replay_slave replay_retrain replay_reset replay_master_loop5
+REPLAY_TESTS += replay_impulse_long replay_agc_step_slave
 
 REPLAY_DIR      = $(TEST_BUILD)/replay
 REPLAY_MODEL    = $(REPLAY_DIR)/model
@@ -27,6 +28,13 @@ REPLAY_SYMBOLS_replay_reset   ?= 60000
 # the switch to data mode.
 REPLAY_SYMBOLS_replay_master_loop5 ?= 145000
 REPLAY_TEST_ARGS_replay_master_loop5 = +loop=loop5 +const=3
+
+# The slave through one burst of ten noise-model lengths and through a 3 dB level step and back,
+# each from 10,000 data decisions on. They run longer than the cold start of replay_slave.
+REPLAY_SYMBOLS_replay_impulse_long   ?= 0
+REPLAY_TIMEOUT_replay_impulse_long   ?= 1800
+REPLAY_SYMBOLS_replay_agc_step_slave ?= 0
+REPLAY_TIMEOUT_replay_agc_step_slave ?= 2400
 ifeq ($(REPLAY_FULL),1)
 REPLAY_SYMBOLS_replay_master  = 0
 REPLAY_CYCLES  = 24000000
@@ -73,7 +81,8 @@ build-$(1): replay-build replay-model
 
 test-$(1): build-$(1)
 	@mkdir -p $(TEST_BUILD)/$(1)
-	@sh dv/common/run_test.sh $(1) $(TEST_BUILD)/$(1) $(REPLAY_TIMEOUT) $$(call replay_run,$(1))
+	@sh dv/common/run_test.sh $(1) $(TEST_BUILD)/$(1) $$(or $$(REPLAY_TIMEOUT_$(1)),$(REPLAY_TIMEOUT)) \
+	  $$(call replay_run,$(1))
 endef
 
 $(foreach test,$(filter-out replay_slave replay_retrain,$(REPLAY_TESTS)),$(eval $(call replay_test,$(test))))
