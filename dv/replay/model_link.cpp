@@ -38,7 +38,7 @@ constexpr uint64_t kFirstPoll = 24000;  // master cycles
 constexpr uint64_t kSilentStrobes = 8;
 constexpr double kSnrWindowDb = 0.5;
 constexpr double kErleDb = 50.0;
-constexpr double kLevelStep = 1.4125;  // 3 dB
+const double kLevelStep = std::pow(10.0, 3.0 / 20.0);  // 3 dB, as the link testbench computes it
 constexpr uint64_t kStepFollow = 10000;  // symbols after an own phase step over which the taps' movement is taken
 
 // OPTIONS
@@ -70,6 +70,7 @@ struct Options {
   uint64_t trace = 0;
   int level_step = -1;  // end whose far-end level steps 3 dB up and back in the window, as agc_step
   int burst = -1;                // end hit by one burst after the settling, as impulse_case
+  bool agc_reads = false;        // the level step with agc_step's PGA code reads before the rise and the return
   uint64_t burst_lengths = 10;  // the burst's length in noise-model burst lengths
   bool crossed = false;  // far-end path negated at both ends, as the crossed-pair link tests
   int silence = -1;  // end that falls silent after the window
@@ -1062,6 +1063,12 @@ int run(Link& link) {
       later[i] = link.ends[i]->afe.steps_later;
       earlier[i] = link.ends[i]->afe.steps_earlier;
     }
+    if (options.level_step >= 0 && options.agc_reads && (block == 0 || block == blocks / 2)) {
+      // The read keeps the link test's bus timing. The bus model returns no AGC register, so the code printed is the model's.
+      link.read(options.level_step, GDF_AGC_OFFSET);
+      std::printf("%s PGA code %d before the %s\n", link.ends[options.level_step]->name.c_str(),
+                  link.ends[options.level_step]->out.pga_code, block == 0 ? "rise" : "return");
+    }
     if (options.level_step >= 0) link.ends[options.level_step]->far_gain = block < blocks / 2 ? kLevelStep : 1.0;
     link.run_cycles(0, options.traffic / blocks * static_cast<uint64_t>(clocks));
     for (int i = 0; i < 2; ++i) {
@@ -1191,6 +1198,10 @@ bool parse(int argc, char** argv, Options& options) {
     if (plusarg(argv[i], "silence", value)) options.silence = value == "master" ? 0 : value == "slave" ? 1 : -1;
     if (plusarg(argv[i], "silence_kind", value)) options.silence_kind = value;
     if (plusarg(argv[i], "level_step", value)) options.level_step = value == "master" ? 0 : value == "slave" ? 1 : -1;
+    if (plusarg(argv[i], "agc_step", value)) {
+      options.level_step = value == "master" ? 0 : value == "slave" ? 1 : -1;
+      options.agc_reads = options.level_step >= 0;
+    }
     if (plusarg(argv[i], "burst", value)) options.burst = value == "master" ? 0 : value == "slave" ? 1 : -1;
     if (plusarg(argv[i], "burst_lengths", value)) options.burst_lengths = std::stoull(value);
     if (plusarg(argv[i], "miss_marker", value)) options.miss_marker = value == "master" ? 0 : (value == "slave" ? 1 : -1);

@@ -137,6 +137,9 @@ class Replay {
   uint64_t phase_steps_ = 0;
   uint64_t dac_words_ = 0;
   uint64_t rx_beats_ = 0;
+  uint64_t suspect_beats_ = 0;
+  int64_t last_g_ = 0;
+  int last_snr_ = 0;  // monitor SNR, quarter dB
   int64_t link_up_symbol_ = -1;
   uint64_t data_decisions_ = 0;  // over every data-mode session
   uint64_t burst_length_ = 0;    // ADC samples
@@ -494,6 +497,8 @@ void Replay::edge_design() {
     if (out.dec_valid) {
       ++decisions_;
       last_dec_idx_ = out.decision.idx;
+      last_g_ = out.decision.g;
+      last_snr_ = out.monitor.snr;
       if (out.data_mode) {
         ++data_symbols_;
         ++data_decisions_;
@@ -558,7 +563,10 @@ void Replay::edge_design() {
   afe.take(ports, in_reset);
   if (!in_reset) {
     if (top.i_tx_tvalid && top.o_tx_tready) tx_has_beat_ = false;
-    if (top.o_rx_tvalid && top.i_rx_tready) ++rx_beats_;
+    if (top.o_rx_tvalid && top.i_rx_tready) {
+      ++rx_beats_;
+      if (top.o_rx_tuser & 1) ++suspect_beats_;
+    }
     if (apb_state_ == ApbState::kAccess && top.o_pready) {
       ApbOp op = apb_.front();
       apb_.pop_front();
@@ -757,20 +765,23 @@ int Replay::run() {
       read_status();
     if (options_.trace_symbols > 0 && symbols_ >= next_trace) {
       next_trace += options_.trace_symbols;
-      std::printf("symbol %llu: phase code %d, %llu decisions, %llu phase steps, %llu snapshots, %llu checks\n",
+      std::printf("symbol %llu: phase code %d, %llu decisions, %llu phase steps, %llu snapshots, %llu checks, g %lld, "
+                  "SNR %.2f dB, %llu beats marked suspect\n",
                   static_cast<unsigned long long>(symbols_), last_phase_,
                   static_cast<unsigned long long>(decisions_), static_cast<unsigned long long>(phase_steps_),
-                  static_cast<unsigned long long>(snapshots_), static_cast<unsigned long long>(checks_));
+                  static_cast<unsigned long long>(snapshots_), static_cast<unsigned long long>(checks_),
+                  static_cast<long long>(last_g_), 0.25 * last_snr_, static_cast<unsigned long long>(suspect_beats_));
       std::fflush(stdout);
     }
   }
   double seconds = std::chrono::duration<double>(std::chrono::steady_clock::now() - start).count();
   std::printf("%llu cycles, %llu symbols, %llu decisions (%llu in data mode), %llu DAC words, %llu phase steps, "
-              "%llu receive beats, %llu snapshots, %.1f s\n",
+              "%llu receive beats (%llu marked suspect), %llu snapshots, %.1f s\n",
               static_cast<unsigned long long>(afe_[0]->cycle), static_cast<unsigned long long>(symbols_),
               static_cast<unsigned long long>(decisions_), static_cast<unsigned long long>(data_symbols_),
               static_cast<unsigned long long>(dac_words_), static_cast<unsigned long long>(phase_steps_),
-              static_cast<unsigned long long>(rx_beats_), static_cast<unsigned long long>(snapshots_), seconds);
+              static_cast<unsigned long long>(rx_beats_), static_cast<unsigned long long>(suspect_beats_),
+              static_cast<unsigned long long>(snapshots_), seconds);
   if (options_.status_from > 0)
     std::printf("%llu reads of STATUS and MSE compared from symbol %llu\n",
                 static_cast<unsigned long long>(status_reads_), static_cast<unsigned long long>(options_.status_from));
