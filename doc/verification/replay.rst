@@ -203,6 +203,7 @@ An override names a register or a field of ``sw/gdf_regs.h`` with its value, for
 Each is written after the role, before the link leaves phase 1.
 ``+beta=VALUE`` writes every entry of the beta table at both ends.
 ``+level_step=master`` (or ``slave``) raises the far-end signal at that end by 3 dB for the first half of the window and sets it back for the second, as the AGC step tests do.
+``+agc_step=master`` (or ``slave``) does the same with the PGA code reads of ``agc_step`` before the rise and before the return, so that the steps fall in the same cycles as in the link test.
 ``+burst=master`` (or ``slave``) runs the burst of ``impulse_case`` at that end after the settling: the ``IRQ_STATUS`` clear and the ``MSE`` read at that end, one burst of ten burst lengths (``+burst_lengths=N`` for N), and 2,000 symbols before the window.
 With ``+traffic=5000`` the window is the link test's 5,000 symbols after the burst, and the run prints the beats marked suspect at both ends from the burst on and the SNR register at the window's end.
 The burst model is then loaded without its schedule, as in the link testbench's impulse cases.
@@ -249,3 +250,62 @@ After the link testbench started its corner cases from a copy of the cold start'
 The difference was not traced, so the model link's figures are taken as close to the RTL's, not equal.
 
 The model link ran at 142,000 to 221,000 clock cycles a second (both ends together), 57 to 89 s for the run, where the fast link harness ran at 33,000 and took 378 s, on the same loaded machine.
+
+Disturbances in data mode
+-------------------------
+
+On the merged design ``link_impulse_long`` marked 2,695 beats suspect and left the slave at 27.29 dB, where the model link's first impulse run gave about 2,088.
+That run started its burst at the start of the window, before the interrupt clear and the ``MSE`` read that ``impulse_case`` makes, and counted over another window.
+The burst and the background noise draw from one random stream an end, so a burst that starts a few cycles earlier meets other noise samples and is another realization.
+``+burst=slave`` runs the link test's order of events, and so does ``+agc_step=slave`` for the level step.
+The model link's level step was 1.4125 and is now the link testbench's 10^(3/20), so runs of ``+level_step`` made before give other figures.
+
+.. list-table::
+   :header-rows: 1
+
+   * - figure
+     - ``make test-link_cold_start LINK_BRANCHES="link_impulse_long link_agc_step_slave"``
+     - ``make model-link``
+   * - burst, beats marked suspect from the burst on
+     - 2,695
+     - 2,695 (``+burst=slave +traffic=5000``)
+   * - burst, master beats in order at the slave over the 5,000 symbols after it
+     - 4,235
+     - 4,235 (765 of 5,000 marked)
+   * - burst, slicer SNR of master and slave in that window
+     - 32.87 and 27.29 dB
+     - 32.87 and 27.29 dB
+   * - burst, clock cycles of both ends
+     - 7,703,030
+     - 7,703,022, which ends with one more register read
+   * - level step, retrain of the slave
+     - burst cause (6) between symbols 177,000 and 178,000, the master following on loss of signal (4)
+     - burst cause (6) at symbol 177,526, the master on loss of signal at 180,191 (``+agc_step=slave +traffic=40000``)
+
+Every other figure of the burst run (echo return loss enhancement, sampling phase and jitter, phase steps, 2,427 clipped ADC samples at the slave) agreed to the last digit, so the RTL link and the model link are the same run and the failure belongs to the design as specified.
+In the slave's trace (``+trace=50``) the burst starts at symbol 153,520, the AGC steps the PGA code from 5 to 4 at about 154,000 inside the burst, and the gain release begins 500 decisions into it.
+While released, g moves between 8,557 and 9,249 on the burst's errors (9,037 before), and the monitor's MSE reaches 65,535.
+The burst flag falls at about 155,400, but the MSE average takes until 156,200 to fall under the margin threshold, so the margin flag, and with it the suspect mark, stays low for about 2,700 symbols after the burst started.
+The decisions are good well before that, at 33.9 dB from the decision words in the first 500 symbols of the window, so the 27.29 dB is the monitor's MSE still decaying (21.25 dB at one of the five readings).
+The PGA code returns to 5 at about 159,100.
+
+The replay of the slave through the same disturbances agreed with the bit-exact model in every cycle:
+
+.. list-table::
+   :header-rows: 1
+
+   * - test
+     - result
+     - received symbols
+     - checks
+   * - ``replay_impulse_long``
+     - pass, data mode at symbol 142,148, burst at symbol 152,147, 2,099 beats marked suspect, monitor SNR back to 33.75 dB about 3,400 symbols after the burst started, g 9,033 before and 9,010 after
+     - 158,275
+     - 75,256,959
+   * - ``replay_agc_step_slave``
+     - pass, no retrain, level raised at symbol 152,147 and set back at 172,147
+     - 192,275
+     - 91,495,390
+
+The replay's own burst marked 2,099 beats, close to the 2,062 of the design before the merge, so how many beats a burst leaves suspect depends on the realization.
+Only seed 1 was run.
