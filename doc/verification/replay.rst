@@ -289,6 +289,12 @@ The burst flag falls at about 155,400, but the MSE average takes until 156,200 t
 The decisions are good well before that, at 33.9 dB from the decision words in the first 500 symbols of the window, so the 27.29 dB is the monitor's MSE still decaying (21.25 dB at one of the five readings).
 The PGA code returns to 5 at about 159,100.
 
+The level step run agreed in the same way: slicer SNR 25.00 and 15.81 dB, 43.9 and 41.9 dB of echo return loss enhancement, and 4,879 clipped ADC samples at the slave on both, and the model link's 2,568 beats marked suspect in the first 4,000 symbols of the rise match the 2,568 beats that the RTL link skipped at realignment (17,432 of 20,000 in order).
+In its trace (``+agc_step=slave +traffic=40000 +trace=50``) the rise at about symbol 153,500 clips the slave's ADC at PGA code 5, the MSE saturates and the monitor counts a burst, so g is released 500 decisions in, and the PGA code falls to 1.
+At the return, 20,000 symbols later, the monitor again counts a burst and releases g.
+The PGA code climbs only from 1 to 3 in the first 1,000 symbols and holds there, g climbs slowly, and the MSE stays near 30,000 (about 10 dB) for the 4,000 decisions of the burst limit, so the slave retrains on the burst cause at symbol 177,526.
+The RTL link's PGA code reads give 5 before the rise and 1 at the return, as the model.
+
 The replay of the slave through the same disturbances agreed with the bit-exact model in every cycle:
 
 .. list-table::
