@@ -315,3 +315,6 @@ The replay of the slave through the same disturbances agreed with the bit-exact 
 
 The replay's own burst marked 2,099 beats, close to the 2,062 of the design before the merge, so how many beats a burst leaves suspect depends on the realization.
 Only seed 1 was run.
+
+On the harness with these options ``make test-replay_slave`` passed with 69,047,817 checks (data mode at symbol 142,148) and ``make test-replay_reset`` with 28,541,706.
+``make model-link`` gave the merged design's cold start figures again (master 33.54 dB, 48.6 dB of echo return loss enhancement and 0.63/128 UI of RMS jitter, slave 33.84 dB).
