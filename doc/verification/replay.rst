@@ -283,7 +283,7 @@ The model link's level step was 1.4125 and is now the link testbench's 10^(3/20)
      - burst cause (6) at symbol 177,526, the master on loss of signal at 180,191 (``+agc_step=slave +traffic=40000``)
 
 Every other figure of the burst run (echo return loss enhancement, sampling phase and jitter, phase steps, 2,427 clipped ADC samples at the slave) agreed to the last digit, so the RTL link and the model link are the same run and the failure belongs to the design as specified.
-In the slave's trace (``+trace=50``) the burst starts at symbol 153,520, the AGC steps the PGA code from 5 to 4 at about 154,000 inside the burst, and the gain release begins 500 decisions into it.
+In the slave's trace (``+trace=50``) the burst starts at about symbol 153,500, the AGC steps the PGA code from 5 to 4 at about 154,000 inside the burst, and the gain release begins 500 decisions into it.
 While released, g moves between 8,557 and 9,249 on the burst's errors (9,037 before), and the monitor's MSE reaches 65,535.
 The burst flag falls at about 155,400, but the MSE average takes until 156,200 to fall under the margin threshold, so the margin flag, and with it the suspect mark, stays low for about 2,700 symbols after the burst started.
 The decisions are good well before that, at 33.9 dB from the decision words in the first 500 symbols of the window, so the 27.29 dB is the monitor's MSE still decaying (21.25 dB at one of the five readings).
