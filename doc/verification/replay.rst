@@ -95,6 +95,10 @@ Tests
      - the design as slave for 60,000 received symbols, with a soft reset (``CTRL.SOFT_RESET``) at symbol 30,000 and a hard reset of 16 cycles at symbol 45,000, whose role write has its access phase in the first cycle after reset
    * - ``replay_master_loop5``
      - the design as master on loop5 in PAM-16 for 145,000 received symbols, through the switch to data mode. The slave sends its ready pattern from symbol 122,841, long before the master enters phase 3B, so the master's marker follows from the ready count alone
+   * - ``replay_impulse_long``
+     - as ``replay_slave``, with one burst of ten noise-model burst lengths (1,000 symbols) at the design's input after 10,000 data decisions, as in ``link_impulse_long``, and 16,000 data decisions in all
+   * - ``replay_agc_step_slave``
+     - as ``replay_slave``, with the far-end signal at the design raised by 3 dB after 10,000 data decisions and set back 20,000 decisions later, as in ``link_agc_step_slave``, and 50,000 data decisions in all
 
 Up to its retrain command, ``replay_retrain`` runs exactly the cold start of ``replay_slave``: the same role, seed, loop, far end and snapshots.
 ``make test`` and ``make ci`` therefore have the retrain's run fork a copy of itself at that point (``+fork_slave`` with ``+out``), and the copy ends as ``replay_slave`` does, with its last snapshot, under its own folder with its own log, coverage and exit code.
@@ -108,6 +112,9 @@ Its trainings time out in phase 2 or phase 3B and retrain, the same in the desig
 ``REPLAY_FULL=1`` runs it into data mode, with a larger watchdog.
 Seeds are fixed (``REPLAY_SEED``, default 1), assertions are on, and the watchdog is ``+max_cycles`` (``REPLAY_CYCLES``).
 ``REPLAY_ARGS`` passes ``+loop=loopN`` for another reference loop at 4 MBd, ``+const=N`` for a data constellation code, which both ends take with their role and an apply before training, and ``+crossed=1``, which negates the far-end path at both ends as on a crossed pair.
+``+impulse_at=N`` starts the burst after N data decisions (``+impulse_lengths`` gives its length in burst lengths), and ``+level_step_at=N`` with ``+level_step_symbols=M`` steps the level, in any test.
+The burst model is loaded without its schedule, so the noise before the burst is that of ``replay_slave`` and both tests replay its cold start.
+These disturbances are not the link tests' realizations, because the replay's far end, crystals and noise seeds are its own.
 With ``+status_from=N`` the harness reads ``STATUS`` and ``MSE`` back to back from received symbol N on and compares the margin, echo-converged and loss-of-signal flags and the MSE with the twin's monitor, allowing the register file up to three cycles.
 The log gives the twin's phase changes, the symbol at which the twin first counts the far end as ready, and every change of the pattern the far end sends.
 ``make test-replay_slave`` runs one test; each takes about 100 seconds of simulation on an idle machine.
@@ -201,6 +208,10 @@ Each is written after the role, before the link leaves phase 1.
 ``+level_step=master`` (or ``slave``) raises the far-end signal at that end by 3 dB for the first half of the window and sets it back for the second, as the AGC step tests do.
 ``+impulse=master`` (or ``slave``) starts one impulse burst of the noise model at that end's input at the start of the window, ten burst lengths long as in ``link_impulse_long``, or ``+impulse_lengths=N`` lengths.
 The burst model is then loaded without its schedule, so it draws no sample before the burst.
+``+agc_step=master`` (or ``slave``) does the same with the PGA code reads of ``agc_step`` before the rise and before the return, so that the steps fall in the same cycles as in the link test.
+``+burst=master`` (or ``slave``) runs the burst of ``impulse_case`` at that end after the settling: the ``IRQ_STATUS`` clear and the ``MSE`` read at that end, one burst of ten burst lengths (``+burst_lengths=N`` for N), and 2,000 symbols before the window.
+With ``+traffic=5000`` the window is the link test's 5,000 symbols after the burst, and the run prints the beats marked suspect at both ends from the burst on and the SNR register at the window's end.
+The burst model is then loaded without its schedule, as in the link testbench's impulse cases.
 ``+crossed=1`` negates the far-end path at both ends, as the crossed-pair link tests do.
 ``+reset_end=master`` (or ``slave``) hard resets that end ``+reset_into=N`` symbols (40,000 unless given) into the master's first phase 1 and configures it again, as ``link_reset_phase1_master`` does, or sends it a retrain command with ``+reset_kind=retrain``. The link-up times are then counted from that event.
 ``+master_p2_shift=N`` moves the master's ADC strobes N/128 UI later at its first phase 2, an offset the design does not know of, to try other start phases of its receive-alone stage.
@@ -336,3 +347,71 @@ The replays on the change: ``make test-replay_reset`` passed with 28,541,706 che
 
 ``make test-link_ppm_plus`` on the change gave the master 33.55 dB with 48.4 dB of echo return loss enhancement and an RMS jitter of 0.63/128 UI, and the slave 33.68 dB and 50.1 dB (merged design: 33.59 dB and 49.2 dB at the master, 50.4 dB at the slave), and it fails on the master's echo return loss enhancement alone, as before.
 ``make test-link_ppm_minus`` gave the master 33.33 dB, 47.9 dB and 0.86/128 UI and the slave 33.71 dB and 50.1 dB (merged design: 33.22 and 47.5 dB at the master, 33.76 and 50.0 dB at the slave), and it fails on the master's slicer SNR and echo return loss enhancement, as before.
+
+Disturbances in data mode
+-------------------------
+
+On the merged design ``link_impulse_long`` marked 2,695 beats suspect and left the slave at 27.29 dB, where the model link's first impulse run gave about 2,088.
+That run started its burst at the start of the window, before the interrupt clear and the ``MSE`` read that ``impulse_case`` makes, and counted over another window.
+The burst and the background noise draw from one random stream an end, so a burst that starts a few cycles earlier meets other noise samples and is another realization.
+``+burst=slave`` runs the link test's order of events, and so does ``+agc_step=slave`` for the level step.
+The model link's level step was 1.4125 and is now the link testbench's 10^(3/20), so runs of ``+level_step`` made before give other figures.
+
+.. list-table::
+   :header-rows: 1
+
+   * - figure
+     - ``make test-link_cold_start LINK_BRANCHES="link_impulse_long link_agc_step_slave"``
+     - ``make model-link``
+   * - burst, beats marked suspect from the burst on
+     - 2,695
+     - 2,695 (``+burst=slave +traffic=5000``)
+   * - burst, master beats in order at the slave over the 5,000 symbols after it
+     - 4,235
+     - 4,235 (765 of 5,000 marked)
+   * - burst, slicer SNR of master and slave in that window
+     - 32.87 and 27.29 dB
+     - 32.87 and 27.29 dB
+   * - burst, clock cycles of both ends
+     - 7,703,030
+     - 7,703,022, which ends with one more register read
+   * - level step, retrain of the slave
+     - burst cause (6) between symbols 177,000 and 178,000, the master following on loss of signal (4)
+     - burst cause (6) at symbol 177,526, the master on loss of signal at 180,191 (``+agc_step=slave +traffic=40000``)
+
+Every other figure of the burst run (echo return loss enhancement, sampling phase and jitter, phase steps, 2,427 clipped ADC samples at the slave) agreed to the last digit, so the RTL link and the model link are the same run and the failure belongs to the design as specified.
+In the slave's trace (``+trace=50``) the burst starts at about symbol 153,500, the AGC steps the PGA code from 5 to 4 at about 154,000 inside the burst, and the gain release begins 500 decisions into it.
+While released, g moves between 8,557 and 9,249 on the burst's errors (9,037 before), and the monitor's MSE reaches 65,535.
+The burst flag falls at about 155,400, but the MSE average takes until 156,200 to fall under the margin threshold, so the margin flag, and with it the suspect mark, stays low for about 2,700 symbols after the burst started.
+The decisions are good well before that, at 33.9 dB from the decision words in the first 500 symbols of the window, so the 27.29 dB is the monitor's MSE still decaying (21.25 dB at one of the five readings).
+The PGA code returns to 5 at about 159,100.
+
+The level step run agreed in the same way: slicer SNR 25.00 and 15.81 dB, 43.9 and 41.9 dB of echo return loss enhancement, and 4,879 clipped ADC samples at the slave on both, and the model link's 2,568 beats marked suspect in the first 4,000 symbols of the rise match the 2,568 beats that the RTL link skipped at realignment (17,432 of 20,000 in order).
+In its trace (``+agc_step=slave +traffic=40000 +trace=50``) the rise at about symbol 153,500 clips the slave's ADC at PGA code 5, the MSE saturates and the monitor counts a burst, so g is released 500 decisions in, and the PGA code falls to 1.
+At the return, 20,000 symbols later, the monitor again counts a burst and releases g.
+The PGA code climbs only from 1 to 3 in the first 1,000 symbols and holds there, g climbs slowly, and the MSE stays near 30,000 (about 10 dB) for the 4,000 decisions of the burst limit, so the slave retrains on the burst cause at symbol 177,526.
+The RTL link's PGA code reads give 5 before the rise and 1 at the return, as the model.
+
+The replay of the slave through the same disturbances agreed with the bit-exact model in every cycle:
+
+.. list-table::
+   :header-rows: 1
+
+   * - test
+     - result
+     - received symbols
+     - checks
+   * - ``replay_impulse_long``
+     - pass, data mode at symbol 142,148, burst at symbol 152,147, 2,099 beats marked suspect, monitor SNR back to 33.75 dB about 3,400 symbols after the burst started, g 9,033 before and 9,010 after
+     - 158,275
+     - 75,256,959
+   * - ``replay_agc_step_slave``
+     - pass, no retrain, level raised at symbol 152,147 and set back at 172,147
+     - 192,275
+     - 91,495,390
+
+The replay's own burst marked 2,099 beats, close to the 2,062 of the design before the merge, so how many beats a burst leaves suspect depends on the realization.
+Only seed 1 was run.
+
+On the harness with these options ``make test-replay_slave`` passed with 69,047,817 checks (data mode at symbol 142,148) and ``make test-replay_reset`` with 28,541,706.
+``make model-link`` gave the merged design's cold start figures again (master 33.54 dB, 48.6 dB of echo return loss enhancement and 0.63/128 UI of RMS jitter, slave 33.84 dB).

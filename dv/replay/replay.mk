@@ -4,6 +4,7 @@
 # binary and reads the loop and noise model files that the link tests use.
 
 REPLAY_TESTS := replay_master replay_slave replay_retrain replay_reset replay_master_loop5
+REPLAY_TESTS += replay_impulse_long replay_agc_step_slave
 
 REPLAY_DIR      = $(TEST_BUILD)/replay
 REPLAY_MODEL    = $(REPLAY_DIR)/model
@@ -27,6 +28,13 @@ REPLAY_SYMBOLS_replay_reset   ?= 60000
 # the switch to data mode.
 REPLAY_SYMBOLS_replay_master_loop5 ?= 145000
 REPLAY_TEST_ARGS_replay_master_loop5 = +loop=loop5 +const=3
+
+# The slave through one burst of ten noise-model lengths and through a 3 dB level step and back,
+# each from 10,000 data decisions on. They run longer than the cold start of replay_slave.
+REPLAY_SYMBOLS_replay_impulse_long   ?= 0
+REPLAY_TIMEOUT_replay_impulse_long   ?= 1800
+REPLAY_SYMBOLS_replay_agc_step_slave ?= 0
+REPLAY_TIMEOUT_replay_agc_step_slave ?= 2400
 ifeq ($(REPLAY_FULL),1)
 REPLAY_SYMBOLS_replay_master  = 0
 REPLAY_CYCLES  = 24000000
@@ -73,7 +81,8 @@ build-$(1): replay-build replay-model
 
 test-$(1): build-$(1)
 	@mkdir -p $(TEST_BUILD)/$(1)
-	@sh dv/common/run_test.sh $(1) $(TEST_BUILD)/$(1) $(REPLAY_TIMEOUT) $$(call replay_run,$(1))
+	@sh dv/common/run_test.sh $(1) $(TEST_BUILD)/$(1) $$(or $$(REPLAY_TIMEOUT_$(1)),$(REPLAY_TIMEOUT)) \
+	  $$(call replay_run,$(1))
 endef
 
 $(foreach test,$(filter-out replay_slave replay_retrain,$(REPLAY_TESTS)),$(eval $(call replay_test,$(test))))
@@ -110,7 +119,7 @@ endif
 # Both ends as closed-loop models, in the link testbench's order of events, with no RTL.
 # It reproduces link_cold_start's figures at the same seed and settings. MODEL_LINK_ARGS
 # takes +loop, +rate, +const (data constellation code), +seed, +ppm_master, +ppm_slave, +budget, +settle, +traffic, +noise,
-# +trace, +level_step, +impulse, +crossed, +beta and register overrides such as +cfg=CFG_EC_MU.MU_SHIFT_3=7
+# +trace, +level_step, +impulse, +agc_step, +burst, +crossed, +beta and register overrides such as +cfg=CFG_EC_MU.MU_SHIFT_3=7
 # (+cfg_master and +cfg_slave for one end). +echo_scale, +ideal_canceller and +miss_marker
 # change the model itself and have no counterpart in the design.
 MODEL_LINK_DIR   = $(TEST_BUILD)/model-link
