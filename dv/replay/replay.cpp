@@ -856,8 +856,12 @@ Options parse(int argc, char** argv) {
 
 int main(int argc, char** argv) {
   replay::Options options = replay::parse(argc, argv);
-  if (options.test != "replay_master" && options.test != "replay_slave" && options.test != "replay_retrain" &&
-      options.test != "replay_reset" && options.test != "replay_master_loop5") {
+  const char* known_tests[] = {"replay_master",        "replay_slave",     "replay_retrain",
+                                "replay_reset",         "replay_master_loop5", "replay_slave_loop5",
+                                "replay_master_crossed_pam8", "replay_slave_crossed_pam8"};
+  bool known = false;
+  for (const char* name : known_tests) known = known || options.test == name;
+  if (!known) {
     std::printf("FAIL: unknown test %s\n", options.test.c_str());
     return 2;
   }

@@ -4,6 +4,7 @@
 # binary and reads the loop and noise model files that the link tests use.
 
 REPLAY_TESTS := replay_master replay_slave replay_retrain replay_reset replay_master_loop5
+REPLAY_TESTS += replay_slave_loop5 replay_master_crossed_pam8 replay_slave_crossed_pam8
 
 REPLAY_DIR      = $(TEST_BUILD)/replay
 REPLAY_MODEL    = $(REPLAY_DIR)/model
@@ -27,6 +28,14 @@ REPLAY_SYMBOLS_replay_reset   ?= 60000
 # the switch to data mode.
 REPLAY_SYMBOLS_replay_master_loop5 ?= 145000
 REPLAY_TEST_ARGS_replay_master_loop5 = +loop=loop5 +const=3
+# The slave on loop5 in PAM-16, and both roles on loop 1 in PAM-8 on a crossed pair, into data mode and
+# through the first 10,000 data symbols, where the link marks the slave's beats suspect.
+REPLAY_SYMBOLS_replay_slave_loop5 ?= 0
+REPLAY_TEST_ARGS_replay_slave_loop5 = +loop=loop5 +const=3
+REPLAY_SYMBOLS_replay_master_crossed_pam8 ?= 0
+REPLAY_TEST_ARGS_replay_master_crossed_pam8 = +crossed=1 +const=2 +data_symbols=10000
+REPLAY_SYMBOLS_replay_slave_crossed_pam8 ?= 0
+REPLAY_TEST_ARGS_replay_slave_crossed_pam8 = +crossed=1 +const=2 +data_symbols=10000
 ifeq ($(REPLAY_FULL),1)
 REPLAY_SYMBOLS_replay_master  = 0
 REPLAY_CYCLES  = 24000000
