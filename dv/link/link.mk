@@ -16,6 +16,7 @@ LINK_TESTS += link_rate2_pam8 link_rate3_pam16 link_rate4_pam4 link_rate5_pam4 l
 LINK_TESTS += link_rate2_third_pam8
 LINK_TESTS += link_agc_step_small link_impulse_long link_agc_step_master_pam16 link_agc_drop_master_pam16
 LINK_TESTS += link_reset_phase1_slave link_reset_phase1_master
+LINK_TESTS += link_beta_ramp link_beta_ramp_burst
 
 LINK_DIR      = $(TEST_BUILD)/link
 LINK_MODEL    = $(LINK_DIR)/model
@@ -119,7 +120,7 @@ LINK_CONVERGED += link_rx_backpressure link_rate_change link_impulse_burst link_
 LINK_CONVERGED += link_agc_step_master link_agc_step_slave link_margin
 LINK_CONVERGED += link_silent_reset_hard_master link_silent_reset_hard_slave link_silent_reset_soft_master
 LINK_CONVERGED += link_silent_reset_soft_slave link_silent_cut_master link_silent_cut_slave link_silent_marker_burst
-LINK_CONVERGED += link_agc_step_small link_impulse_long
+LINK_CONVERGED += link_agc_step_small link_impulse_long link_beta_ramp link_beta_ramp_burst
 LINK_BRANCHES  ?=
 LINK_COMMA     := ,
 LINK_SPACE     := $(subst ,, )

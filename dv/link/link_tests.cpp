@@ -1323,6 +1323,125 @@ bool reset_in_phase1(LinkTest& test, int index, uint64_t into_phase) {
 bool link_reset_phase1_slave(LinkTest& test) { return reset_in_phase1(test, 1, kSlaveResetSymbols); }
 bool link_reset_phase1_master(LinkTest& test) { return reset_in_phase1(test, 0, kMasterResetSymbols); }
 
+// BETA RAMP IN DATA MODE
+// Software moves the slave's active beta entry, so beta ramps to the new target at the slew rate, and in
+// one case an impulse burst is placed inside that ramp. The burst holds c[-1] while beta keeps moving, so
+// the proportional path alone moves the phase until it ends. Both cases must end as any burst must.
+constexpr int32_t kRampBetaMove = 600;       // C LSB added to the active entry, about 3 steps of the detector
+constexpr uint64_t kRampBurstDelay = 100;    // symbols from the write to the burst
+constexpr uint64_t kRampFollowSymbols = 5000;
+
+bool beta_ramp(LinkTest& test, bool burst) {
+  Bench& bench = test.bench;
+  const int slave = 1;
+  if (!test.bring_up() || !test.traffic(kSettleSymbols)) return false;
+  bench.write(slave, regs::kIrqStatusAddr, 0xffffffffu);
+  double snr_before = 0.25 * regs::kSnr.get(bench.read(slave, regs::kSnr.addr));
+  Scoreboard& board = bench.board[0];
+  board.tolerate_suspect = true;
+  uint64_t skipped_before = board.skipped();
+  uint64_t falls_before = bench.ends[slave]->stats.link_up_falls;
+  const EndStats& stats = bench.ends[slave]->stats;
+  auto net_steps = [&] { return static_cast<int64_t>(stats.steps_later) - static_cast<int64_t>(stats.steps_earlier); };
+  auto beta_eff = [&] {
+    return static_cast<int16_t>(bench.read(slave, GDF_BETA_EFF_OFFSET) & GDF_BETA_EFF_VALUE_MASK);
+  };
+
+  // Target and slew
+  uint32_t agc = bench.read(slave, GDF_AGC_OFFSET);
+  uint32_t index = (agc & GDF_AGC_BETA_INDEX_MASK) >> GDF_AGC_BETA_INDEX_SHIFT;
+  uint32_t entry = bench.read(slave, GDF_CFG_BETA_OFFSET(index));
+  int32_t target = static_cast<int16_t>(entry & 0xffffu);
+  uint32_t slew = (bench.read(slave, GDF_CFG_TED_OFFSET) & GDF_CFG_TED_BETA_SLEW_MASK) >> GDF_CFG_TED_BETA_SLEW_SHIFT;
+  int16_t settled = beta_eff();
+  test.checks.expect(settled == target, "slave: beta settled on entry " + std::to_string(index) + " (" +
+                                            std::to_string(settled) + ", table " + std::to_string(target) + ")");
+  test.checks.expect(slew > 0, "slave: beta slew " + std::to_string(slew) + " C LSB a symbol, so the entry ramps");
+  if (slew == 0) return false;
+
+  // Ramp start
+  const int32_t moved = target + kRampBetaMove;
+  const uint64_t ramp = static_cast<uint64_t>(kRampBetaMove) / slew;
+  int64_t steps_write = net_steps();
+  bench.write(slave, GDF_CFG_BETA_OFFSET(index), (entry & ~0xffffu) | (static_cast<uint32_t>(moved) & 0xffffu));
+  if (!bench.run_cycles(0, kRampBurstDelay * static_cast<uint64_t>(test.clocks(0)))) return false;
+  int16_t at_burst = beta_eff();
+  test.checks.expect(at_burst != settled && at_burst != moved,
+                     "slave: beta ramping " + std::to_string(kRampBurstDelay) + " symbols after the write (" +
+                         std::to_string(at_burst) + ")");
+
+  // Burst inside the ramp
+  uint64_t length = 0;
+  int64_t steps_burst = net_steps();
+  int16_t at_end = at_burst;
+  if (burst) {
+    length = bench.impulse_length(slave);
+    test.checks.expect(length > 0 && length / 4 + kRampBurstDelay < ramp,
+                       "impulse of " + std::to_string(length) + " ADC samples ends inside the ramp of " +
+                           std::to_string(ramp) + " symbols");
+    bench.ends[slave]->noise.start_burst(length);
+    if (!bench.run_cycles(0, (length / 4 + 1) * static_cast<uint64_t>(test.clocks(0)))) return false;
+    at_end = beta_eff();
+    test.checks.expect(at_end != moved, "slave: beta still ramping at the end of the burst (" +
+                                            std::to_string(at_end) + ")");
+  }
+  int64_t steps_end = net_steps();
+
+  // Ramp end and the follow window
+  uint64_t waited = 0;
+  while (beta_eff() != moved && waited < 4 * ramp) {
+    if (!bench.run_cycles(0, 16ull * static_cast<uint64_t>(test.clocks(0)))) return false;
+    waited += 16;
+  }
+  test.checks.expect(beta_eff() == moved, "slave: beta reaches the new entry " + std::to_string(moved));
+  int64_t steps_ramp = net_steps();
+  if (!bench.run_cycles(0, kRampFollowSymbols * static_cast<uint64_t>(test.clocks(0)))) return false;
+  int64_t steps_follow = net_steps();
+
+  bool retrained = bench.ends[slave]->stats.link_up_falls > falls_before;
+  if (retrained) {
+    bool up = test.wait_link_up(kColdStartSymbols, bench.ends[0]->rate);
+    test.checks.expect(up, "after a retrain both ends return to data mode within 300,000 symbols");
+    if (!up) return false;
+  }
+  test.start_measure();
+  if (!test.traffic(5000)) return false;
+  test.stop_measure();
+  uint32_t irq = bench.read(slave, regs::kIrqStatusAddr);
+  double snr_after = 0.25 * regs::kSnr.get(bench.read(slave, regs::kSnr.addr));
+
+  std::printf("result: slave beta %d moved to %d over %llu symbols%s, %s\n", target, moved,
+              static_cast<unsigned long long>(ramp),
+              burst ? (", impulse of " + std::to_string(length) + " ADC samples " + std::to_string(kRampBurstDelay) +
+                       " symbols into the ramp (beta " + std::to_string(at_burst) + " to " + std::to_string(at_end) + ")")
+                          .c_str()
+                    : "",
+              retrained ? "retrained the link" : "held data mode");
+  std::printf("result: slave net phase steps: %lld before the burst, %lld during it, %lld to the end of the ramp, "
+              "%lld in the %llu symbols after it, %lld in all\n",
+              static_cast<long long>(steps_burst - steps_write), static_cast<long long>(steps_end - steps_burst),
+              static_cast<long long>(steps_ramp - steps_end), static_cast<long long>(steps_follow - steps_ramp),
+              static_cast<unsigned long long>(kRampFollowSymbols), static_cast<long long>(steps_follow - steps_write));
+  std::printf("result: slave SNR %.2f dB before the write and %.2f dB after, %llu beats marked suspect, %llu skipped\n",
+              snr_before, snr_after, static_cast<unsigned long long>(board.unchecked()),
+              static_cast<unsigned long long>(board.skipped() - skipped_before));
+  if (burst) {
+    test.checks.expect((irq & GDF_IRQ_STATUS_BURST_START_MASK) != 0, "IRQ_STATUS.BURST_START set, so c[-1] was held");
+    test.checks.expect(board.unchecked() > 0, "the burst marks receive beats suspect");
+  } else {
+    test.checks.expect((irq & GDF_IRQ_STATUS_BURST_START_MASK) == 0, "no burst flagged by the ramp alone");
+    test.checks.expect(!retrained, "the ramp alone does not retrain the link");
+  }
+  test.checks.expect(board.skipped() - skipped_before <= board.unchecked(), "no more beats lost than were marked suspect");
+  test.checks.expect(snr_after >= snr_before - 1.0, "slicer SNR back within 1 dB, so nothing diverged");
+  test.report(false);
+  test.report_streams();
+  return true;
+}
+
+bool link_beta_ramp(LinkTest& test) { return beta_ramp(test, false); }
+bool link_beta_ramp_burst(LinkTest& test) { return beta_ramp(test, true); }
+
 // Crystals 100 ppm apart; the main program sets the signs.
 bool link_ppm(LinkTest& test) { return link_cold_start(test); }
 
@@ -1435,7 +1554,7 @@ const char* const kConvergedCases[] = {
     "link_agc_step_small",           "link_impulse_long",
     "link_silent_reset_hard_master", "link_silent_reset_hard_slave", "link_silent_reset_soft_master",
     "link_silent_reset_soft_slave",  "link_silent_cut_master",       "link_silent_cut_slave",
-    "link_silent_marker_burst",
+    "link_silent_marker_burst",      "link_beta_ramp",               "link_beta_ramp_burst",
 };
 
 struct Branch {
@@ -1600,6 +1719,8 @@ int main(int argc, char** argv) {
       {"link_reset_phase1_slave", link_reset_phase1_slave},
       {"link_reset_phase1_master", link_reset_phase1_master},
       {"link_margin", link_margin},
+      {"link_beta_ramp", link_beta_ramp},
+      {"link_beta_ramp_burst", link_beta_ramp_burst},
       {"link_silent_reset_hard_master", link_silent_reset_hard_master},
       {"link_silent_reset_hard_slave", link_silent_reset_hard_slave},
       {"link_silent_reset_soft_master", link_silent_reset_soft_master},
