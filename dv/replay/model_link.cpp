@@ -40,6 +40,7 @@ constexpr double kSnrWindowDb = 0.5;
 constexpr double kErleDb = 50.0;
 constexpr double kLevelStep = 1.4125;  // 3 dB
 constexpr uint64_t kStepFollow = 10000;  // symbols after an own phase step over which the taps' movement is taken
+constexpr uint64_t kSteerAfterStep = 2000;  // a steering request this soon after an own phase step is laid to it
 
 // OPTIONS
 struct Override {
@@ -71,6 +72,8 @@ struct Options {
   int level_step = -1;  // end whose far-end level steps 3 dB up and back in the window, as agc_step
   bool crossed = false;  // far-end path negated at both ends, as the crossed-pair link tests
   int silence = -1;  // end that falls silent after the window
+  bool steer_free = false;  // fail on a steering request in the window, for runs with a constant level
+  uint64_t late[2] = {0, 0};  // symbols at the run's rate that an end stays in reset after the other
   std::string silence_kind = "hard";  // hard or soft reset, or retrain command
   std::vector<Override> overrides[2];  // master, slave
 };
@@ -159,6 +162,7 @@ struct Measure {
   double silence_ratio_min = 1e30;  // fast over reference power of the silence detector, while armed
   uint64_t silence_rises = 0;
   uint64_t margin_dips = 0, margin_low_cycles = 0, burst_starts = 0;
+  uint64_t steer_starts = 0, steer_after_step = 0;  // gain steering requests, and those soon after an own step
   std::map<int, uint64_t> dip_snr;  // monitor SNR in quarter dB at each dip
   static constexpr int kStepBins = 40;
   static constexpr uint64_t kStepBin = 250;  // residual samples a bin after an own phase step
@@ -280,6 +284,8 @@ class End {
   // margin and monitor
   bool margin_ok = false;
   bool burst_active = false;
+  bool steering = false;
+  int64_t last_step_symbol = -1;  // own phase steps, at any time
   Measure measure;
 
   int64_t net_steps() const { return afe.steps_later - afe.steps_earlier; }
@@ -443,6 +449,7 @@ void Link::before_edge(End& end, int index) {
   const int64_t later_before = end.afe.steps_later;
   const uint64_t steps_before = end.afe.steps;
   end.afe.take_strobes(ports, end.rst_cycle);
+  if (end.afe.steps != steps_before) end.last_step_symbol = static_cast<int64_t>(symbols(index));
   if (index == 0 && end.afe.steps != steps_before && measuring && end.link_up) open_step(end, end.afe.steps_later != later_before);
   if (end.step_open && symbols(index) >= end.step_symbol + kStepFollow) close_step(end);
 
@@ -484,6 +491,16 @@ void Link::before_edge(End& end, int index) {
   if (end.link_up && out.monitor.burst_active && !end.burst_active && measuring) ++end.measure.burst_starts;
   end.margin_ok = out.monitor.margin_ok;
   end.burst_active = out.monitor.burst_active;
+
+  // gain steering with no level change
+  const bool steering = end.model.agc().steer().active;
+  if (end.link_up && steering && !end.steering && measuring) {
+    ++end.measure.steer_starts;
+    const int64_t now = static_cast<int64_t>(symbols(&end == ends[0].get() ? 0 : 1));
+    if (end.last_step_symbol >= 0 && now - end.last_step_symbol <= static_cast<int64_t>(kSteerAfterStep))
+      ++end.measure.steer_after_step;
+  }
+  end.steering = steering;
 }
 
 // Sent levels, formed and delivered beats, and the silence detector's margin.
@@ -964,21 +981,28 @@ int run(Link& link) {
 
   // leave reset with an ID read at both ends
   bool id_done[2] = {false, false};
+  uint64_t late_cycles = 0;
   for (int i = 0; i < 2; ++i) {
     End& end = *link.ends[i];
+    end.reset_left += static_cast<int>(options.late[i] * static_cast<uint64_t>(kClocksPerSymbol[options.rate]));
+    late_cycles = std::max(late_cycles, static_cast<uint64_t>(end.reset_left));
     end.on_last_reset_cycle = [&end, &id_done, i] {
       end.apb.push_back({false, GDF_ID_OFFSET, 0, [&id_done, i](uint32_t) { id_done[i] = true; }});
     };
   }
-  link.run_until([&] { return id_done[0] && id_done[1]; }, 0, 1000, "first register read after reset");
-  const uint64_t start[2] = {link.ends[0]->last_reset_cycle, link.ends[1]->last_reset_cycle};
 
-  // role, rate and overrides
+  // role, rate and overrides, the end that leaves reset first configured first
   const uint32_t data_const =
       options.data_const >= 0
           ? static_cast<uint32_t>(options.data_const)
           : (GDF_CFG_COMMON_RESET & GDF_CFG_COMMON_DATA_CONST_MASK) >> GDF_CFG_COMMON_DATA_CONST_SHIFT;
-  for (int i = 0; i < 2; ++i) {
+  const int order[2] = {options.late[0] > options.late[1] ? 1 : 0, options.late[0] > options.late[1] ? 0 : 1};
+  uint64_t start[2] = {0, 0};
+  for (int i : order) {
+    link.run_until([&] { return id_done[i]; }, 0, 1000 + late_cycles, "first register read after reset");
+    start[i] = link.ends[i]->last_reset_cycle;
+    if (options.late[i] > 0)
+      link.log(link.ends[i]->name + ": leaves reset " + std::to_string(options.late[i]) + " symbols after the other end");
     uint32_t word = link.read(i, GDF_CFG_COMMON_OFFSET);
     word = (word & ~GDF_CFG_COMMON_MASTER_MASK) | ((i == 0 ? 1u : 0u) << GDF_CFG_COMMON_MASTER_SHIFT);
     word = (word & ~GDF_CFG_COMMON_DATA_CONST_MASK) | (data_const << GDF_CFG_COMMON_DATA_CONST_SHIFT);
@@ -1090,6 +1114,12 @@ int run(Link& link) {
                 static_cast<unsigned long long>(m.rx_beats), static_cast<unsigned long long>(m.margin_dips),
                 static_cast<unsigned long long>(m.margin_low_cycles), static_cast<unsigned long long>(m.burst_starts),
                 static_cast<unsigned long long>(end.adc_clipped));
+    std::printf("result: %s %llu gain steering requests in the window, %llu of them within %llu symbols of an own phase "
+                "step\n",
+                end.name.c_str(), static_cast<unsigned long long>(m.steer_starts),
+                static_cast<unsigned long long>(m.steer_after_step), static_cast<unsigned long long>(kSteerAfterStep));
+    if (options.steer_free)
+      check(m.steer_starts == 0, end.name + ": no gain steering request while the far-end level does not change");
     if (!m.dip_snr.empty()) {
       std::ostringstream text;
       text << "result: " << end.name << " monitor SNR at the margin dips:";
@@ -1154,6 +1184,9 @@ bool parse(int argc, char** argv, Options& options) {
     if (plusarg(argv[i], "far_gain_slave", value)) options.far_gain[1] = std::stod(value);
     if (plusarg(argv[i], "trace", value)) options.trace = std::stoull(value);
     if (plusarg(argv[i], "crossed", value)) options.crossed = value != "0";
+    if (plusarg(argv[i], "steer_free", value)) options.steer_free = value != "0";
+    if (plusarg(argv[i], "late_master", value)) options.late[0] = std::stoull(value);
+    if (plusarg(argv[i], "late_slave", value)) options.late[1] = std::stoull(value);
     if (plusarg(argv[i], "silence", value)) options.silence = value == "master" ? 0 : value == "slave" ? 1 : -1;
     if (plusarg(argv[i], "silence_kind", value)) options.silence_kind = value;
     if (plusarg(argv[i], "level_step", value)) options.level_step = value == "master" ? 0 : value == "slave" ? 1 : -1;
@@ -1161,6 +1194,26 @@ bool parse(int argc, char** argv, Options& options) {
     if (plusarg(argv[i], "ideal_canceller", value)) {
       options.ideal_canceller[0] = value == "1" || value == "master";
       options.ideal_canceller[1] = value == "1" || value == "slave";
+    }
+    if (plusarg(argv[i], "beta_file", value)) {
+      std::ifstream table(value);
+      if (!table) {
+        std::printf("FAIL: beta table %s not read\n", value.c_str());
+        return false;
+      }
+      uint32_t entries = 0;
+      for (std::string line; std::getline(table, line);) {
+        if (line.empty() || line[0] == '#') continue;
+        std::istringstream fields(line);
+        std::string index, source, beta, code;
+        if (!(fields >> index >> source >> beta >> code)) continue;
+        items.push_back({2, "CFG_BETA_" + index + "=" + code});
+        ++entries;
+      }
+      if (entries != GDF_CFG_BETA_COUNT) {
+        std::printf("FAIL: beta table %s gives %u entries\n", value.c_str(), entries);
+        return false;
+      }
     }
     if (plusarg(argv[i], "beta", value))
       for (uint32_t n = 0; n < GDF_CFG_BETA_COUNT; ++n) items.push_back({2, "CFG_BETA_" + std::to_string(n) + "=" + value});
