@@ -105,6 +105,9 @@ TESTS += replay_slave
 TESTS += replay_retrain
 TESTS += replay_reset
 TESTS += replay_master_loop5
+TESTS += replay_slave_loop5
+TESTS += replay_master_crossed_pam8
+TESTS += replay_slave_crossed_pam8
 include dv/replay/replay.mk
 
 TESTS += regs_reset
