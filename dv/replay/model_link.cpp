@@ -68,6 +68,7 @@ struct Options {
   double far_gain[2] = {1.0, 1.0};  // far-end level at each end over the first half of the window
   bool ideal_canceller[2] = {false, false};  // model only: the equalizer takes the input less its exact echo
   int miss_marker = -1;  // model only: the end whose sequencer misses the far end's first marker
+  bool slave_flywheel_3a = false;  // model only: the slave's loop stays in flywheel through 3A
   uint64_t trace = 0;
   int level_step = -1;  // end whose far-end level steps 3 dB up and back in the window, as agc_step
   bool crossed = false;  // far-end path negated at both ends, as the crossed-pair link tests
@@ -366,6 +367,13 @@ Link::Link(const Options& link_options) : options(link_options), names(link_opti
       return end.ec_inputs.front().first - end.ec_inputs.front().second;
     };
   }
+  // The slave's pull-back after phase 2 is moved from 3A to 3B, so that the master's dither stage sees a still slave.
+  if (options.slave_flywheel_3a)
+    ends[1]->model.timing_mode = [](const gdf_tlm::Mode& mode) {
+      gdf_tlm::Mode held = mode;
+      if (mode.phase == gdf_tlm::kPhase3a) held.tloop_flywheel = 1;
+      return held;
+    };
   if (options.miss_marker >= 0) {
     // The bit that would complete the far end's first marker reaches the sequencer inverted.
     End& end = *ends[options.miss_marker];
@@ -1190,6 +1198,7 @@ bool parse(int argc, char** argv, Options& options) {
     if (plusarg(argv[i], "silence", value)) options.silence = value == "master" ? 0 : value == "slave" ? 1 : -1;
     if (plusarg(argv[i], "silence_kind", value)) options.silence_kind = value;
     if (plusarg(argv[i], "level_step", value)) options.level_step = value == "master" ? 0 : value == "slave" ? 1 : -1;
+    if (plusarg(argv[i], "slave_flywheel_3a", value)) options.slave_flywheel_3a = value != "0";
     if (plusarg(argv[i], "miss_marker", value)) options.miss_marker = value == "master" ? 0 : (value == "slave" ? 1 : -1);
     if (plusarg(argv[i], "ideal_canceller", value)) {
       options.ideal_canceller[0] = value == "1" || value == "master";

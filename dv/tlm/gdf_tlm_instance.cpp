@@ -219,7 +219,7 @@ InstanceOut InstanceModel::clock(const InstanceIn& in) {
     out.te = loop_in.te;
     errors_.pop_front();
   }
-  loop_ = tloop_.clock(loop_in, mode, cfg);
+  loop_ = tloop_.clock(loop_in, timing_mode ? timing_mode(mode) : mode, cfg);
 
   // AGC
   if (rx_now) {

@@ -104,6 +104,8 @@ class InstanceModel {
   std::function<int64_t(int64_t)> equalizer_input;
   // Model only: the sequencer takes this function of each decoded bits word instead of the word.
   std::function<int(int)> sequencer_bits;
+  // Model only: the timing loop takes this function of the mode vector instead of the mode vector.
+  std::function<Mode(const Mode&)> timing_mode;
 
  private:
   template <typename T>
