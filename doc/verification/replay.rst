@@ -194,7 +194,10 @@ The front end rate follows the active rate once the end has sent eight zero DAC 
 ``MODEL_LINK_ARGS`` passes plusargs: ``+loop``, ``+rate`` (a rate step, written and applied before training), ``+seed``, ``+ppm_master``, ``+ppm_slave``, ``+budget``, ``+settle``, ``+traffic``, ``+noise=0``, ``+trace=N`` and register overrides.
 An override names a register or a field of ``sw/gdf_regs.h`` with its value, for example ``+cfg=CFG_EC_MU.MU_SHIFT_3=7`` at both ends or ``+cfg_master=CFG_TLOOP.DEAD_BAND=0``, and several are separated by commas.
 Each is written after the role, before the link leaves phase 1.
-``+beta=VALUE`` writes every entry of the beta table at both ends.
+``+beta=VALUE`` writes every entry of the beta table at both ends, and ``+beta_file=PATH`` writes the 16 entries of a generated table such as ``sw/beta_table_rate7.txt``.
+``+late_master=N`` (or ``+late_slave=N``) holds that end in reset for N more symbols of the run's rate, and each end is configured as soon as it leaves reset, so the other end starts early with its own configuration.
+With ``+steer_free=1`` a gain steering request at either end in the window fails the run, for runs in which the far-end level does not change.
+Every run prints the steering requests of each end in the window and how many came within 2,000 symbols of an own phase step.
 ``+level_step=master`` (or ``slave``) raises the far-end signal at that end by 3 dB for the first half of the window and sets it back for the second, as the AGC step tests do.
 ``+crossed=1`` negates the far-end path at both ends, as the crossed-pair link tests do.
 ``+silence=master`` (or ``slave``) silences that end after the window by a hard reset, or by a soft reset or a retrain command with ``+silence_kind=soft`` or ``retrain``, and runs 6,000 more symbols.
@@ -202,10 +205,11 @@ The far-end symbol of every beat formed at the other end is found from the lag a
 It prints how many decisions after the first such beat the monitor's silence detector rose, and where the first marked beat lies against the far end's last real symbol.
 In every run the window also gives the silence detector's lowest fast over reference power while the far end is in data mode, and a rise of the detector there fails the run.
 
-Three switches exist in the model link alone and are never set in a bit-exact run.
+Four switches exist in the model link alone and are never set in a bit-exact run.
 ``+echo_scale`` scales the hybrid's echo at both ends.
 ``+ideal_canceller=1`` (or ``master`` or ``slave``) hands the equalizer the canceller's input less its exact echo part instead of the residual, through the instance model's ``equalizer_input`` hook, while the canceller, the AGC and the monitor go on with the real residual.
 The echo part is the echo alone rounded to an ADC word and run through its own copy of the front end model, so the ideal canceller leaves that rounding.
+``+slave_flywheel_3a=1`` keeps the slave's timing loop in flywheel through phase 3A, through the instance model's ``timing_mode`` hook, so that the slave pulls back the drift of its phase 2 only in 3B and the master's dither stage sees a still far end.
 ``+miss_marker=master`` (or ``slave``) inverts, at that end's sequencer input alone, the bit that would complete the far end's first marker in phase 3B, so the end misses it.
 
 With seed 1 and the link testbench's settings, the model link and the fast link harness (``link-fast-build``, ``+test=link_cold_start``) gave the same figures to the last printed digit and the same count of clock cycles, 12,613,754:

@@ -119,9 +119,10 @@ endif
 # Both ends as closed-loop models, in the link testbench's order of events, with no RTL.
 # It reproduces link_cold_start's figures at the same seed and settings. MODEL_LINK_ARGS
 # takes +loop, +rate, +const (data constellation code), +seed, +ppm_master, +ppm_slave, +budget, +settle, +traffic, +noise,
-# +trace, +level_step, +crossed, +beta and register overrides such as +cfg=CFG_EC_MU.MU_SHIFT_3=7
-# (+cfg_master and +cfg_slave for one end). +echo_scale, +ideal_canceller and +miss_marker
-# change the model itself and have no counterpart in the design.
+# +trace, +level_step, +crossed, +beta, +beta_file, +late_master, +late_slave, +steer_free and register
+# overrides such as +cfg=CFG_EC_MU.MU_SHIFT_3=7 (+cfg_master and +cfg_slave for one end). +echo_scale,
+# +ideal_canceller, +slave_flywheel_3a and +miss_marker change the model itself and have no counterpart
+# in the design.
 MODEL_LINK_DIR   = $(TEST_BUILD)/model-link
 MODEL_LINK_SRC  := dv/replay/model_link.cpp dv/replay/afe_model.cpp dv/replay/replay_regs.cpp dv/link/link_channel.cpp
 MODEL_LINK_SRC  += $(REPLAY_MODEL_SRC)
