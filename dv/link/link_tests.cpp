@@ -1327,7 +1327,7 @@ bool link_reset_phase1_master(LinkTest& test) { return reset_in_phase1(test, 0, 
 // Software moves the slave's active beta entry, so beta ramps to the new target at the slew rate, and in
 // one case an impulse burst is placed inside that ramp. The burst holds c[-1] while beta keeps moving, so
 // the proportional path alone moves the phase until it ends. Both cases must end as any burst must.
-constexpr int32_t kRampBetaMove = 600;       // C LSB added to the active entry, about 3 steps of the detector
+constexpr int32_t kRampBetaMove = 400;       // C LSB added to the active entry, about 2 steps of the detector
 constexpr uint64_t kRampBurstDelay = 100;    // symbols from the write to the burst
 constexpr uint64_t kRampFollowSymbols = 5000;
 
