@@ -64,6 +64,8 @@ struct Options {
   int data_const = -1;  // data constellation code at both ends, the reset value when negative
   uint64_t status_from = 0;  // received symbol from which STATUS and MSE are read back-to-back, 0 for never
   bool crossed = false;      // the far-end path negated at both ends, as on a crossed pair
+  int rate = 0;              // rate step at both ends, applied before training
+  uint32_t timers = 1;       // activation timers at their reset values over this, as the link tests do
   std::string out_dir;  // folder of the forked slave run's log, coverage and exit code
   bool fork_slave = false;
 };
@@ -81,7 +83,10 @@ class Replay {
   VerilatedContext context_;
   std::unique_ptr<Vgdf_top> top_;
   std::unique_ptr<FrontEnd> afe_[2];  // 0 the design, 1 the far end
-  Pulse far_pulse_, echo_pulse_;
+  Pulse far_pulses_[8], echo_pulses_[8];
+  const Pulse& pulse(int rate, bool echo);
+  void follow_rate(int index, int rate);
+  double reach(int index);
   bool master_ = true;
   std::unique_ptr<gdf_tlm::Package> package_;
   int mode_width_ = 0;
@@ -183,9 +188,8 @@ Replay::Replay(const Options& options, int argc, char** argv) : options_(options
     fail(std::string("package: ") + e.what());
   }
   std::string error;
-  if (!linkbench::load_response(options.channel_dir, options.loop, 0, false, far_pulse_, error) ||
-      !linkbench::load_response(options.channel_dir, options.loop, 0, true, echo_pulse_, error))
-    fail("loop model: " + error);
+  pulse(0, false);
+  pulse(0, true);
   NoiseSettings noise;
   if (!linkbench::load_noise(options.channel_dir, 0, true, true, false, noise, error)) fail("noise model: " + error);
   afe_[0].reset(new FrontEnd(master_ ? 20.0 : -30.0, 0.0, options.seed * 2 + 1, options.seed * 7919, noise));
@@ -203,11 +207,49 @@ Replay::Replay(const Options& options, int argc, char** argv) : options_(options
     common = (common & ~GDF_CFG_COMMON_DATA_CONST_MASK) | (code & GDF_CFG_COMMON_DATA_CONST_MASK);
     far_common = (far_common & ~GDF_CFG_COMMON_DATA_CONST_MASK) | (code & GDF_CFG_COMMON_DATA_CONST_MASK);
   }
+  if (options.rate != 0) {
+    const uint32_t rate = static_cast<uint32_t>(options.rate) << GDF_CFG_COMMON_RATE_SHIFT;
+    common = (common & ~GDF_CFG_COMMON_RATE_MASK) | (rate & GDF_CFG_COMMON_RATE_MASK);
+    far_common = (far_common & ~GDF_CFG_COMMON_RATE_MASK) | (rate & GDF_CFG_COMMON_RATE_MASK);
+  }
+  const bool apply = options.data_const >= 0 || options.rate != 0;
   apb_.push_back({true, GDF_CFG_COMMON_OFFSET, common, nullptr});
-  if (options.data_const >= 0) apb_.push_back({true, GDF_CTRL_OFFSET, GDF_CTRL_APPLY_MASK, nullptr});
+  if (apply) apb_.push_back({true, GDF_CTRL_OFFSET, GDF_CTRL_APPLY_MASK, nullptr});
   RegShadow far_shadow;
   far_shadow.write(GDF_CFG_COMMON_OFFSET, far_common);
-  if (options.data_const >= 0) far_shadow.write(GDF_CTRL_OFFSET, GDF_CTRL_APPLY_MASK);
+  if (apply) far_shadow.write(GDF_CTRL_OFFSET, GDF_CTRL_APPLY_MASK);
+
+  // Test timers, each divided by the same number as in the link tests
+  if (options.timers > 1) {
+    const std::pair<uint32_t, uint32_t> timers[] = {
+        {GDF_CFG_QUIET_TIME_OFFSET, GDF_CFG_QUIET_TIME_RESET},
+        {GDF_CFG_P1_TIME_OFFSET, GDF_CFG_P1_TIME_RESET},
+        {GDF_CFG_P1_LIMIT_OFFSET, GDF_CFG_P1_LIMIT_RESET},
+        {GDF_CFG_P2_LIMIT_OFFSET, GDF_CFG_P2_LIMIT_RESET},
+        {GDF_CFG_P3A_TIME_OFFSET, GDF_CFG_P3A_TIME_RESET},
+        {GDF_CFG_P3B_LIMIT_OFFSET, GDF_CFG_P3B_LIMIT_RESET},
+        {GDF_CFG_AGC_TIME_OFFSET, GDF_CFG_AGC_TIME_RESET},
+        {GDF_CFG_GEAR_TIME1_OFFSET, GDF_CFG_GEAR_TIME1_RESET},
+        {GDF_CFG_GEAR_TIME2_OFFSET, GDF_CFG_GEAR_TIME2_RESET},
+        {GDF_CFG_GEAR_TIME3_OFFSET, GDF_CFG_GEAR_TIME3_RESET},
+        {GDF_CFG_HANDOVER_TIME_OFFSET, GDF_CFG_HANDOVER_TIME_RESET},
+        {GDF_CFG_HANDOVER_LIMIT_OFFSET, GDF_CFG_HANDOVER_LIMIT_RESET},
+        {GDF_CFG_SETTLE_TIME_OFFSET, GDF_CFG_SETTLE_TIME_RESET},
+    };
+    std::vector<std::pair<uint32_t, uint32_t>> writes;
+    for (const auto& timer : timers) writes.push_back({timer.first, timer.second / options.timers});
+    auto divided = [&](uint32_t reset, uint32_t mask, uint32_t shift) {
+      return (reset & ~mask) | (((((reset & mask) >> shift) / options.timers) << shift) & mask);
+    };
+    writes.push_back({GDF_CFG_DITHER_OFFSET,
+                      divided(GDF_CFG_DITHER_RESET, GDF_CFG_DITHER_INTERVAL_MASK, GDF_CFG_DITHER_INTERVAL_SHIFT)});
+    writes.push_back({GDF_CFG_FREQ_HOLD_OFFSET, divided(GDF_CFG_FREQ_HOLD_RESET, GDF_CFG_FREQ_HOLD_WINDOW_MASK,
+                                                        GDF_CFG_FREQ_HOLD_WINDOW_SHIFT)});
+    for (const auto& write : writes) {
+      apb_.push_back({true, write.first, write.second, nullptr});
+      far_shadow.write(write.first, write.second);
+    }
+  }
   far_in_.cfg = far_shadow.cfg();
   far_in_.reset = true;
   far_in_.hard_reset = true;
@@ -261,9 +303,38 @@ void Replay::note(const std::string& event) {
 
 // Received voltage at one end's ADC instant: far end through the loop, own echo through the hybrid.
 double Replay::received(int index, double t) {
-  double v = afe_[1 - index]->dac.convolve(far_pulse_, t, options_.crossed ? -1.0 : 1.0);
-  v += afe_[index]->dac.convolve(echo_pulse_, t, 1.0);
+  double v = afe_[1 - index]->dac.convolve(pulse(afe_[1 - index]->rate(), false), t, options_.crossed ? -1.0 : 1.0);
+  v += afe_[index]->dac.convolve(pulse(afe_[index]->rate(), true), t, 1.0);
   return v + afe_[index]->noise();
+}
+
+const Pulse& Replay::pulse(int rate, bool echo) {
+  Pulse& response = echo ? echo_pulses_[rate] : far_pulses_[rate];
+  if (!response.loaded()) {
+    std::string error;
+    if (!linkbench::load_response(options_.channel_dir, options_.loop, rate, echo, response, error))
+      fail("loop model: " + error);
+  }
+  return response;
+}
+
+double Replay::reach(int index) {
+  const int rate = afe_[index]->rate();
+  return std::max(pulse(rate, false).span(), pulse(rate, true).span());
+}
+
+// A front end takes a new rate with the noise model of that rate. The far end follows its
+// configuration at once, which is applied before it trains.
+void Replay::follow_rate(int index, int rate) {
+  FrontEnd& afe = *afe_[index];
+  if (rate == afe.rate()) return;
+  afe.change_rate(rate, afe.now());
+  NoiseSettings noise;
+  std::string error;
+  if (!linkbench::load_noise(options_.channel_dir, rate, true, true, false, noise, error)) fail("noise model: " + error);
+  afe.setup_noise(noise, options_.seed * 7919 + static_cast<uint64_t>(index) * 104729 + static_cast<uint64_t>(rate));
+  std::printf("symbol %llu: the %s front end takes rate step %d\n", static_cast<unsigned long long>(symbols_),
+              index == 0 ? "design's" : "far end's", rate);
 }
 
 void Replay::compare_cycle(const gdf_tlm::InstanceOut& out) {
@@ -627,7 +698,8 @@ void Replay::edge_design() {
   top.i_clk = 0;
   top.eval();
   twin_in_ = in;
-  afe.prune(std::max(far_pulse_.span(), echo_pulse_.span()));
+  follow_rate(0, top.o_afe_rate);
+  afe.prune(reach(0));
 }
 
 void Replay::edge_far() {
@@ -669,7 +741,8 @@ void Replay::edge_far() {
   in.tx_tvalid = far_has_beat_;
   in.rx_tready = coin(far_random_) < 0.8;
   far_in_ = in;
-  afe.prune(std::max(far_pulse_.span(), echo_pulse_.span()));
+  follow_rate(1, far_in_.cfg.common.rate);
+  afe.prune(reach(1));
 }
 
 int Replay::run() {
@@ -846,6 +919,8 @@ Options parse(int argc, char** argv) {
     if (plusarg(argv[i], "const", value)) options.data_const = std::stoi(value);
     if (plusarg(argv[i], "status_from", value)) options.status_from = std::stoull(value);
     if (plusarg(argv[i], "crossed", value)) options.crossed = value != "0";
+    if (plusarg(argv[i], "rate", value)) options.rate = std::stoi(value);
+    if (plusarg(argv[i], "timers", value)) options.timers = static_cast<uint32_t>(std::stoul(value));
     if (plusarg(argv[i], "out", value)) options.out_dir = value;
     if (plusarg(argv[i], "fork_slave", value)) options.fork_slave = value != "0";
   }
@@ -858,7 +933,8 @@ int main(int argc, char** argv) {
   replay::Options options = replay::parse(argc, argv);
   const char* known_tests[] = {"replay_master",        "replay_slave",     "replay_retrain",
                                 "replay_reset",         "replay_master_loop5", "replay_slave_loop5",
-                                "replay_master_crossed_pam8", "replay_slave_crossed_pam8"};
+                                "replay_master_crossed_pam8", "replay_slave_crossed_pam8",
+                                "replay_slave_rate2_third", "replay_master_rate2_third"};
   bool known = false;
   for (const char* name : known_tests) known = known || options.test == name;
   if (!known) {

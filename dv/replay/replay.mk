@@ -5,6 +5,7 @@
 
 REPLAY_TESTS := replay_master replay_slave replay_retrain replay_reset replay_master_loop5
 REPLAY_TESTS += replay_slave_loop5 replay_master_crossed_pam8 replay_slave_crossed_pam8
+REPLAY_TESTS += replay_slave_rate2_third replay_master_rate2_third
 
 REPLAY_DIR      = $(TEST_BUILD)/replay
 REPLAY_MODEL    = $(REPLAY_DIR)/model
@@ -36,6 +37,13 @@ REPLAY_SYMBOLS_replay_master_crossed_pam8 ?= 0
 REPLAY_TEST_ARGS_replay_master_crossed_pam8 = +crossed=1 +const=2 +data_symbols=10000
 REPLAY_SYMBOLS_replay_slave_crossed_pam8 ?= 0
 REPLAY_TEST_ARGS_replay_slave_crossed_pam8 = +crossed=1 +const=2 +data_symbols=10000
+# Both roles at rate step 2 in PAM-8 on a third of the activation timers, as link_rate2_third_pam8. They read
+# the link tests' loop model, which holds every rate step.
+REPLAY_SYMBOLS_replay_slave_rate2_third ?= 0
+REPLAY_TEST_ARGS_replay_slave_rate2_third = +rate=2 +timers=3 +const=2 +channel=$(LINK_MODEL)
+REPLAY_SYMBOLS_replay_master_rate2_third ?= 0
+REPLAY_TEST_ARGS_replay_master_rate2_third = +rate=2 +timers=3 +const=2 +channel=$(LINK_MODEL)
+build-replay_slave_rate2_third build-replay_master_rate2_third: link-model
 ifeq ($(REPLAY_FULL),1)
 REPLAY_SYMBOLS_replay_master  = 0
 REPLAY_CYCLES  = 24000000
