@@ -355,7 +355,10 @@ void Replay::compare_cycle(const gdf_tlm::InstanceOut& out) {
   }
   expect("link up (data mode)", static_cast<int>(top.o_link_up), static_cast<int>(out.data_mode));
   expect("loop-timed DAC", static_cast<int>(top.o_tx_loop_timed), out.mode.loop_timed);
-  expect("front end rate", static_cast<int>(top.o_afe_rate), twin_in_.cfg.common.rate);
+  // The model has no front end rate output, and the interface lets o_afe_rate follow a new active rate
+  // anywhere within the quiet state, so the rate is compared outside it.
+  if (out.mode.phase != gdf_tlm::kPhaseQuiet)
+    expect("front end rate", static_cast<int>(top.o_afe_rate), twin_in_.cfg.common.rate);
 }
 
 // Nets between the units, which the harness build keeps visible at the top level. A netlist
