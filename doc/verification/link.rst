@@ -211,6 +211,8 @@ Every test starts with an ID read whose access phase falls in the first cycle af
      - as link_agc_step_master in PAM-16 on the short loop, from a cold start of its own, outside CI, with the level 3 dB up and back, or 3 dB down and back, where the PGA code must rise
    * - link_impulse_long
      - as link_impulse_burst with a burst of ten reference lengths (1,000 symbols), past the monitor's gain release at 500 decisions and short of its burst limit, 10,000 symbols into data mode so that the gain steering has its reference, and the link must recover without a retrain
+   * - link_beta_ramp, link_beta_ramp_burst
+     - 10,000 symbols into data mode software adds 400 to the slave's active beta table entry, so its beta ramps to the new target at ``CFG_TED.BETA_SLEW``. In link_beta_ramp_burst one impulse burst of the noise model's length hits the slave's input 100 symbols into the ramp and must end before it, so the burst holds c[-1] while beta moves. Beta must reach the new entry, no more beats may be lost than were marked suspect, and the slave's SNR 5,000 symbols after the ramp must be within 1 dB of its value before the write. The burst case must set ``IRQ_STATUS.BURST_START`` and mark beats, and the ramp alone must set neither flag nor retrain. Both print the slave's net phase steps before, during and after the burst and over the ramp
    * - link_silent_reset_hard_master, link_silent_reset_hard_slave, link_silent_reset_soft_master, link_silent_reset_soft_slave
      - after 3,000 symbols of data the named end is reset, hard or soft, and the run goes on until both ends have left data mode and 1,000 more symbols have passed, and in both directions every unmarked beat is the next beat sent
    * - link_silent_cut_master, link_silent_cut_slave
@@ -294,7 +296,7 @@ The master's soft reset falls at about symbol 146,150 of the run.
 Cases of the design review
 --------------------------
 
-The link cases written for open rows of the design review gave these results at seed 1 on this design.
+The link cases written for open rows of the design review gave these results at seed 1 on this design, the two beta ramp cases on this round's merged design.
 
 .. list-table::
    :header-rows: 1
@@ -308,6 +310,12 @@ The link cases written for open rows of the design review gave these results at 
    * - link_agc_step_small
      - fail. The 0.5 dB rise moves the master's PGA code from 5 to 4, and 2,372 beats from the slave arrive marked suspect in the 20,000 symbols of the rise (17,628 in order). After the level returns the master's margin stays low, and the master retrains on its margin (cause 5) about 4,000 symbols later, the slave following on loss of signal
      - 76 s after the fork
+   * - link_beta_ramp
+     - pass. The slave's entry 4 moves from 3,840 to 4,240 and beta reaches it 400 symbols later. Over the ramp and the 5,000 symbols after it the slave steps -33 net against -34.6 from the crystals alone, so the new target moved its phase by about 1.6 steps, with no burst, no suspect beat and the SNR at 33.25 dB before and 33.50 dB after
+     - 36 s after the fork
+   * - link_beta_ramp_burst
+     - fail. The impulse (400 ADC samples) starts 100 symbols into the same ramp and ends with beta at 4,041, inside it. The slave steps -1 during the burst and -33 net over the whole case, as without the burst, so the held c[-1] did not move the phase by a step. 858 beats are marked suspect and as many skipped, none wrong. The check that fails is the SNR register read once at the end, 31.75 dB against 33.25 dB before the write, while the mean of its five readings over the last 5,000 symbols is 33.75 dB
+     - 44 s after the fork
    * - link_agc_step_master_pam16
      - fail. Both ends reach data mode at 139,608 and 139,566 symbols, but the master's PGA code is already 0, so the 3 dB rise clips its ADC (463 samples) and the master retrains on its margin (cause 5) about 4,400 symbols into the rise
      - 276 s

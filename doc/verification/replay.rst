@@ -95,6 +95,12 @@ Tests
      - the design as slave for 60,000 received symbols, with a soft reset (``CTRL.SOFT_RESET``) at symbol 30,000 and a hard reset of 16 cycles at symbol 45,000, whose role write has its access phase in the first cycle after reset
    * - ``replay_master_loop5``
      - the design as master on loop5 in PAM-16 for 145,000 received symbols, through the switch to data mode. The slave sends its ready pattern from symbol 122,841, long before the master enters phase 3B, so the master's marker follows from the ready count alone
+   * - ``replay_slave_loop5``
+     - the design as slave on loop5 in PAM-16, from cold start into data mode, then 3,000 data decisions and a last snapshot
+   * - ``replay_slave_rate2_third``, ``replay_master_rate2_third``
+     - the design as slave or master on loop 1 at rate step 2 in PAM-8 with every activation timer at a third of its reset value, as ``link_rate2_third_pam8``, from cold start into data mode and 3,000 data decisions
+   * - ``replay_master_crossed_pam8``, ``replay_slave_crossed_pam8``
+     - the design as master or slave on loop 1 in PAM-8 on a crossed pair, from cold start into data mode, then 10,000 data decisions, over which the link test of the same pair once marked the slave's beats suspect
 
 Up to its retrain command, ``replay_retrain`` runs exactly the cold start of ``replay_slave``: the same role, seed, loop, far end and snapshots.
 ``make test`` and ``make ci`` therefore have the retrain's run fork a copy of itself at that point (``+fork_slave`` with ``+out``), and the copy ends as ``replay_slave`` does, with its last snapshot, under its own folder with its own log, coverage and exit code.
@@ -107,7 +113,8 @@ Its trainings time out in phase 2 or phase 3B and retrain, the same in the desig
 ``replay_master`` is therefore bounded (``REPLAY_SYMBOLS_replay_master``), which keeps it to cold start, phases 1, 2 and 3A and the start of phase 3B.
 ``REPLAY_FULL=1`` runs it into data mode, with a larger watchdog.
 Seeds are fixed (``REPLAY_SEED``, default 1), assertions are on, and the watchdog is ``+max_cycles`` (``REPLAY_CYCLES``).
-``REPLAY_ARGS`` passes ``+loop=loopN`` for another reference loop at 4 MBd, ``+const=N`` for a data constellation code, which both ends take with their role and an apply before training, and ``+crossed=1``, which negates the far-end path at both ends as on a crossed pair.
+``REPLAY_ARGS`` passes ``+loop=loopN`` for another reference loop at 4 MBd, ``+const=N`` for a data constellation code, which both ends take with their role and an apply before training, ``+crossed=1``, which negates the far-end path at both ends as on a crossed pair, ``+rate=N`` for a rate step, which both ends take with an apply before training, and ``+timers=N``, which divides every activation timer at both ends by N as the link tests' ``+timers`` does.
+Each front end takes a new rate with the loop and noise model of that rate, the design's when ``o_afe_rate`` changes and the far end's when its configuration does, so a run at another rate step needs the loop model of the link tests, which holds every rate step.
 With ``+status_from=N`` the harness reads ``STATUS`` and ``MSE`` back to back from received symbol N on and compares the margin, echo-converged and loss-of-signal flags and the MSE with the twin's monitor, allowing the register file up to three cycles.
 The log gives the twin's phase changes, the symbol at which the twin first counts the far end as ready, and every change of the pattern the far end sends.
 ``make test-replay_slave`` runs one test; each takes about 100 seconds of simulation on an idle machine.
@@ -172,6 +179,37 @@ The crossed PAM-8 replay above was not run again on this design.
 
 The equalizer's data-mode settling reaches its last level only after 28,672 settling passes, past the 3,000 data decisions of ``replay_slave``.
 ``make test-replay_slave REPLAY_ARGS=+data_symbols=40000`` ran 40,128 decisions in data mode (183,154 received symbols) and passed with 87,136,956 checks, and ``make test-replay_master`` passed with 61,763,048 checks on the same design, which stops before data mode.
+
+On the merged design of this round the three new cases pass at seed 1 (``make test-replay_slave_loop5 test-replay_master_crossed_pam8 test-replay_slave_crossed_pam8``).
+
+.. list-table::
+   :header-rows: 1
+
+   * - test
+     - twin in data mode
+     - received symbols
+     - checks
+     - simulation time
+   * - ``replay_slave_loop5``
+     - symbol 140,274
+     - 143,401
+     - 68,151,392
+     - 396 s
+   * - ``replay_master_crossed_pam8``
+     - symbol 142,533
+     - 152,660
+     - 72,553,496
+     - 474 s
+   * - ``replay_slave_crossed_pam8``
+     - symbol 142,458
+     - 152,585
+     - 72,537,357
+     - 270 s
+
+On the same design the RTL link and the model link now give the same run in both configurations where they had parted.
+``make test-link_crossed_pam8`` and ``make model-link MODEL_LINK_ARGS="+crossed=1 +const=2 +traffic=20000"`` reach data mode at 148,201 and 148,147 symbols and print the same SNR, echo and phase figures to the last digit, 8,553,505 and 8,553,491 cycles in all.
+``make test-link_pam16`` and ``make model-link MODEL_LINK_ARGS="+loop=loop5 +const=3 +traffic=50000"`` agree in the same way, with 9,599,627 cycles each.
+Since every replay of one end passes, no difference between the RTL and the model is left to find in these runs.
 
 Model link
 ----------
