@@ -323,12 +323,13 @@ double Replay::reach(int index) {
   return std::max(pulse(rate, false).span(), pulse(rate, true).span());
 }
 
-// A front end takes a new rate with the noise model of that rate. The far end follows its
-// configuration at once, which is applied before it trains.
+// A front end takes a new rate with the noise model of that rate, and its strobe grids restart one
+// strobe period later, as in the link tests. The far end follows its configuration at once, which is
+// applied before it trains.
 void Replay::follow_rate(int index, int rate) {
   FrontEnd& afe = *afe_[index];
   if (rate == afe.rate()) return;
-  afe.change_rate(rate, afe.now());
+  afe.change_rate(rate, afe.now() + kClocksPerSymbol[rate] * afe.period() / 4.0);
   NoiseSettings noise;
   std::string error;
   if (!linkbench::load_noise(options_.channel_dir, rate, true, true, false, noise, error)) fail("noise model: " + error);
