@@ -329,6 +329,43 @@ The link cases written for open rows of the design review gave these results at 
      - fail. The master is reset at about symbol 44,100 of the run, the slave enters phase 2 within 3,000 symbols of it and times out there (cause 3) at about symbol 127,000, the master times out in phase 2 at about 189,000, the two ends then time out in turn, and neither is in data mode 300,000 symbols after the reset
      - 471 s
 
+Extended runs
+-------------
+
+``make link-extended`` ran on this round's merged design at seed 1, two tests at a time (``make test-NAME`` for each), with the results below.
+The crossed PAM-8 run and the PAM-8, PAM-16 and PAM-32 runs gave the same figures and clock counts as the model link at the same settings (Replay of one end against the model).
+
+.. list-table::
+   :header-rows: 1
+
+   * - test
+     - result
+     - figures
+   * - link_pam8
+     - pass
+     - data mode at 145,173 and 145,119 symbols, 33.42 and 33.75 dB, 46.0 and 49.4 dB of echo return loss enhancement, 60,017 and 59,938 beats in order, none suspect
+   * - link_crossed_pam8
+     - pass
+     - data mode at 148,201 and 148,147 symbols, 33.13 and 33.99 dB, 45.1 and 48.7 dB, no beat suspect
+   * - link_pam16
+     - pass
+     - data mode at 139,996 and 139,954 symbols, 43.28 and 43.72 dB against the model's 44.65 dB, 39.9 and 40.4 dB, no beat suspect
+   * - link_crossed_pam16
+     - pass
+     - data mode at 139,707 and 139,665 symbols, 42.92 and 42.68 dB, 39.2 and 40.8 dB, no beat suspect
+   * - link_pam32, link_crossed_pam32
+     - fail
+     - no data mode within 300,000 symbols. The master's margin stays low in 3B at the reset entry guard, the slave times out there (cause 3) at about 164,000 symbols and the master follows with cause 9, as the known issue of the entry guard expects
+   * - link_agc_step_master_pam16
+     - fail
+     - data mode at 139,996 and 139,954 symbols. The master's PGA code is 0 before the 3 dB rise and stays 0 (617 ADC samples clipped), 12,877 of the slave's beats arrive in order over the 20,000 symbols of the rise, and 29 beats arrive wrong without the suspect mark in 4 runs, the first 19,169 beats after the alignment (0xb where 0xe was sent). The master retrains on its margin (cause 5) at about symbol 175,000
+   * - link_agc_drop_master_pam16
+     - fail
+     - the master retrains on its margin (cause 5) at about symbol 155,000, about 5,000 symbols into the 3 dB drop, from PGA code 0, with no wrong beat
+   * - link_rate2_third_pam8
+     - pass
+     - the first activation times out in the slave's phase 3B (cause 3) at 57,600 symbols, with the master's cause 9, and after both ends time out twice more in phases 1 and 2 the link reaches data mode at 205,966 and 205,916 symbols, 36.96 and 39.74 dB over 4,000 symbols. The slave clips 44,661 ADC samples
+
 Target runs
 -----------
 

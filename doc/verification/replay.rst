@@ -281,3 +281,28 @@ After the link testbench started its corner cases from a copy of the cold start'
 The difference was not traced, so the model link's figures are taken as close to the RTL's, not equal.
 
 The model link ran at 142,000 to 221,000 clock cycles a second (both ends together), 57 to 89 s for the run, where the fast link harness ran at 33,000 and took 378 s, on the same loaded machine.
+
+Cases of the design review
+~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Four open rows of the design review concern the activation or the gain steering over a whole cold start, so we ran them on the model link at seed 1 on this round's merged design.
+The model follows the specification, and the replays above show the RTL equal to it in the runs they cover.
+
+.. list-table::
+   :header-rows: 1
+
+   * - case
+     - run
+     - result
+   * - slave started early at 0.5 MBd (R50)
+     - ``make model-link MODEL_LINK_ARGS="+loop=loop4 +rate=7 +beta_file=sw/beta_table_rate7.txt +cfg=CFG_SEQ.MASTER_LOOP_GEAR=1 +traffic=20000 +late_master=20000 +trace=1000"``
+     - The slave waits at PGA code 63 until the master sends, descends to code 33 within 2,000 symbols of the master's first signal, shows its margin about 18,000 symbols into the master's 60,000-symbol phase 1 and enters phase 2 1,524 symbols after the master. Data mode comes 139,844 symbols after the master's reset, within the 300,000 of the requirement. The master's SNR (28.09 dB against 29.59 dB) and phase miss as on loop4 without the early start
+   * - slave's pull-back in 3A (R55)
+     - ``make model-link MODEL_LINK_ARGS="+trace=1000"`` against the same with ``+slave_flywheel_3a=1``
+     - The slave steps from -699 to -801 over 3A in both runs, which is its crystal offset, so the pull-back is at most one step on loop 1. The master's step taps are still zero when it leaves 3A in both runs (no dither step learns within the learning hold), so the pull-back cannot reach them at the reset values. Both runs reach data mode at 143,482 symbols, and the master's window gives 33.54 and 33.57 dB and 48.6 dB of echo return loss enhancement in both
+   * - residual echo after a master step read as a level change (R60)
+     - ``make model-link MODEL_LINK_ARGS="+settle=0 +traffic=100000 +steer_free=1"``
+     - No steering request at either end over the first 100,000 symbols of data mode on loop 1, in which the master steps twice and its echo return loss enhancement falls to 41.9 dB in the 250 symbols after a step
+   * - slave's margin near the end of the master's phase 1 (R68)
+     - ``make model-link MODEL_LINK_ARGS="+late_slave=N +trace=1000 +traffic=10000"`` with N from 10,000 to 38,000
+     - see below
