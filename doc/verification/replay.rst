@@ -296,13 +296,32 @@ The model follows the specification, and the replays above show the RTL equal to
      - result
    * - slave started early at 0.5 MBd (R50)
      - ``make model-link MODEL_LINK_ARGS="+loop=loop4 +rate=7 +beta_file=sw/beta_table_rate7.txt +cfg=CFG_SEQ.MASTER_LOOP_GEAR=1 +traffic=20000 +late_master=20000 +trace=1000"``
-     - The slave waits at PGA code 63 until the master sends, descends to code 33 within 2,000 symbols of the master's first signal, shows its margin about 18,000 symbols into the master's 60,000-symbol phase 1 and enters phase 2 1,524 symbols after the master. Data mode comes 139,844 symbols after the master's reset, within the 300,000 of the requirement. The master's SNR (28.09 dB against 29.59 dB) and phase miss as on loop4 without the early start
+     - The slave waits at PGA code 63 until the master sends, descends to code 33 within 2,000 symbols of the master's first signal, shows its margin about 18,000 symbols into the master's 60,000-symbol phase 1 and enters phase 2 1,524 symbols after the master. Data mode comes 139,844 symbols after the master's reset, within the 300,000 of the requirement, against 139,967 without the early start. Over its 20,000-symbol window the master gives 28.09 dB against the model's 29.59 dB, with 1,277 beats marked suspect and 6 margin dips, where the run without the early start gives 29.22 dB over its first 100,000 symbols of data mode
    * - slave's pull-back in 3A (R55)
      - ``make model-link MODEL_LINK_ARGS="+trace=1000"`` against the same with ``+slave_flywheel_3a=1``
      - The slave steps from -699 to -801 over 3A in both runs, which is its crystal offset, so the pull-back is at most one step on loop 1. The master's step taps are still zero when it leaves 3A in both runs (no dither step learns within the learning hold), so the pull-back cannot reach them at the reset values. Both runs reach data mode at 143,482 symbols, and the master's window gives 33.54 and 33.57 dB and 48.6 dB of echo return loss enhancement in both
    * - residual echo after a master step read as a level change (R60)
-     - ``make model-link MODEL_LINK_ARGS="+settle=0 +traffic=100000 +steer_free=1"``
-     - No steering request at either end over the first 100,000 symbols of data mode on loop 1, in which the master steps twice and its echo return loss enhancement falls to 41.9 dB in the 250 symbols after a step
+     - ``make model-link MODEL_LINK_ARGS="+settle=0 +traffic=100000 +steer_free=1"``, and the same with ``+loop=loop4 +rate=7 +beta_file=sw/beta_table_rate7.txt +cfg=CFG_SEQ.MASTER_LOOP_GEAR=1``
+     - No steering request at either end over the first 100,000 symbols of data mode. On loop 1 the master steps twice and its echo return loss enhancement falls to 41.9 dB in the 250 symbols after a step. On loop4 at 0.5 MBd, where the far end lies furthest below the echo, the master steps once (data mode at 139,967 symbols)
    * - slave's margin near the end of the master's phase 1 (R68)
      - ``make model-link MODEL_LINK_ARGS="+late_slave=N +trace=1000 +traffic=10000"`` with N from 10,000 to 38,000
      - see below
+
+The slave leaves phase 1 only once its receive-alone stage has settled, about 2,002 + H + B + 12,001 symbols after the master's signal appears (sequencer specification, section Cold-start budget), and on loop 1 that bound, not the margin age, decides the late starts.
+The slave's margin flag is first seen about 22,000 symbols into its phase 1, some 14,000 symbols before its stage can settle, so its age is past ``los_time`` long before the master goes silent.
+
+.. list-table::
+   :header-rows: 1
+
+   * - N (symbols)
+     - slave's phase 1 before the master's ends
+     - result
+   * - 10,000 to 22,000
+     - 50,000 to 38,000 symbols
+     - the slave enters phase 2 2,618 symbols after the master, data mode 143,750 to 146,612 symbols after the master's reset
+   * - 24,000 to 38,000
+     - 36,000 to 22,000 symbols
+     - the stage has not settled when the master goes silent, so the slave returns to WAIT and times out in phase 1 (cause 3) 100,000 symbols after it began, the master times out in phase 2, and the second activation reaches data mode 287,851 to 287,905 symbols after the master's reset, 12,000 symbols inside the budget
+
+So at the reset values the margin-age windows of the design review case are never reached by a late start on loop 1, and no run placed a margin that first rises on the silent line.
+The impulse case needs a burst at the slave right after the master goes silent, which the model link cannot inject, and it rests on the same margin rise.
