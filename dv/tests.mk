@@ -108,6 +108,8 @@ TESTS += replay_master_loop5
 TESTS += replay_slave_loop5
 TESTS += replay_master_crossed_pam8
 TESTS += replay_slave_crossed_pam8
+TESTS += replay_slave_rate2_third
+TESTS += replay_master_rate2_third
 include dv/replay/replay.mk
 
 TESTS += regs_reset

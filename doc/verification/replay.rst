@@ -180,7 +180,7 @@ The crossed PAM-8 replay above was not run again on this design.
 The equalizer's data-mode settling reaches its last level only after 28,672 settling passes, past the 3,000 data decisions of ``replay_slave``.
 ``make test-replay_slave REPLAY_ARGS=+data_symbols=40000`` ran 40,128 decisions in data mode (183,154 received symbols) and passed with 87,136,956 checks, and ``make test-replay_master`` passed with 61,763,048 checks on the same design, which stops before data mode.
 
-On the merged design of this round the three new cases pass at seed 1 (``make test-replay_slave_loop5 test-replay_master_crossed_pam8 test-replay_slave_crossed_pam8``).
+On the merged design of this round the five new cases pass at seed 1 (``make test-replay_slave_loop5 test-replay_master_crossed_pam8 test-replay_slave_crossed_pam8 test-replay_slave_rate2_third test-replay_master_rate2_third``).
 
 .. list-table::
    :header-rows: 1
@@ -205,11 +205,26 @@ On the merged design of this round the three new cases pass at seed 1 (``make te
      - 152,585
      - 72,537,357
      - 270 s
+   * - ``replay_slave_rate2_third``
+     - symbol 51,439
+     - 54,516
+     - 42,429,317
+     - 184 s
+   * - ``replay_master_rate2_third``
+     - symbol 51,861
+     - 54,938
+     - 42,752,470
+     - 241 s
 
 On the same design the RTL link and the model link now give the same run in both configurations where they had parted.
 ``make test-link_crossed_pam8`` and ``make model-link MODEL_LINK_ARGS="+crossed=1 +const=2 +traffic=20000"`` reach data mode at 148,201 and 148,147 symbols and print the same SNR, echo and phase figures to the last digit, 8,553,505 and 8,553,491 cycles in all.
 ``make test-link_pam16`` and ``make model-link MODEL_LINK_ARGS="+loop=loop5 +const=3 +traffic=50000"`` agree in the same way, with 9,599,627 cycles each.
 Since every replay of one end passes, no difference between the RTL and the model is left to find in these runs.
+
+At rate step 2 on a third of the timers the two do not give the same run.
+``make test-link_rate2_third_pam8`` times out in the slave's phase 3B (cause 3) at 57,600 symbols and reaches data mode only at 205,966 symbols, while the model link with the same rate, constellation and timers (``+rate=2 +const=2`` and the divided timers as ``+cfg`` overrides) reaches data mode at 51,241 symbols in its first activation.
+Both replays of the same configuration reach data mode in their first activation and equal the model in every cycle, the slave's at symbol 51,439 and the master's at 51,861.
+So each RTL end follows the model here as well, and the link test's first activation parts from the model link's on the inputs the two benches give (the link test writes its configuration at symbols 7 and 14, the model link at symbol 1), which were not made equal.
 
 Model link
 ----------
