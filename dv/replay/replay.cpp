@@ -702,7 +702,7 @@ void Replay::edge_design() {
   top.i_clk = 0;
   top.eval();
   twin_in_ = in;
-  follow_rate(0, top.o_afe_rate);
+  if (!in.reset) follow_rate(0, top.o_afe_rate);
   afe.prune(reach(0));
 }
 
