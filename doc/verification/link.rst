@@ -332,7 +332,8 @@ The link cases written for open rows of the design review gave these results at 
 Extended runs
 -------------
 
-``make link-extended`` ran on this round's merged design at seed 1, two tests at a time (``make test-NAME`` for each), with the results below.
+The tests of ``make link-extended`` ran on this round's merged design at seed 1, two at a time (``make test-NAME`` for each), with the results below.
+``link_rate6_pam8`` was not run, because its cold start at 128 clocks a symbol did not fit the time of the round.
 The crossed PAM-8 run and the PAM-8, PAM-16 and PAM-32 runs gave the same figures and clock counts as the model link at the same settings (Replay of one end against the model).
 
 .. list-table::
@@ -362,6 +363,12 @@ The crossed PAM-8 run and the PAM-8, PAM-16 and PAM-32 runs gave the same figure
    * - link_agc_drop_master_pam16
      - fail
      - the master retrains on its margin (cause 5) at about symbol 155,000, about 5,000 symbols into the 3 dB drop, from PGA code 0, with no wrong beat
+   * - link_reset_phase1_slave
+     - pass
+     - data mode at both ends 134,589 symbols after the slave's reset
+   * - link_rate7_pam16
+     - fail
+     - with the timers at half, the slave's phase 1 times out (cause 3) at 52,125 symbols and the master's phase 2 at 72,125. We stopped the run at about symbol 75,000, 36 minutes in, with no data mode, short of its watchdog of 20,000,000 master cycles (104,000 symbols)
    * - link_rate2_third_pam8
      - pass
      - the first activation times out in the slave's phase 3B (cause 3) at 57,600 symbols, with the master's cause 9, and after both ends time out twice more in phases 1 and 2 the link reaches data mode at 205,966 and 205,916 symbols, 36.96 and 39.74 dB over 4,000 symbols. The slave clips 44,661 ADC samples
