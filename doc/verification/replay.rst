@@ -224,7 +224,7 @@ Since every replay of one end passes, no difference between the RTL and the mode
 At rate step 2 on a third of the timers the two do not give the same run.
 ``make test-link_rate2_third_pam8`` times out in the slave's phase 3B (cause 3) at 57,600 symbols and reaches data mode only at 205,966 symbols, while the model link with the same rate, constellation and timers (``+rate=2 +const=2`` and the divided timers as ``+cfg`` overrides) reaches data mode at 51,241 symbols in its first activation.
 Both replays of the same configuration reach data mode in their first activation and equal the model in every cycle, the slave's at symbol 51,439 and the master's at 51,861.
-So each RTL end follows the model in these runs as well. The difference between the link test and the model link was not traced further, and the two benches do not give the same inputs (the link test's front ends take the new rate at symbols 7 and 14, the model link's at symbol 1).
+So each RTL end follows the model in these runs as well, and ``make test-replay_reset`` still passes on the harness with its rate support (28,246,739 checks over 60,000 symbols). The difference between the link test and the model link was not traced further, and the two benches do not give the same inputs (the link test's front ends take the new rate at symbols 7 and 14, the model link's at symbol 1).
 
 Model link
 ----------
