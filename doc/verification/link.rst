@@ -366,6 +366,9 @@ The crossed PAM-8 run and the PAM-8, PAM-16 and PAM-32 runs gave the same figure
    * - link_reset_phase1_slave
      - pass
      - data mode at both ends 134,589 symbols after the slave's reset
+   * - link_reset_phase1_master
+     - fail
+     - the master is reset at about symbol 44,000, the slave enters phase 2 within 3,000 symbols and times out there (cause 3) at about 127,000, the master times out in phase 2 at about 189,000, the ends then time out in turn, and neither is in data mode 300,000 symbols after the reset, as on the design before the merge
    * - link_rate7_pam16
      - fail
      - with the timers at half, the slave's phase 1 times out (cause 3) at 52,125 symbols and the master's phase 2 at 72,125. We stopped the run at about symbol 75,000, 36 minutes in, with no data mode, short of its watchdog of 20,000,000 master cycles (104,000 symbols). The model link with the same rate, constellation, beta table and timers (``+rate=7 +const=3 +beta_file=sw/beta_table_rate7.txt`` and the halved timers as ``+cfg`` overrides) takes the slave into phase 2 2,877 symbols after the master and reaches data mode at 82,074 symbols in its first activation, so the two part in the slave's phase 1
