@@ -371,7 +371,7 @@ The crossed PAM-8 run and the PAM-8, PAM-16 and PAM-32 runs gave the same figure
      - the master is reset at about symbol 44,000, the slave enters phase 2 within 3,000 symbols and times out there (cause 3) at about 127,000, the master times out in phase 2 at about 189,000, the ends then time out in turn, and neither is in data mode 300,000 symbols after the reset, as on the design before the merge
    * - link_rate7_pam16
      - fail
-     - with the timers at half, the slave's phase 1 times out (cause 3) at 52,125 symbols and the master's phase 2 at 72,125. We stopped the run at about symbol 75,000, 36 minutes in, with no data mode, short of its watchdog of 20,000,000 master cycles (104,000 symbols). The model link with the same rate, constellation, beta table and timers (``+rate=7 +const=3 +beta_file=sw/beta_table_rate7.txt`` and the halved timers as ``+cfg`` overrides) takes the slave into phase 2 2,877 symbols after the master and reaches data mode at 82,074 symbols in its first activation, so the two part in the slave's phase 1. The slave replayed at the same settings against the model master (``make test-replay_slave REPLAY_ARGS='+rate=7 +timers=2 +const=3 +channel=$(LINK_MODEL)' REPLAY_SYMBOLS_replay_slave=40000``) equals the model in every cycle over 40,000 symbols (146,268,317 checks) and enters phase 2 at symbol 34,931, so the RTL slave does not cause the difference in that run
+     - with the timers at half, the slave's phase 1 times out (cause 3) at 52,125 symbols and the master's phase 2 at 72,125. We stopped the run at about symbol 75,000, 36 minutes in, with no data mode, short of its watchdog of 20,000,000 master cycles (104,000 symbols). The model link with the same rate, constellation, beta table and timers (``+rate=7 +const=3 +beta_file=sw/beta_table_rate7.txt`` and the halved timers as ``+cfg`` overrides) takes the slave into phase 2 2,877 symbols after the master and reaches data mode at 82,074 symbols in its first activation, so the two part in the slave's phase 1. The slave replayed at the same settings against the model master (``make test-replay_slave REPLAY_ARGS='+rate=7 +timers=2 +const=3 +channel=$(LINK_MODEL)' REPLAY_SYMBOLS_replay_slave=40000``) equals the model in every cycle over 40,000 symbols (146,268,317 checks) and enters phase 2 at symbol 34,931, so the RTL slave does not cause the difference in that run. The master replayed in the same way equals the model over 40,000 symbols as well (146,263,595 checks) and enters phase 2 at symbol 32,051. The difference in the link run was not traced further
    * - link_rate2_third_pam8
      - pass
      - the first activation times out in the slave's phase 3B (cause 3) at 57,600 symbols, with the master's cause 9, and after both ends time out twice more in phases 1 and 2 the link reaches data mode at 205,966 and 205,916 symbols, 36.96 and 39.74 dB over 4,000 symbols. The slave clips 44,661 ADC samples
