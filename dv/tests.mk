@@ -44,6 +44,8 @@ TESTS += link_silent_cut_slave
 TESTS += link_silent_marker_burst
 TESTS += link_agc_step_small
 TESTS += link_impulse_long
+TESTS += link_beta_ramp
+TESTS += link_beta_ramp_burst
 TESTS += link_rate2_pam8
 TESTS += link_rate3_pam16
 TESTS += link_rate4_pam4
@@ -105,6 +107,11 @@ TESTS += replay_reset
 TESTS += replay_master_loop5
 TESTS += replay_impulse_long
 TESTS += replay_agc_step_slave
+TESTS += replay_slave_loop5
+TESTS += replay_master_crossed_pam8
+TESTS += replay_slave_crossed_pam8
+TESTS += replay_slave_rate2_third
+TESTS += replay_master_rate2_third
 include dv/replay/replay.mk
 
 TESTS += regs_reset

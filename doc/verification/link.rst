@@ -211,6 +211,8 @@ Every test starts with an ID read whose access phase falls in the first cycle af
      - as link_agc_step_master in PAM-16 on the short loop, from a cold start of its own, outside CI, with the level 3 dB up and back, or 3 dB down and back, where the PGA code must rise
    * - link_impulse_long
      - as link_impulse_burst with a burst of ten reference lengths (1,000 symbols), past the monitor's gain release at 500 decisions and short of its burst limit, 10,000 symbols into data mode so that the gain steering has its reference, and the link must recover without a retrain
+   * - link_beta_ramp, link_beta_ramp_burst
+     - 10,000 symbols into data mode software adds 400 to the slave's active beta table entry, so its beta ramps to the new target at ``CFG_TED.BETA_SLEW``. In link_beta_ramp_burst one impulse burst of the noise model's length hits the slave's input 100 symbols into the ramp and must end before it, so the burst holds c[-1] while beta moves. Beta must reach the new entry, no more beats may be lost than were marked suspect, and the slave's SNR 5,000 symbols after the ramp must be within 1 dB of its value before the write. The burst case must set ``IRQ_STATUS.BURST_START`` and mark beats, and the ramp alone must set neither flag nor retrain. Both print the slave's net phase steps before, during and after the burst and over the ramp
    * - link_silent_reset_hard_master, link_silent_reset_hard_slave, link_silent_reset_soft_master, link_silent_reset_soft_slave
      - after 3,000 symbols of data the named end is reset, hard or soft, and the run goes on until both ends have left data mode and 1,000 more symbols have passed, and in both directions every unmarked beat is the next beat sent
    * - link_silent_cut_master, link_silent_cut_slave
@@ -294,7 +296,7 @@ The master's soft reset falls at about symbol 146,150 of the run.
 Cases of the design review
 --------------------------
 
-The link cases written for open rows of the design review gave these results at seed 1 on this design.
+The link cases written for open rows of the design review gave these results at seed 1 on this design, the two beta ramp cases on this round's merged design.
 
 .. list-table::
    :header-rows: 1
@@ -308,6 +310,12 @@ The link cases written for open rows of the design review gave these results at 
    * - link_agc_step_small
      - fail. The 0.5 dB rise moves the master's PGA code from 5 to 4, and 2,372 beats from the slave arrive marked suspect in the 20,000 symbols of the rise (17,628 in order). After the level returns the master's margin stays low, and the master retrains on its margin (cause 5) about 4,000 symbols later, the slave following on loss of signal
      - 76 s after the fork
+   * - link_beta_ramp
+     - pass. The slave's entry 4 moves from 3,840 to 4,240 and beta reaches it 400 symbols later. Over the ramp and the 5,000 symbols after it the slave steps -33 net against -34.6 from the crystals alone, so the new target moved its phase by about 1.6 steps, with no burst, no suspect beat and the SNR at 33.25 dB before and 33.50 dB after
+     - 36 s after the fork
+   * - link_beta_ramp_burst
+     - fail. The impulse (400 ADC samples) starts 100 symbols into the same ramp and ends with beta at 4,041, inside it. The slave steps -1 during the burst and -33 net over the whole case, as without the burst, so the held c[-1] did not move the phase by a step. 858 beats are marked suspect and as many skipped, none wrong. The check that fails is the SNR register read once at the end, 31.75 dB against 33.25 dB before the write, while the mean of its five readings over the last 5,000 symbols is 33.75 dB
+     - 44 s after the fork
    * - link_agc_step_master_pam16
      - fail. Both ends reach data mode at 139,608 and 139,566 symbols, but the master's PGA code is already 0, so the 3 dB rise clips its ADC (463 samples) and the master retrains on its margin (cause 5) about 4,400 symbols into the rise
      - 276 s
@@ -323,6 +331,53 @@ The link cases written for open rows of the design review gave these results at 
    * - link_reset_phase1_master
      - pass, data mode at both ends 223,631 symbols after the master's reset. The slave enters phase 2 on the master's silence as before, the master stays in its quiet state until the slave's phase 2 has timed out, and the two ends then train from the master's next phase 1. On the design before the restart rules of the sequencer (Sequencer specification, section Restarts) the two ends timed out in turn and reached no data mode
      - 567 s
+
+Extended runs
+-------------
+
+The tests of ``make link-extended`` ran on this round's merged design at seed 1, two at a time (``make test-NAME`` for each), with the results below.
+``link_rate6_pam8`` was not run, because its cold start at 128 clocks a symbol did not fit the time of the round.
+The crossed PAM-8 run and the PAM-8, PAM-16 and PAM-32 runs gave the same figures and clock counts as the model link at the same settings (Replay of one end against the model).
+
+.. list-table::
+   :header-rows: 1
+
+   * - test
+     - result
+     - figures
+   * - link_pam8
+     - pass
+     - data mode at 145,173 and 145,119 symbols, 33.42 and 33.75 dB, 46.0 and 49.4 dB of echo return loss enhancement, 60,017 and 59,938 beats in order, none suspect
+   * - link_crossed_pam8
+     - pass
+     - data mode at 148,201 and 148,147 symbols, 33.13 and 33.99 dB, 45.1 and 48.7 dB, no beat suspect
+   * - link_pam16
+     - pass
+     - data mode at 139,996 and 139,954 symbols, 43.28 and 43.72 dB against the model's 44.65 dB, 39.9 and 40.4 dB, no beat suspect
+   * - link_crossed_pam16
+     - pass
+     - data mode at 139,707 and 139,665 symbols, 42.92 and 42.68 dB, 39.2 and 40.8 dB, no beat suspect
+   * - link_pam32, link_crossed_pam32
+     - fail
+     - no data mode within 300,000 symbols. The master's margin stays low in 3B at the reset entry guard, the slave times out there (cause 3) at about 164,000 symbols and the master follows with cause 9, as the known issue of the entry guard expects
+   * - link_agc_step_master_pam16
+     - fail
+     - data mode at 139,996 and 139,954 symbols. The master's PGA code is 0 before the 3 dB rise and stays 0 (617 ADC samples clipped), 12,877 of the slave's beats arrive in order over the 20,000 symbols of the rise, and 29 beats arrive wrong without the suspect mark in 4 runs, the first 19,169 beats after the alignment (0xb where 0xe was sent). The master retrains on its margin (cause 5) at about symbol 175,000
+   * - link_agc_drop_master_pam16
+     - fail
+     - the master retrains on its margin (cause 5) at about symbol 155,000, about 5,000 symbols into the 3 dB drop, from PGA code 0, with no wrong beat
+   * - link_reset_phase1_slave
+     - pass
+     - data mode at both ends 134,589 symbols after the slave's reset
+   * - link_reset_phase1_master
+     - fail
+     - the master is reset at about symbol 44,000, the slave enters phase 2 within 3,000 symbols and times out there (cause 3) at about 127,000, the master times out in phase 2 at about 189,000, the ends then time out in turn, and neither is in data mode 300,000 symbols after the reset, as on the design before the merge
+   * - link_rate7_pam16
+     - fail
+     - with the timers at half, the slave's phase 1 times out (cause 3) at 52,125 symbols and the master's phase 2 at 72,125. We stopped the run at about symbol 75,000, 36 minutes in, with no data mode, short of its watchdog of 20,000,000 master cycles (104,000 symbols). The model link with the same rate, constellation, beta table and timers (``+rate=7 +const=3 +beta_file=sw/beta_table_rate7.txt`` and the halved timers as ``+cfg`` overrides) takes the slave into phase 2 2,877 symbols after the master and reaches data mode at 82,074 symbols in its first activation, so the two part in the slave's phase 1. The slave replayed at the same settings against the model master (``make test-replay_slave REPLAY_ARGS='+rate=7 +timers=2 +const=3 +channel=$(LINK_MODEL)' REPLAY_SYMBOLS_replay_slave=40000``) equals the model in every cycle over 40,000 symbols (146,268,317 checks) and enters phase 2 at symbol 34,931, so the RTL slave does not cause the difference in that run. The master replayed in the same way equals the model over 40,000 symbols as well (146,263,595 checks) and enters phase 2 at symbol 32,051. The difference in the link run was not traced further
+   * - link_rate2_third_pam8
+     - pass
+     - the first activation times out in the slave's phase 3B (cause 3) at 57,600 symbols, with the master's cause 9, and after both ends time out twice more in phases 1 and 2 the link reaches data mode at 205,966 and 205,916 symbols, 36.96 and 39.74 dB over 4,000 symbols. The slave clips 44,661 ADC samples
 
 Target runs
 -----------

@@ -99,6 +99,12 @@ Tests
      - as ``replay_slave``, with one burst of ten noise-model burst lengths (1,000 symbols) at the design's input after 10,000 data decisions, as in ``link_impulse_long``, and 16,000 data decisions in all
    * - ``replay_agc_step_slave``
      - as ``replay_slave``, with the far-end signal at the design raised by 3 dB after 10,000 data decisions and set back 20,000 decisions later, as in ``link_agc_step_slave``, and 50,000 data decisions in all
+   * - ``replay_slave_loop5``
+     - the design as slave on loop5 in PAM-16, from cold start into data mode, then 3,000 data decisions and a last snapshot
+   * - ``replay_slave_rate2_third``, ``replay_master_rate2_third``
+     - the design as slave or master on loop 1 at rate step 2 in PAM-8 with every activation timer at a third of its reset value, as ``link_rate2_third_pam8``, from cold start into data mode and 3,000 data decisions
+   * - ``replay_master_crossed_pam8``, ``replay_slave_crossed_pam8``
+     - the design as master or slave on loop 1 in PAM-8 on a crossed pair, from cold start into data mode, then 10,000 data decisions, over which the link test of the same pair once marked the slave's beats suspect
 
 Up to its retrain command, ``replay_retrain`` runs exactly the cold start of ``replay_slave``: the same role, seed, loop, far end and snapshots.
 ``make test`` and ``make ci`` therefore have the retrain's run fork a copy of itself at that point (``+fork_slave`` with ``+out``), and the copy ends as ``replay_slave`` does, with its last snapshot, under its own folder with its own log, coverage and exit code.
@@ -111,10 +117,11 @@ Its trainings time out in phase 2 or phase 3B and retrain, the same in the desig
 ``replay_master`` is therefore bounded (``REPLAY_SYMBOLS_replay_master``), which keeps it to cold start, phases 1, 2 and 3A and the start of phase 3B.
 ``REPLAY_FULL=1`` runs it into data mode, with a larger watchdog.
 Seeds are fixed (``REPLAY_SEED``, default 1), assertions are on, and the watchdog is ``+max_cycles`` (``REPLAY_CYCLES``).
-``REPLAY_ARGS`` passes ``+loop=loopN`` for another reference loop at 4 MBd, ``+const=N`` for a data constellation code, which both ends take with their role and an apply before training, and ``+crossed=1``, which negates the far-end path at both ends as on a crossed pair.
+``REPLAY_ARGS`` passes ``+loop=loopN`` for another reference loop at 4 MBd, ``+const=N`` for a data constellation code, which both ends take with their role and an apply before training, ``+crossed=1``, which negates the far-end path at both ends as on a crossed pair, ``+rate=N`` for a rate step, which both ends take with an apply before training, and ``+timers=N``, which divides every activation timer at both ends by N as the link tests' ``+timers`` does.
 ``+impulse_at=N`` starts the burst after N data decisions (``+impulse_lengths`` gives its length in burst lengths), and ``+level_step_at=N`` with ``+level_step_symbols=M`` steps the level, in any test.
 The burst model is loaded without its schedule, so the noise before the burst is that of ``replay_slave`` and both tests replay its cold start.
 These disturbances are not the link tests' realizations, because the replay's far end, crystals and noise seeds are its own.
+Each front end takes a new rate with the loop and noise model of that rate, the design's when ``o_afe_rate`` changes and the far end's when its configuration does, so a run at another rate step needs the loop model of the link tests, which holds every rate step.
 With ``+status_from=N`` the harness reads ``STATUS`` and ``MSE`` back to back from received symbol N on and compares the margin, echo-converged and loss-of-signal flags and the MSE with the twin's monitor, allowing the register file up to three cycles.
 The log gives the twin's phase changes, the symbol at which the twin first counts the far end as ready, and every change of the pattern the far end sends.
 ``make test-replay_slave`` runs one test; each takes about 100 seconds of simulation on an idle machine.
@@ -183,6 +190,52 @@ The crossed PAM-8 replay above was not run again on this design.
 The equalizer's data-mode settling reaches its last level only after 28,672 settling passes, past the 3,000 data decisions of ``replay_slave``.
 ``make test-replay_slave REPLAY_ARGS=+data_symbols=40000`` ran 40,128 decisions in data mode (183,154 received symbols) and passed with 87,136,956 checks, and ``make test-replay_master`` passed with 61,763,048 checks on the same design, which stops before data mode.
 
+On the merged design of this round the five new cases pass at seed 1 (``make test-replay_slave_loop5 test-replay_master_crossed_pam8 test-replay_slave_crossed_pam8 test-replay_slave_rate2_third test-replay_master_rate2_third``).
+
+.. list-table::
+   :header-rows: 1
+
+   * - test
+     - twin in data mode
+     - received symbols
+     - checks
+     - simulation time
+   * - ``replay_slave_loop5``
+     - symbol 140,274
+     - 143,401
+     - 68,151,392
+     - 396 s
+   * - ``replay_master_crossed_pam8``
+     - symbol 142,533
+     - 152,660
+     - 72,553,496
+     - 474 s
+   * - ``replay_slave_crossed_pam8``
+     - symbol 142,458
+     - 152,585
+     - 72,537,357
+     - 270 s
+   * - ``replay_slave_rate2_third``
+     - symbol 51,439
+     - 54,516
+     - 42,429,317
+     - 184 s
+   * - ``replay_master_rate2_third``
+     - symbol 51,861
+     - 54,938
+     - 42,752,470
+     - 241 s
+
+On the same design the RTL link and the model link now give the same run in both configurations where they had parted.
+``make test-link_crossed_pam8`` and ``make model-link MODEL_LINK_ARGS="+crossed=1 +const=2 +traffic=20000"`` reach data mode at 148,201 and 148,147 symbols and print the same SNR, echo and phase figures to the last digit, 8,553,505 and 8,553,491 cycles in all.
+``make test-link_pam16`` and ``make model-link MODEL_LINK_ARGS="+loop=loop5 +const=3 +traffic=50000"`` agree in the same way, with 9,599,627 cycles each.
+Since every replay of one end passes, no difference between the RTL and the model is left to find in these runs.
+
+At rate step 2 on a third of the timers the two do not give the same run.
+``make test-link_rate2_third_pam8`` times out in the slave's phase 3B (cause 3) at 57,600 symbols and reaches data mode only at 205,966 symbols, while the model link with the same rate, constellation and timers (``+rate=2 +const=2`` and the divided timers as ``+cfg`` overrides) reaches data mode at 51,241 symbols in its first activation.
+Both replays of the same configuration reach data mode in their first activation and equal the model in every cycle, the slave's at symbol 51,439 and the master's at 51,861.
+So each RTL end follows the model in these runs as well, and ``make test-replay_reset`` still passes on the harness with its rate support (28,246,739 checks over 60,000 symbols). The difference between the link test and the model link was not traced further, and the two benches do not give the same inputs (the link test's front ends take the new rate at symbols 7 and 14, the model link's at symbol 1).
+
 Model link
 ----------
 
@@ -204,7 +257,10 @@ The front end rate follows the active rate once the end has sent eight zero DAC 
 ``MODEL_LINK_ARGS`` passes plusargs: ``+loop``, ``+rate`` (a rate step, written and applied before training), ``+seed``, ``+ppm_master``, ``+ppm_slave``, ``+budget``, ``+settle``, ``+traffic``, ``+noise=0``, ``+trace=N`` and register overrides.
 An override names a register or a field of ``sw/gdf_regs.h`` with its value, for example ``+cfg=CFG_EC_MU.MU_SHIFT_3=7`` at both ends or ``+cfg_master=CFG_TLOOP.DEAD_BAND=0``, and several are separated by commas.
 Each is written after the role, before the link leaves phase 1.
-``+beta=VALUE`` writes every entry of the beta table at both ends.
+``+beta=VALUE`` writes every entry of the beta table at both ends, and ``+beta_file=PATH`` writes the 16 entries of a generated table such as ``sw/beta_table_rate7.txt``.
+``+late_master=N`` (or ``+late_slave=N``) holds that end in reset for N more symbols of the run's rate, and each end is configured as soon as it leaves reset, so the other end starts early with its own configuration.
+With ``+steer_free=1`` a gain steering request at either end in the window fails the run, for runs in which the far-end level does not change.
+Every run prints the steering requests of each end in the window and how many came within 2,000 symbols of an own phase step.
 ``+level_step=master`` (or ``slave``) raises the far-end signal at that end by 3 dB for the first half of the window and sets it back for the second, as the AGC step tests do.
 ``+impulse=master`` (or ``slave``) starts one impulse burst of the noise model at that end's input at the start of the window, ten burst lengths long as in ``link_impulse_long``, or ``+impulse_lengths=N`` lengths.
 The burst model is then loaded without its schedule, so it draws no sample before the burst.
@@ -222,10 +278,11 @@ In every run the window also gives the silence detector's lowest fast over refer
 ``+dump=PREFIX`` writes ``PREFIX_master.txt`` and ``PREFIX_slave.txt`` with one line for every equalizer input of the window (``r``, the canceller's residual, the canceller's input less its exact echo part and the normalization shift) and one for every decision (``d``, the level, g and c[-1]).
 ``make model-link-fit`` runs the model link with it and fits the equalizer to each end's window (Channel, noise and receiver models, section Data-mode loss on the long loops).
 
-Three switches exist in the model link alone and are never set in a bit-exact run.
+Four switches exist in the model link alone and are never set in a bit-exact run.
 ``+echo_scale`` scales the hybrid's echo at both ends.
 ``+ideal_canceller=1`` (or ``master`` or ``slave``) hands the equalizer the canceller's input less its exact echo part instead of the residual, through the instance model's ``equalizer_input`` hook, while the canceller, the AGC and the monitor go on with the real residual.
 The echo part is the echo alone rounded to an ADC word and run through its own copy of the front end model, so the ideal canceller leaves that rounding.
+``+slave_flywheel_3a=1`` keeps the slave's timing loop in flywheel through phase 3A, through the instance model's ``timing_mode`` hook, so that the slave pulls back the drift of its phase 2 only in 3B and the master's dither stage sees a still far end.
 ``+miss_marker=master`` (or ``slave``) inverts, at that end's sequencer input alone, the bit that would complete the far end's first marker in phase 3B, so the end misses it.
 
 With seed 1 and the link testbench's settings, the model link and the fast link harness (``link-fast-build``, ``+test=link_cold_start``) gave the same figures to the last printed digit and the same count of clock cycles, 12,613,754:
@@ -415,3 +472,47 @@ Only seed 1 was run.
 
 On the harness with these options ``make test-replay_slave`` passed with 69,047,817 checks (data mode at symbol 142,148) and ``make test-replay_reset`` with 28,541,706.
 ``make model-link`` gave the merged design's cold start figures again (master 33.54 dB, 48.6 dB of echo return loss enhancement and 0.63/128 UI of RMS jitter, slave 33.84 dB).
+
+Cases of the design review
+--------------------------
+
+Four open rows of the design review concern the activation or the gain steering over a whole cold start, so we ran them on the model link at seed 1 on this round's merged design.
+The model follows the specification, and the replays above show the RTL equal to it in the runs they cover.
+
+.. list-table::
+   :header-rows: 1
+
+   * - case
+     - run
+     - result
+   * - slave started early at 0.5 MBd (R50)
+     - ``make model-link MODEL_LINK_ARGS="+loop=loop4 +rate=7 +beta_file=sw/beta_table_rate7.txt +cfg=CFG_SEQ.MASTER_LOOP_GEAR=1 +traffic=20000 +late_master=20000 +trace=1000"``
+     - The slave waits at PGA code 63 until the master sends, descends to code 33 within 2,000 symbols of the master's first signal, shows its margin about 18,000 symbols into the master's 60,000-symbol phase 1 and enters phase 2 1,524 symbols after the master. Data mode comes 139,844 symbols after the master's reset, within the 300,000 of the requirement, against 139,967 without the early start. Over its 20,000-symbol window the master gives 28.09 dB against the model's 29.59 dB, with 1,277 beats marked suspect and 6 margin dips, where the run without the early start gives 29.22 dB over its first 100,000 symbols of data mode
+   * - slave's pull-back in 3A (R55)
+     - ``make model-link MODEL_LINK_ARGS="+trace=1000"`` against the same with ``+slave_flywheel_3a=1``
+     - The slave steps from -699 to -801 over 3A in both runs, which is its crystal offset, so the pull-back is at most one step on loop 1. The master's step taps are still zero when it leaves 3A in both runs (no dither step learns within the learning hold), so the pull-back cannot reach them at the reset values. Both runs reach data mode at 143,482 symbols, and the master's window gives 33.54 and 33.57 dB and 48.6 dB of echo return loss enhancement in both
+   * - residual echo after a master step read as a level change (R60)
+     - ``make model-link MODEL_LINK_ARGS="+settle=0 +traffic=100000 +steer_free=1"``, and the same with ``+loop=loop4 +rate=7 +beta_file=sw/beta_table_rate7.txt +cfg=CFG_SEQ.MASTER_LOOP_GEAR=1``
+     - No steering request at either end over the first 100,000 symbols of data mode. On loop 1 the master steps twice and its echo return loss enhancement falls to 41.9 dB in the 250 symbols after a step. On loop4 at 0.5 MBd, where the far end lies furthest below the echo, the master steps once (data mode at 139,967 symbols)
+   * - slave's margin near the end of the master's phase 1 (R68)
+     - ``make model-link MODEL_LINK_ARGS="+late_slave=N +trace=1000 +traffic=10000"`` with N from 10,000 to 38,000
+     - see below
+
+The slave leaves phase 1 only once its receive-alone stage has settled, about 2,002 + H + B + 12,001 symbols after the master's signal appears (sequencer specification, section Cold-start budget), and on loop 1 that bound, not the margin age, decides the late starts.
+The slave's margin flag is first seen about 22,000 symbols into its phase 1, some 14,000 symbols before its stage can settle, so its age is past ``los_time`` long before the master goes silent.
+
+.. list-table::
+   :header-rows: 1
+
+   * - N (symbols)
+     - slave's phase 1 before the master's ends
+     - result
+   * - 10,000 to 22,000
+     - 50,000 to 38,000 symbols
+     - the slave enters phase 2 2,618 symbols after the master, data mode 143,750 to 146,612 symbols after the master's reset
+   * - 24,000 to 38,000
+     - 36,000 to 22,000 symbols
+     - the stage has not settled when the master goes silent, so the slave returns to WAIT and times out in phase 1 (cause 3) 100,000 symbols after it began, the master times out in phase 2, and the second activation reaches data mode 287,851 to 287,905 symbols after the master's reset, 12,000 symbols inside the budget
+
+So at the reset values the margin-age windows of the design review case are never reached by a late start on loop 1, and no run placed a margin that first rises on the silent line.
+The impulse case needs a burst at the slave right after the master goes silent, which the model link cannot inject, and it rests on the same margin rise.

@@ -41,6 +41,7 @@ constexpr double kSnrWindowDb = 0.5;
 constexpr double kErleDb = 50.0;
 const double kLevelStep = std::pow(10.0, 3.0 / 20.0);  // 3 dB, as the link testbench computes it
 constexpr uint64_t kStepFollow = 10000;  // symbols after an own phase step over which the taps' movement is taken
+constexpr uint64_t kSteerAfterStep = 2000;  // a steering request this soon after an own phase step is laid to it
 
 // OPTIONS
 struct Override {
@@ -68,6 +69,7 @@ struct Options {
   double far_gain[2] = {1.0, 1.0};  // far-end level at each end over the first half of the window
   bool ideal_canceller[2] = {false, false};  // model only: the equalizer takes the input less its exact echo
   int miss_marker = -1;  // model only: the end whose sequencer misses the far end's first marker
+  bool slave_flywheel_3a = false;  // model only: the slave's loop stays in flywheel through 3A
   uint64_t trace = 0;
   int impulse = -1;              // end hit by one burst at the start of the window
   uint64_t impulse_lengths = 10;  // the burst's length in noise-model burst lengths
@@ -77,6 +79,8 @@ struct Options {
   uint64_t burst_lengths = 10;  // the burst's length in noise-model burst lengths
   bool crossed = false;  // far-end path negated at both ends, as the crossed-pair link tests
   int silence = -1;  // end that falls silent after the window
+  bool steer_free = false;  // fail on a steering request in the window, for runs with a constant level
+  uint64_t late[2] = {0, 0};  // symbols at the run's rate that an end stays in reset after the other
   std::string silence_kind = "hard";  // hard or soft reset, or retrain command
   std::string dump;  // file prefix for each end's equalizer input and decisions in the window
   int reset_end = -1;  // end that is hard reset in the master's phase 1, as link_reset_phase1
@@ -170,6 +174,7 @@ struct Measure {
   double silence_ratio_min = 1e30;  // fast over reference power of the silence detector, while armed
   uint64_t silence_rises = 0;
   uint64_t margin_dips = 0, margin_low_cycles = 0, burst_starts = 0;
+  uint64_t steer_starts = 0, steer_after_step = 0;  // gain steering requests, and those soon after an own step
   std::map<int, uint64_t> dip_snr;  // monitor SNR in quarter dB at each dip
   static constexpr int kStepBins = 40;
   static constexpr uint64_t kStepBin = 250;  // residual samples a bin after an own phase step
@@ -295,6 +300,8 @@ class End {
   // margin and monitor
   bool margin_ok = false;
   bool burst_active = false;
+  bool steering = false;
+  int64_t last_step_symbol = -1;  // own phase steps, at any time
   Measure measure;
 
   int64_t net_steps() const { return afe.steps_later - afe.steps_earlier; }
@@ -385,6 +392,13 @@ Link::Link(const Options& link_options) : options(link_options), names(link_opti
       return end.ec_inputs.front().first - end.ec_inputs.front().second;
     };
   }
+  // The slave's pull-back after phase 2 is moved from 3A to 3B, so that the master's dither stage sees a still slave.
+  if (options.slave_flywheel_3a)
+    ends[1]->model.timing_mode = [](const gdf_tlm::Mode& mode) {
+      gdf_tlm::Mode held = mode;
+      if (mode.phase == gdf_tlm::kPhase3a) held.tloop_flywheel = 1;
+      return held;
+    };
   if (options.miss_marker >= 0) {
     // The bit that would complete the far end's first marker reaches the sequencer inverted.
     End& end = *ends[options.miss_marker];
@@ -472,6 +486,7 @@ void Link::before_edge(End& end, int index) {
   const int64_t later_before = end.afe.steps_later;
   const uint64_t steps_before = end.afe.steps;
   end.afe.take_strobes(ports, end.rst_cycle);
+  if (end.afe.steps != steps_before) end.last_step_symbol = static_cast<int64_t>(symbols(index));
   if (index == 0 && end.afe.steps != steps_before && measuring && end.link_up) open_step(end, end.afe.steps_later != later_before);
   if (end.step_open && symbols(index) >= end.step_symbol + kStepFollow) close_step(end);
 
@@ -513,6 +528,16 @@ void Link::before_edge(End& end, int index) {
   if (end.link_up && out.monitor.burst_active && !end.burst_active && measuring) ++end.measure.burst_starts;
   end.margin_ok = out.monitor.margin_ok;
   end.burst_active = out.monitor.burst_active;
+
+  // gain steering with no level change
+  const bool steering = end.model.agc().steer().active;
+  if (end.link_up && steering && !end.steering && measuring) {
+    ++end.measure.steer_starts;
+    const int64_t now = static_cast<int64_t>(symbols(&end == ends[0].get() ? 0 : 1));
+    if (end.last_step_symbol >= 0 && now - end.last_step_symbol <= static_cast<int64_t>(kSteerAfterStep))
+      ++end.measure.steer_after_step;
+  }
+  end.steering = steering;
 }
 
 // Sent levels, formed and delivered beats, and the silence detector's margin.
@@ -1004,15 +1029,17 @@ int run(Link& link) {
 
   // leave reset with an ID read at both ends
   bool id_done[2] = {false, false};
+  uint64_t late_cycles = 0;
   for (int i = 0; i < 2; ++i) {
     End& end = *link.ends[i];
+    end.reset_left += static_cast<int>(options.late[i] * static_cast<uint64_t>(kClocksPerSymbol[options.rate]));
+    late_cycles = std::max(late_cycles, static_cast<uint64_t>(end.reset_left));
     end.on_last_reset_cycle = [&end, &id_done, i] {
       end.apb.push_back({false, GDF_ID_OFFSET, 0, [&id_done, i](uint32_t) { id_done[i] = true; }});
     };
   }
-  link.run_until([&] { return id_done[0] && id_done[1]; }, 0, 1000, "first register read after reset");
 
-  // role, rate and overrides
+  // role, rate and overrides, the end that leaves reset first configured first
   const uint32_t data_const =
       options.data_const >= 0
           ? static_cast<uint32_t>(options.data_const)
@@ -1036,12 +1063,19 @@ int run(Link& link) {
       link.log(link.ends[i]->name + ": " + item.text);
     }
   };
-  for (int i = 0; i < 2; ++i) configure(i);
+  const int order[2] = {options.late[0] > options.late[1] ? 1 : 0, options.late[0] > options.late[1] ? 0 : 1};
+  uint64_t start[2] = {0, 0};
+  for (int i : order) {
+    link.run_until([&] { return id_done[i]; }, 0, 1000 + late_cycles, "first register read after reset");
+    start[i] = link.ends[i]->last_reset_cycle;
+    if (options.late[i] > 0)
+      link.log(link.ends[i]->name + ": leaves reset " + std::to_string(options.late[i]) + " symbols after the other end");
+    configure(i);
+  }
   link.read(0, GDF_ACTIVE_OFFSET);
 
   // cold start, or a reset or retrain of one end in the master's phase 1
   const int rate = options.rate;
-  uint64_t start[2] = {link.ends[0]->last_reset_cycle, link.ends[1]->last_reset_cycle};
   if (options.reset_end >= 0) {
     const int index = options.reset_end;
     End& end = *link.ends[index];
@@ -1194,6 +1228,12 @@ int run(Link& link) {
                 static_cast<unsigned long long>(m.rx_beats), static_cast<unsigned long long>(m.margin_dips),
                 static_cast<unsigned long long>(m.margin_low_cycles), static_cast<unsigned long long>(m.burst_starts),
                 static_cast<unsigned long long>(end.adc_clipped));
+    std::printf("result: %s %llu gain steering requests in the window, %llu of them within %llu symbols of an own phase "
+                "step\n",
+                end.name.c_str(), static_cast<unsigned long long>(m.steer_starts),
+                static_cast<unsigned long long>(m.steer_after_step), static_cast<unsigned long long>(kSteerAfterStep));
+    if (options.steer_free)
+      check(m.steer_starts == 0, end.name + ": no gain steering request while the far-end level does not change");
     if (!m.dip_snr.empty()) {
       std::ostringstream text;
       text << "result: " << end.name << " monitor SNR at the margin dips:";
@@ -1258,6 +1298,9 @@ bool parse(int argc, char** argv, Options& options) {
     if (plusarg(argv[i], "far_gain_slave", value)) options.far_gain[1] = std::stod(value);
     if (plusarg(argv[i], "trace", value)) options.trace = std::stoull(value);
     if (plusarg(argv[i], "crossed", value)) options.crossed = value != "0";
+    if (plusarg(argv[i], "steer_free", value)) options.steer_free = value != "0";
+    if (plusarg(argv[i], "late_master", value)) options.late[0] = std::stoull(value);
+    if (plusarg(argv[i], "late_slave", value)) options.late[1] = std::stoull(value);
     if (plusarg(argv[i], "silence", value)) options.silence = value == "master" ? 0 : value == "slave" ? 1 : -1;
     if (plusarg(argv[i], "silence_kind", value)) options.silence_kind = value;
     if (plusarg(argv[i], "dump", value)) options.dump = value;
@@ -1274,10 +1317,31 @@ bool parse(int argc, char** argv, Options& options) {
     }
     if (plusarg(argv[i], "burst", value)) options.burst = value == "master" ? 0 : value == "slave" ? 1 : -1;
     if (plusarg(argv[i], "burst_lengths", value)) options.burst_lengths = std::stoull(value);
+    if (plusarg(argv[i], "slave_flywheel_3a", value)) options.slave_flywheel_3a = value != "0";
     if (plusarg(argv[i], "miss_marker", value)) options.miss_marker = value == "master" ? 0 : (value == "slave" ? 1 : -1);
     if (plusarg(argv[i], "ideal_canceller", value)) {
       options.ideal_canceller[0] = value == "1" || value == "master";
       options.ideal_canceller[1] = value == "1" || value == "slave";
+    }
+    if (plusarg(argv[i], "beta_file", value)) {
+      std::ifstream table(value);
+      if (!table) {
+        std::printf("FAIL: beta table %s not read\n", value.c_str());
+        return false;
+      }
+      uint32_t entries = 0;
+      for (std::string line; std::getline(table, line);) {
+        if (line.empty() || line[0] == '#') continue;
+        std::istringstream fields(line);
+        std::string index, source, beta, code;
+        if (!(fields >> index >> source >> beta >> code)) continue;
+        items.push_back({2, "CFG_BETA_" + index + "=" + code});
+        ++entries;
+      }
+      if (entries != GDF_CFG_BETA_COUNT) {
+        std::printf("FAIL: beta table %s gives %u entries\n", value.c_str(), entries);
+        return false;
+      }
     }
     if (plusarg(argv[i], "beta", value))
       for (uint32_t n = 0; n < GDF_CFG_BETA_COUNT; ++n) items.push_back({2, "CFG_BETA_" + std::to_string(n) + "=" + value});

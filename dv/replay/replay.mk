@@ -5,6 +5,8 @@
 
 REPLAY_TESTS := replay_master replay_slave replay_retrain replay_reset replay_master_loop5
 REPLAY_TESTS += replay_impulse_long replay_agc_step_slave
+REPLAY_TESTS += replay_slave_loop5 replay_master_crossed_pam8 replay_slave_crossed_pam8
+REPLAY_TESTS += replay_slave_rate2_third replay_master_rate2_third
 
 REPLAY_DIR      = $(TEST_BUILD)/replay
 REPLAY_MODEL    = $(REPLAY_DIR)/model
@@ -35,6 +37,21 @@ REPLAY_SYMBOLS_replay_impulse_long   ?= 0
 REPLAY_TIMEOUT_replay_impulse_long   ?= 1800
 REPLAY_SYMBOLS_replay_agc_step_slave ?= 0
 REPLAY_TIMEOUT_replay_agc_step_slave ?= 2400
+# The slave on loop5 in PAM-16, and both roles on loop 1 in PAM-8 on a crossed pair, into data mode and
+# through the first 10,000 data symbols, where the link marks the slave's beats suspect.
+REPLAY_SYMBOLS_replay_slave_loop5 ?= 0
+REPLAY_TEST_ARGS_replay_slave_loop5 = +loop=loop5 +const=3
+REPLAY_SYMBOLS_replay_master_crossed_pam8 ?= 0
+REPLAY_TEST_ARGS_replay_master_crossed_pam8 = +crossed=1 +const=2 +data_symbols=10000
+REPLAY_SYMBOLS_replay_slave_crossed_pam8 ?= 0
+REPLAY_TEST_ARGS_replay_slave_crossed_pam8 = +crossed=1 +const=2 +data_symbols=10000
+# Both roles at rate step 2 in PAM-8 on a third of the activation timers, as link_rate2_third_pam8. They read
+# the link tests' loop model, which holds every rate step.
+REPLAY_SYMBOLS_replay_slave_rate2_third ?= 0
+REPLAY_TEST_ARGS_replay_slave_rate2_third = +rate=2 +timers=3 +const=2 +channel=$(LINK_MODEL)
+REPLAY_SYMBOLS_replay_master_rate2_third ?= 0
+REPLAY_TEST_ARGS_replay_master_rate2_third = +rate=2 +timers=3 +const=2 +channel=$(LINK_MODEL)
+build-replay_slave_rate2_third build-replay_master_rate2_third: link-model
 ifeq ($(REPLAY_FULL),1)
 REPLAY_SYMBOLS_replay_master  = 0
 REPLAY_CYCLES  = 24000000
@@ -119,9 +136,10 @@ endif
 # Both ends as closed-loop models, in the link testbench's order of events, with no RTL.
 # It reproduces link_cold_start's figures at the same seed and settings. MODEL_LINK_ARGS
 # takes +loop, +rate, +const (data constellation code), +seed, +ppm_master, +ppm_slave, +budget, +settle, +traffic, +noise,
-# +trace, +level_step, +impulse, +agc_step, +burst, +crossed, +beta and register overrides such as +cfg=CFG_EC_MU.MU_SHIFT_3=7
-# (+cfg_master and +cfg_slave for one end). +echo_scale, +ideal_canceller and +miss_marker
-# change the model itself and have no counterpart in the design.
+# +trace, +level_step, +impulse, +agc_step, +burst, +crossed, +beta, +beta_file, +late_master, +late_slave,
+# +steer_free and register overrides such as +cfg=CFG_EC_MU.MU_SHIFT_3=7 (+cfg_master and +cfg_slave for
+# one end). +echo_scale, +ideal_canceller, +slave_flywheel_3a and +miss_marker change the model itself and
+# have no counterpart in the design.
 MODEL_LINK_DIR   = $(TEST_BUILD)/model-link
 MODEL_LINK_SRC  := dv/replay/model_link.cpp dv/replay/afe_model.cpp dv/replay/replay_regs.cpp dv/link/link_channel.cpp
 MODEL_LINK_SRC  += $(REPLAY_MODEL_SRC)
