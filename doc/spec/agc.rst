@@ -46,6 +46,10 @@ Ports
      - in
      - gain_t
      - equalizer gain g, unsigned Q4.12
+   * - i_burst_active, i_gain_watch
+     - in
+     - 1, 1
+     - burst state and gain watch from gdf_mon
    * - o_pga_code
      - out
      - 6
@@ -196,7 +200,7 @@ Level step in tracking
 A step of the far-end level in data mode reaches this unit twice.
 The ADC power moves, so tracking moves the PGA code one code at a time, and gdf_rxfe undoes each move at the sample where it takes effect, so the residual does not see the PGA.
 The residual does carry the step itself, and only g has to follow it, because the FFE is normalized to its cursor and the FBF works on decisions at the slicer's scale.
-This unit steers g to the new level without looking at a decision (see gain steering below).
+Where the decisions still tell the gain, the monitor's gain watch releases g, and where they do not, this unit steers g to the new level from the residual power (see gain steering below).
 While the steering may act (``cfg.agc.level_enable`` set and ``mode.phase`` = ``PHASE_4`` at the tick), no estimate is made, so ``o_atten`` and ``o_beta_index`` hold through phase 4.
 A pure level step therefore never moves beta.
 The estimate cannot tell a level step from a flat change of the loss, so a real change of the cable in data mode is not re-indexed before the next retrain.
@@ -245,13 +249,13 @@ which is the s that brings log2(RP 4^s) nearest to log2(norm_target 2^14), ties 
 Gain steering
 -------------
 
-In data mode we steer g from the far-end level alone.
+In data mode we steer g from the far-end level where the decisions cannot tell the gain.
 The residual carries the far-end signal referred to the line, well above the residual echo and the noise, so its mean square follows the far-end level and ignores the PGA.
 A matched g scales the far-end cursor to one level at the slicer, so g^2 times that mean square stays constant while g is right, whatever the decisions are.
 After a level step the product moves, and g is pushed back until it returns to its reference.
 
 Two averages of the residual's square serve as level estimates.
-Both take the same q as RP, and with F the fine shift ``cfg.agc.level_shift`` and C = max(F - 1, 0):
+Both take the same q as RP, and with F the fine shift ``cfg.agc.level_shift`` and C = max(F - 3, 0):
 
 .. code-block:: text
 
@@ -259,7 +263,7 @@ Both take the same q as RP, and with F the fine shift ``cfg.agc.level_shift`` an
    A[k+1] = A[k] + floor((p - A[k] + h) / 2^S)      h = 2^(S - 1), or 0 for S = 0
 
 with S = C for the coarse average AC and S = F for the fine average AF.
-The limit p keeps an impulse from moving the averages by its energy: a 100-symbol impulse far above the far end then adds at most about 300 symbols' worth of power to AC, about 1 dB at C = 10.
+The limit p keeps an impulse from moving the averages by its energy, and an impulse starts a burst, so the averages it moves cannot steer g while decisions agree.
 At a residual where the watch is off (``cfg.agc.level_enable`` clear or ``mode.phase`` other than ``PHASE_4``), AC takes the new RP instead, so both averages start from RP at the entry to phase 4.
 At a residual where the watch is off or the coarse timer is not zero, AF takes the new AC.
 Both are 32 bits and, like RP, stay between 0 and 2^30.
@@ -285,14 +289,21 @@ Each residual is handled as follows, in this order, with the mode and settings s
 
 The request ``o_g_steer`` then follows from the new state.
 With the coarse timer above 0 it is abs(EC) > Wc >> 4, with the fine timer above 0 it is abs(EF) > Wf >> 4, and otherwise it is low.
+It is also low unless ``i_burst_active`` is high and ``i_gain_watch`` low, both sampled with the residual.
+A burst without a consistent gain error is the only state in which the decisions cannot steer g themselves.
 It is also low while abs(EC) > 4 Wc, because a level that has fallen that far has gone rather than stepped, and loss of signal or the margin will retrain.
 ``o_g_steer_up`` is high when a request is made and the error it was made on is negative.
 Both change nine clocks after ``i_res_valid`` and hold until the next residual, so the equalizer's pass of residual k + 1 uses the request from residual k.
 The equalizer specification gives what a steered g does.
 
-The coarse average takes a large step within a few of its time constants, and the fine one, loaded from it while it steers, then removes the noise that the coarse average leaves in g.
-A small step that stays inside the coarse window is caught by the fine trigger.
-Its window is what limits the smallest step that is followed: at the reset values a step of 0.75 dB or more.
+The coarse average takes a large step within a few of its time constants, and the fine one, loaded from it while it steers, then removes part of the noise that the coarse average leaves in g.
+The monitor's gain watch then finishes the step from the decisions, and a small step that leaves the decisions right needs no steering at all.
+
+The gate matters most after a rise of the level.
+The release moves g within a few hundred decisions, while AC still lags the new level, so EC then reads a gain that is too small.
+An ungated coarse trigger fired there and pulled g back toward its lagging average (model link, 3 dB rise at the master of reference loop 1).
+The gate also lets the coarse average be four times faster than the fine one, because a trigger on its noise steers nothing outside a burst.
+With the gate the coarse watch acts only after a drop of the level, where the outer PAM-4 levels fall onto the decision boundary and the decisions disagree until the coarse steering has brought g most of the way.
 
 Timing
 ------
@@ -314,9 +325,10 @@ Settings
   The shift rounds the RMS to within 3 dB of that, so with the cursor shares of the reference loops (0.38 to 0.77) the equalizer gain g settles between about 1.3 and 5.3, and ``cfg.dfe.g_init`` = 2.0 starts near the short loops' values.
   A smaller input puts g far above its start, and the decision-directed start then stalls, because the sign-error update of g is weak while the eye is closed.
 * ``index_hysteresis`` = 2 (2 dB) keeps the beta index from toggling on the estimate's noise.
-* ``level_shift`` = 11 gives the fine average 2,048 symbols and the coarse one 1,024.
-  On reference loop 1 the residual is strongly correlated from symbol to symbol, and the coarse error then wanders by about 5 units (0.25 dB) RMS with a settled g.
-* ``level_coarse`` = 32 (1.5 dB) and ``level_window`` = 16 (0.75 dB) keep both triggers several times that wander away, because a g off by 0.1 dB already costs about 1 dB of slicer SNR at 33 dB.
+* ``level_shift`` = 11 gives the fine average 2,048 symbols and the coarse one 256.
+  On reference loop 1 the residual is strongly correlated from symbol to symbol, and the coarse error wandered by about 5 units (0.25 dB) RMS with a settled g at a coarse average of 1,024 symbols, so at 256 symbols it wanders about twice as far.
+  Outside a burst that wander steers nothing.
+* ``level_coarse`` = 32 (1.5 dB) and ``level_window`` = 16 (0.75 dB) set the triggers.
 * ``level_settle`` = 8 arms the watch 8,192 residuals into phase 4, four fine time constants after both averages started from RP.
 * ``level_enable`` = 0 restores the unit without steering, with the attenuation estimate running in phase 4.
 
@@ -338,3 +350,4 @@ Assertions
 * ``o_norm_shift`` changes only at a latch or in the quiet state.
 * ``o_pga_code`` changes only in the cycle after ``i_sym_strobe``.
 * ``o_g_steer`` is high only while the watch is armed, ``o_g_steer_up`` only with it, and both change only at the steering update of a residual.
+* ``o_g_steer`` is high only if the burst was active and the gain watch low at the residual that set it.

@@ -45,6 +45,7 @@ Every A is a 32-bit unsigned word and never exceeds the largest square (2^30), s
      - ``cfg.mon.power_shift``
      - 0
 
+While ``o_g_release`` is high in the ``i_dec_valid`` cycle, the MSE average takes the shift min(``mse_shift``, MSE_RELEASE_SHIFT) with MSE_RELEASE_SHIFT = 5 (see Gain release below).
 A new A is visible from the ninth cycle after its valid (valid in cycle c, new A in cycle c + 9).
 Samples arrive at most once a receive symbol, so an update never meets the next one.
 
@@ -351,8 +352,9 @@ Gain release
 
 A step of the far-end level in data mode also reads as a burst, because the outer levels miss the slicer by a fixed fraction.
 Only the equalizer gain g has to follow such a step, and the burst freeze would hold it, so the burst would last until the limit.
-The monitor therefore releases g once a burst has lasted longer than any impulse.
-``o_g_release`` is a register that the same cycle c + 2 updates, after the rows above:
+The monitor therefore releases g when its decisions show a consistent gain error (the gain watch below), and also once a burst has lasted longer than any impulse.
+``o_g_release`` is the OR of the gain watch and the burst release.
+The burst release is a register that the same cycle c + 2 updates, after the rows above:
 
 .. list-table::
    :header-rows: 1
@@ -368,14 +370,42 @@ The monitor therefore releases g once a burst has lasted longer than any impulse
    * - otherwise
      - unchanged
 
-The release thus starts during a burst and lasts until the burst has ended and the MSE is back under the margin threshold, so g finishes a level step at its release step.
+The burst release thus starts during a burst and lasts until the burst has ended and the MSE is back under the margin threshold, so g finishes a level step at its release step.
 A burst that starts again while g is released keeps it released.
 Past PAM-4 a level step of 3 dB leaves most decisions wrong at the old gain, and a decision-directed g would settle at a wrong value, so there the burst is left to its limit as before.
 At the reset value of ``burst_limit`` (4,000 decisions) the release comes 500 decisions into a burst.
 The reference impulse lasts 25 us (100 symbols at 4 MBd), far less than the release time.
 The equalizer specification gives what a released g does.
+
+While g is released, the MSE average runs at MSE_RELEASE_SHIFT (32 decisions) instead of ``mse_shift``.
+A 3 dB step drives the MSE to about 50 times the PAM-4 margin threshold, and at the reset shift of 8 the average would need about 1,000 decisions to forget that once g has settled.
+The margin flag and the suspect mark would then stay up for beats that were decided at the settled gain.
+The faster average still follows the error of every decision, so a beat decided while g is off keeps its mark.
+
 A window of 0 counts nothing, so no burst starts and an active burst ends at the next decision.
 The stream's suspect mark samples ``o_suspect`` three cycles after ``i_dec_valid``, which includes the burst state after decision k and the margin flag after decision k - 1.
+
+Gain watch
+~~~~~~~~~~
+
+A gain error scales the equalizer output u, so it shows as a slicer error whose sign follows the sign of u at nearly every decision.
+Noise, an impulse, and the wrong decisions of a large step in PAM-8 and above give no such agreement.
+The monitor takes the sign of the equalizer input at the cursor (``i_x_cursor``), which is the largest term of u, in place of u.
+
+At every ``i_dec_valid``, with e = ``i_err`` and x = ``i_x_cursor``:
+
+* If ``i_mode.phase`` is PHASE_4 and ``i_dec_data_const`` is high, s = sign(e) sign(x), where sign(0) is 0 for e and +1 for x, and
+  D becomes D + ((4096 s - D) >>> GAIN_WATCH_SHIFT) with GAIN_WATCH_SHIFT = 6 (64 decisions).
+  The watch is set when abs(D) >= 2048 and cleared when abs(D) < 512, and otherwise holds.
+* Otherwise D becomes 0 and the watch is cleared.
+
+D is a 14-bit signed register that stays within -4096 to 4096, and it and the watch are 0 after reset.
+``o_gain_watch`` is the watch register, so it shows decision k from the cycle after its ``i_dec_valid``, and it enters ``o_g_release`` in the same cycle.
+D is positive when g is too small.
+
+In steady data mode on reference loop 1 D stays between about -1,100 and +1,000, because sign(x) is not exactly sign(u).
+After a 3 dB rise D passed -2,048 about 250 decisions after the step, and after a drop the watch followed the AGC's steering (AGC specification, gain steering), once the decisions agreed again.
+A rise of 0.5 dB needs no burst and no steering, and the watch alone moves g.
 
 Coefficient snapshot
 --------------------
@@ -421,7 +451,7 @@ A soft reset during a capture drops ``o_snap_hold`` and ``o_snap_busy`` without 
 Resets
 ------
 
-A soft or hard reset puts every average at its reset value (MSE 2^24 - 1, powers 0), the history, burst state, gain release, armed flag and ``o_silent`` clear and the snapshot idle.
+A soft or hard reset puts every average at its reset value (MSE 2^24 - 1, powers 0), the history, burst state, gain release, gain watch, D, armed flag and ``o_silent`` clear and the snapshot idle.
 Every flag starts low except LOS below and ``o_suspect``, which start high.
 ``o_margin_ok`` and ``o_echo_conv`` are low after reset, and ``o_los`` rises once ``los_time`` updates have passed, so a reset end sees loss of signal until the far end is heard.
 
