@@ -29,6 +29,7 @@ rtl/stream/gdf_stream_fifo.sv
 rtl/stream/gdf_stream_rx.sv
 rtl/stream/gdf_stream.sv
 rtl/mon/gdf_mon_avg.sv
+rtl/mon/gdf_mon_gain.sv
 rtl/mon/gdf_mon_silent.sv
 rtl/mon/gdf_mon_snap.sv
 rtl/mon/gdf_mon.sv

@@ -816,13 +816,13 @@ void Link::trace(int index) {
   char text[360];
   std::snprintf(text, sizeof(text),
                 "%s: phase %d pga %d norm %d index %d mse %d snr %.2f resid %d input %d steps %lld margin %d "
-                "burst %d release %d g %lld steer %c armed %d",
+                "burst %d release %d g %lld steer %c armed %d watch %d %d",
                 end.name.c_str(), out.mode.phase, out.pga_code, out.norm_shift, out.beta_index, out.monitor.mse,
                 0.25 * out.monitor.snr, out.monitor.resid_power, out.monitor.input_power,
                 static_cast<long long>(end.net_steps()), out.monitor.margin_ok ? 1 : 0, out.monitor.burst_active ? 1 : 0,
                 out.monitor.g_release ? 1 : 0, static_cast<long long>(end.model.dfe().g_visible()),
                 !end.model.agc().steer().active ? '.' : end.model.agc().steer().up ? '+' : '-',
-                end.model.agc().level_armed() ? 1 : 0);
+                end.model.agc().level_armed() ? 1 : 0, out.monitor.gain_watch ? 1 : 0, end.model.mon().gain_sign());
   log(text);
 }
 

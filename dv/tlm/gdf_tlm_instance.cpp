@@ -231,7 +231,8 @@ InstanceOut InstanceModel::clock(const InstanceIn& in) {
     sym_strobes_.pop_front();
     agc_.sym_strobe();
   }
-  if (res_now && agc_.residual(out.residual, mode, cfg, static_cast<int>(g_now_))) {
+  const bool blind = freeze && !(closed_loop_ ? mon_out_.gain_watch : in.gain_watch);
+  if (res_now && agc_.residual(out.residual, mode, cfg, static_cast<int>(g_now_), blind)) {
     shifts_.push_back({c + kAgcShiftLatency, agc_.pending_shift()});
     agc_.land_shift();
   }
@@ -252,6 +253,7 @@ InstanceOut InstanceModel::clock(const InstanceIn& in) {
     mon_in.residual = out.residual;
     mon_in.dec_valid = dec_now;
     mon_in.err = decision.err;
+    mon_in.x_cursor = decision.x_cursor;
     mon_in.err_large = decision.err_large;
     mon_in.dec_data_const = decision.data_const;
     mon_in.g_exp = decision.g_exp;

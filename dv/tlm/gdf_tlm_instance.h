@@ -34,6 +34,7 @@ struct InstanceIn {
   Cfg cfg;
   bool freeze = false;
   bool g_release = false;
+  bool gain_watch = false;
   bool snap_hold = false;
   bool slice_switch = false;
   int slice_switch_idx = 0;
@@ -95,6 +96,7 @@ class InstanceModel {
   const DfeModel& dfe() const { return dfe_; }
   const TloopModel& tloop() const { return tloop_; }
   const AgcModel& agc() const { return agc_; }
+  const MonModel& mon() const { return mon_; }
   const SeqModel& seq() const { return seq_; }
   const SeqOut& seq_out() const { return seq_out_; }  // registered sequencer outputs after the last clock
   uint64_t cycle() const { return cycle_; }

@@ -12,6 +12,11 @@ constexpr int kVisible = 9;      // new average visible after its valid
 constexpr int kSnrDelay = 4;     // o_snr behind o_mse
 constexpr int kEchoDelay = 19;   // echo flag after the new P_in is visible
 constexpr int kBurstDelay = 3;   // burst state after the decision
+constexpr int kGainShift = 6;    // GAIN_WATCH_SHIFT
+constexpr int kGainOne = 4096;   // sign(e) sign(a) = 1
+constexpr int kGainOn = 2048;
+constexpr int kGainOff = 512;
+constexpr int kMseReleaseShift = 5;  // MSE_RELEASE_SHIFT
 constexpr int kSilentFastShift = 4;   // SILENT_FAST_SHIFT
 constexpr int kSilentRefShift = 10;   // SILENT_REF_SHIFT
 constexpr int kSilentRatioShift = 4;  // SILENT_RATIO_SHIFT
@@ -105,6 +110,8 @@ void MonModel::reset() {
   history_ = 0;
   below_count_ = 0;
   duration_ = 0;
+  burst_release_ = false;
+  gain_sign_ = 0;
   rx_after_hold_ = 0;
   read_start_ = -1;
   rdata_ = 0;
@@ -124,7 +131,9 @@ MonOut MonModel::clock(const MonIn& in, const Mode& mode, const Cfg& cfg) {
 
   // SAMPLES OF THIS CYCLE
   if (in.dec_valid) {
-    mse_ = average(mse_, in.err, cfg.mon.mse_shift);
+    // A released g moves faster than the MSE average would forget it.
+    int mse_shift = out.g_release ? std::min(cfg.mon.mse_shift, kMseReleaseShift) : cfg.mon.mse_shift;
+    mse_ = average(mse_, in.err, mse_shift);
     mse_due_.push_back({c + kVisible, mse_});
     sat_due_.push_back({c + kVisible, mse_ >= (uint64_t{1} << 24)});
     int window = std::min(cfg.mon.burst_window, kBurstWindowMax);
@@ -136,6 +145,19 @@ MonOut MonModel::clock(const MonIn& in, const Mode& mode, const Cfg& cfg) {
     uint64_t mask = window >= 64 ? ~uint64_t{0} : ((uint64_t{1} << window) - 1);
     int count = mode.burst_arm ? __builtin_popcountll(history_ & mask) : -1;
     burst_count_due_.push_back({c + kBurstDelay - 1, count});
+
+    // Gain watch
+    if (mode.phase == kPhase4 && in.dec_data_const) {
+      int sign_e = in.err > 0 ? 1 : in.err < 0 ? -1 : 0;
+      int product = in.x_cursor < 0 ? -sign_e : sign_e;
+      gain_sign_ += static_cast<int>(asr(product * kGainOne - gain_sign_, kGainShift));
+      int distance = std::abs(gain_sign_);
+      if (distance >= kGainOn) out.gain_watch = true;
+      if (distance < kGainOff) out.gain_watch = false;
+    } else {
+      gain_sign_ = 0;
+      out.gain_watch = false;
+    }
   }
   if (in.dec_valid) {
     // Canceller error referred to the line, registered for the next cycle
@@ -236,7 +258,7 @@ MonOut MonModel::clock(const MonIn& in, const Mode& mode, const Cfg& cfg) {
     burst_count_due_.pop_front();
     if (count < 0) {
       out.burst_active = false;
-      out.g_release = false;
+      burst_release_ = false;
       duration_ = 0;
     } else if (!out.burst_active) {
       if (cfg.mon.burst_count > 0 && count >= cfg.mon.burst_count) {
@@ -244,17 +266,18 @@ MonOut MonModel::clock(const MonIn& in, const Mode& mode, const Cfg& cfg) {
         out.burst_start = true;
         duration_ = 0;
       } else if (margin_was_ok) {
-        out.g_release = false;
+        burst_release_ = false;
       }
     } else if (count == 0) {
       out.burst_active = false;
-      if (margin_was_ok) out.g_release = false;
+      if (margin_was_ok) burst_release_ = false;
     } else {
       const bool allowed = mode.phase != kPhase4 || cfg.common.data_const <= kPam4;
-      if (duration_ >= (cfg.mon.burst_limit >> 3) && allowed) out.g_release = true;
+      if (duration_ >= (cfg.mon.burst_limit >> 3) && allowed) burst_release_ = true;
       duration_ = std::min(duration_ + 1, (1 << 20) - 1);
     }
   }
+  out.g_release = burst_release_ || out.gain_watch;
   out.burst_limit = out.burst_active && duration_ >= cfg.mon.burst_limit;
 
   // SNAPSHOT, from the values visible in this cycle to those of the next

@@ -16,6 +16,7 @@ struct MonIn {
   int64_t residual = 0;
   bool dec_valid = false;
   int64_t err = 0;
+  int64_t x_cursor = 0;  // equalizer input at the cursor of the decision
   bool err_large = false;
   bool dec_data_const = false;
   int g_exp = 0;
@@ -36,6 +37,7 @@ struct MonOut {
   bool margin_entry = false;  // MSE below the entry threshold
   bool burst_active = false, burst_start = false, burst_limit = false;
   bool g_release = false;
+  bool gain_watch = false;  // decisions show a consistent gain error
   bool silent = false;
   bool sat_mon = false;
   // Snapshot
@@ -58,6 +60,7 @@ class MonModel {
   uint64_t fast_power() const { return fast_seen_; }
   uint64_t reference_power() const { return ref_seen_; }
   bool armed() const { return armed_; }
+  int gain_sign() const { return gain_sign_; }
   // SILENT_LOS_TIME, a parameter of the unit
   void set_silent_los_time(int residuals) { silent_los_time_ = residuals; }
   static int entry_threshold(const Cfg& cfg);
@@ -93,6 +96,8 @@ class MonModel {
   uint64_t history_ = 0;
   int below_count_ = 0;
   int duration_ = 0;
+  bool burst_release_ = false;  // the burst's share of o_g_release
+  int gain_sign_ = 0;           // average of sign(e) sign(a), 1/4096 units
   // Snapshot
   std::array<uint32_t, 1024> ram_{};
   uint32_t rdata_{};  // RAM word registered once more before the port

@@ -10,6 +10,8 @@ module gdf_agc_level
     input  phase_e                 i_phase,
     input  logic                   i_res_valid,
     input  gain_t                  i_g,
+    input  logic                   i_burst_active,
+    input  logic                   i_gain_watch,
     input  logic                   i_square_valid,
     input  logic     [POWER_W-1:0] i_square,
     input  logic                   i_power_valid,
@@ -27,9 +29,11 @@ module gdf_agc_level
   localparam int COUNT_W = 16;
   localparam int WATCH_TIMER_W = 2 ** LEVEL_SHIFT_W + 2;
   localparam int SETTLE_UNIT = 10;  // settle time in units of 1024 residuals
+  localparam int COARSE_DROP = 3;  // coarse average eight times faster than the fine one
 
   // RESIDUAL CAPTURE
   logic                      watch_r;
+  logic                      blind_r;  // a burst that the decisions cannot tell the gain in
   logic                      follow_r;  // fine average follows the coarse one
   gain_t                     g_r;
   logic  [LEVEL_SHIFT_W-1:0] fine_shift_r;
@@ -46,6 +50,7 @@ module gdf_agc_level
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       watch_r         <= 1'b0;
+      blind_r         <= 1'b0;
       follow_r        <= 1'b1;
       g_r             <= '0;
       fine_shift_r    <= '0;
@@ -54,14 +59,16 @@ module gdf_agc_level
       coarse_window_r <= '0;
       settle_r        <= '0;
     end else if (i_res_valid) begin
-      watch_r         <= watch;
-      follow_r        <= !watch || (coarse_timer_r != '0);
-      g_r             <= i_g;
-      fine_shift_r    <= i_cfg.level_shift;
-      coarse_shift_r  <= (i_cfg.level_shift == '0) ? '0 : i_cfg.level_shift - 1'b1;
-      fine_window_r   <= i_cfg.level_window;
+      watch_r <= watch;
+      blind_r <= i_burst_active && !i_gain_watch;
+      follow_r <= !watch || (coarse_timer_r != '0);
+      g_r <= i_g;
+      fine_shift_r <= i_cfg.level_shift;
+      coarse_shift_r  <= (i_cfg.level_shift < LEVEL_SHIFT_W'(COARSE_DROP)) ? '0 :
+          i_cfg.level_shift - LEVEL_SHIFT_W'(COARSE_DROP);
+      fine_window_r <= i_cfg.level_window;
       coarse_window_r <= i_cfg.level_coarse;
-      settle_r        <= i_cfg.level_settle;
+      settle_r <= i_cfg.level_settle;
     end
   end
 
@@ -224,7 +231,9 @@ module gdf_agc_level
     end
   end
 
-  assign in_range     = coarse_distance <= (ERROR_W'(coarse_window_r) << 2);
+  // Only a burst without a consistent gain error is steered from the level, because wherever the
+  // decisions agree the monitor's release follows the gain better than the lagging averages.
+  assign in_range     = blind_r && (coarse_distance <= (ERROR_W'(coarse_window_r) << 2));
   assign coarse_steer = in_range && (coarse_distance > ERROR_W'(coarse_window_r >> 4));
   assign fine_steer   = in_range && (fine_distance > ERROR_W'(fine_window_r >> 4));
 

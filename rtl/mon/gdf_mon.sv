@@ -18,6 +18,7 @@ module gdf_mon
     input idx_t                     i_dec_idx,
     input z_t                       i_err,
     input logic                     i_err_large,
+    input x_t                       i_x_cursor,
     input logic  [     G_EXP_W-1:0] i_g_exp,
     input logic  [NORM_SHIFT_W-1:0] i_norm_shift,
 
@@ -29,6 +30,7 @@ module gdf_mon
     output logic        o_burst_limit,
     output logic        o_burst_start,
     output logic        o_g_release,
+    output logic        o_gain_watch,
     output logic        o_suspect,
     output logic [15:0] o_mse,
     output logic [ 7:0] o_snr,
@@ -56,6 +58,7 @@ module gdf_mon
   localparam int HISTORY = BURST_WINDOW_MAX;
   localparam int COUNT_W = $clog2(HISTORY) + 1;
   localparam logic [31:0] MSE_RESET = 32'h00FF_FFFF;
+  localparam logic [SHIFT_W-1:0] MSE_RELEASE_SHIFT = SHIFT_W'(5);
 
   // SNR CONSTANTS
   // Units of 1/256 dB: 771 is round(2560 log10 2), TAB[m] is round(2560 log10(1 + m/32)),
@@ -115,6 +118,18 @@ module gdf_mon
   logic mse_written;
   logic input_written;
   logic resid_written;
+  logic [SHIFT_W-1:0] mse_shift_r;
+
+  // A released g settles faster than the MSE average would forget its transient. The shift is
+  // taken with the decision, because the average applies it six cycles later.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      mse_shift_r <= '0;
+    end else if (i_dec_valid) begin
+      mse_shift_r <= (o_g_release && (i_cfg.mon.mse_shift > MSE_RELEASE_SHIFT)) ?
+          MSE_RELEASE_SHIFT : i_cfg.mon.mse_shift;
+    end
+  end
 
   gdf_mon_avg #(
       .RESET_VALUE(MSE_RESET)
@@ -125,7 +140,7 @@ module gdf_mon
       .i_sample (i_err),
       .i_limit  (1'b0),
       .i_hold   (1'b0),
-      .i_shift  (i_cfg.mon.mse_shift),
+      .i_shift  (mse_shift_r),
       .o_avg    (mse_avg),
       .o_written(mse_written)
   );
@@ -444,6 +459,7 @@ module gdf_mon
   logic [TIMER_W-1:0] release_length;
   logic release_allowed;
   logic g_release_r;
+  logic gain_watch;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -547,8 +563,22 @@ module gdf_mon
 
   assign o_burst_active = burst_active_r;
   assign o_burst_start = burst_start_r;
-  assign o_g_release = g_release_r;
+  assign o_g_release = g_release_r || gain_watch;
   assign o_burst_limit = burst_active_r && (burst_length_r >= i_cfg.mon.burst_limit);
+
+  // GAIN WATCH
+  gdf_mon_gain u_gain (
+      .i_clk           (i_clk),
+      .i_rst_n         (i_rst_n),
+      .i_phase         (i_mode.phase),
+      .i_dec_valid     (i_dec_valid),
+      .i_dec_data_const(i_dec_data_const),
+      .i_err           (i_err),
+      .i_x_cursor      (i_x_cursor),
+      .o_watch         (gain_watch)
+  );
+
+  assign o_gain_watch = gain_watch;
 
   // SILENCE DETECTOR
   logic silent;
@@ -624,11 +654,11 @@ module gdf_mon
   else $error("burst active while the detector is not armed");
 
   a_release_armed :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) count_tick_r && !count_arm_r |=> !o_g_release)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) count_tick_r && !count_arm_r |=> !g_release_r)
   else $error("gain release while the detector is not armed");
 
   a_release_start :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) $rose(o_g_release) |-> o_burst_active)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $rose(g_release_r) |-> o_burst_active)
   else $error("gain release outside a burst");
 
   a_los_below :

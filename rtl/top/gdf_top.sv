@@ -136,6 +136,7 @@ module gdf_top
   logic                           burst_active;
   logic                           burst_limit;
   logic                           g_release;
+  logic                           gain_watch;
   logic                           g_steer;
   logic                           g_steer_up;
   logic                           suspect;
@@ -278,22 +279,24 @@ module gdf_top
   );
 
   gdf_agc u_agc (
-      .i_clk       (i_clk),
-      .i_rst_n     (dp_rst_n),
-      .i_cfg       (cfg),
-      .i_mode      (mode),
-      .i_rx_valid  (rx_valid),
-      .i_sym_strobe(rx_sym_strobe),
-      .i_adc_power (adc_power),
-      .i_res_valid (res_valid),
-      .i_residual  (residual),
-      .i_g         (g),
-      .o_pga_code  (o_pga_code),
-      .o_norm_shift(norm_shift),
-      .o_beta_index(beta_index),
-      .o_atten     (atten),
-      .o_g_steer   (g_steer),
-      .o_g_steer_up(g_steer_up)
+      .i_clk         (i_clk),
+      .i_rst_n       (dp_rst_n),
+      .i_cfg         (cfg),
+      .i_mode        (mode),
+      .i_rx_valid    (rx_valid),
+      .i_sym_strobe  (rx_sym_strobe),
+      .i_adc_power   (adc_power),
+      .i_res_valid   (res_valid),
+      .i_residual    (residual),
+      .i_g           (g),
+      .i_burst_active(burst_active),
+      .i_gain_watch  (gain_watch),
+      .o_pga_code    (o_pga_code),
+      .o_norm_shift  (norm_shift),
+      .o_beta_index  (beta_index),
+      .o_atten       (atten),
+      .o_g_steer     (g_steer),
+      .o_g_steer_up  (g_steer_up)
   );
 
   gdf_ec u_ec (
@@ -427,6 +430,7 @@ module gdf_top
       .i_dec_idx       (dec_idx),
       .i_err           (dec_err),
       .i_err_large     (dec_err_large),
+      .i_x_cursor      (dec_x_cursor),
       .i_g_exp         (g_exp),
       .i_norm_shift    (norm_shift),
       .o_echo_conv     (echo_conv),
@@ -437,6 +441,7 @@ module gdf_top
       .o_burst_limit   (burst_limit),
       .o_burst_start   (events.burst_start),
       .o_g_release     (g_release),
+      .o_gain_watch    (gain_watch),
       .o_suspect       (suspect),
       .o_mse           (mse),
       .o_snr           (snr),
