@@ -81,8 +81,9 @@ int main(int argc, char** argv) {
     int spacing = 40, slot = 0;
     double rx_scale = 20000.0, res_scale = 300.0, err_scale = 500.0;
     uint64_t bursts = 0, next_settings = 0, reset_end = 0, snaps = 0, snr_after_reset = 0;
-    uint64_t releases = 0, release_tails = 0;
-    bool released = false;
+    uint64_t releases = 0, release_tails = 0, watch_rises = 0, watch_falls = 0;
+    bool released = false, watched = false;
+    int agreement = 0;  // sign(e) sign(x) forced at most decisions, 0 for none
     bool open = true;
     uint64_t silent_rises = 0, silent_alone = 0, silent_los = 0;
     bool was_silent = false;
@@ -138,6 +139,10 @@ int main(int argc, char** argv) {
         checks.equal(dut->o_burst_start, expected.burst_start, "burst start, " + at);
         checks.equal(dut->o_burst_limit, expected.burst_limit, "burst limit, " + at);
         checks.equal(dut->o_g_release, expected.g_release, "gain release, " + at);
+        checks.equal(dut->o_gain_watch, expected.gain_watch, "gain watch, " + at);
+        watch_rises += expected.gain_watch && !watched;
+        watch_falls += !expected.gain_watch && watched;
+        watched = expected.gain_watch;
         releases += expected.g_release && !released;
         release_tails += expected.g_release && !expected.burst_active;
         released = expected.g_release;
@@ -228,6 +233,7 @@ int main(int argc, char** argv) {
         mode.ec_err_dfe = pick(0, 1);
       }
       if (!directed && slot == 0 && pick(0, 600) == 0) open = pick(0, 3) != 0;
+      if (slot == 0 && pick(0, 400) == 0) agreement = directed ? 0 : pick(-1, 1);
       if (!directed && slot == 0 && pick(0, 1500) == 0) res_scale /= std::exp(std::uniform_real_distribution<double>(0.5, 4.0)(rng));
       MonIn in;
       in.rx_valid = !reset && slot == 0;
@@ -236,6 +242,10 @@ int main(int argc, char** argv) {
       in.rx_sample = std::max<int64_t>(-(1 << 19), std::min<int64_t>((1 << 19) - 1, std::llround(rx_scale * normal(rng))));
       in.residual = std::max<int64_t>(-(1 << 19), std::min<int64_t>((1 << 19) - 1, std::llround(res_scale * normal(rng))));
       in.err = std::max<int64_t>(-32768, std::min<int64_t>(32767, std::llround(err_scale * normal(rng))));
+      in.x_cursor = pick(0, 100) == 0 ? 0 : std::max<int64_t>(-32768, std::min<int64_t>(32767, std::llround(12000.0 * normal(rng))));
+      if (agreement != 0 && pick(0, 9) != 0 && in.err != 0 && (in.err > 0) != ((in.x_cursor >= 0) == (agreement > 0)))
+        in.err = -std::max<int64_t>(in.err, -32767);
+      if (pick(0, 50) == 0) in.err = 0;
       in.err_large = directed ? kSegments[segment].large : pick(0, 9) < 3;
       in.dec_data_const = open;
       in.g_exp = pick(0, 15);
@@ -271,6 +281,7 @@ int main(int argc, char** argv) {
       dut->i_dec_data_const = in.dec_data_const;
       dut->i_err = static_cast<uint16_t>(in.err);
       dut->i_err_large = in.err_large;
+      dut->i_x_cursor = static_cast<uint16_t>(in.x_cursor);
       dut->i_g_exp = in.g_exp;
       dut->i_norm_shift = in.norm_shift;
       dut->i_snap_req = in.snap_req;
@@ -299,14 +310,15 @@ int main(int argc, char** argv) {
     checks.expect(directed_false_silence == 0, "no silence after a 3,200-symbol burst at +20 dB or a train of six 1,000-symbol bursts");
     checks.expect(directed_silence > 0, "a 40 dB drop after the bursts still detected");
     checks.expect(releases > 0 && release_tails > 0, "gain releases, some held past their burst by the margin flag");
+    checks.expect(watch_rises > 0 && watch_falls > 0, "gain watch set and cleared");
     std::printf("result: both margin flags checked against their thresholds in %llu cycles, %llu of them with the MSE between the two\n",
                 (unsigned long long)flag_checks, (unsigned long long)entry_apart[1]);
     checks.expect(entry_apart[0] > 0 && entry_apart[1] > 0, "entry flag below and between the thresholds");
     for (int constellation = 0; constellation < 5; ++constellation)
       checks.expect(margin_seen[constellation][0] && margin_seen[constellation][1],
                     "margin flag both ways with constellation code " + std::to_string(constellation));
-    std::printf("result: %llu bursts, %llu gain releases, %llu snapshots, %llu silence rises (%llu cycles marked by it alone)\n",
-                (unsigned long long)bursts, (unsigned long long)releases, (unsigned long long)snaps,
+    std::printf("result: %llu bursts, %llu gain releases, %llu gain watches, %llu snapshots, %llu silence rises (%llu cycles marked by it alone)\n",
+                (unsigned long long)bursts, (unsigned long long)releases, (unsigned long long)watch_rises, (unsigned long long)snaps,
                 (unsigned long long)silent_rises, (unsigned long long)silent_alone);
   } catch (const std::exception& error) {
     std::printf("FAIL: %s\n", error.what());
