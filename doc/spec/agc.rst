@@ -46,10 +46,10 @@ Ports
      - in
      - gain_t
      - equalizer gain g, unsigned Q4.12
-   * - i_burst_active, i_gain_watch
+   * - i_burst_active
      - in
-     - 1, 1
-     - burst state and gain watch from gdf_mon
+     - 1
+     - burst state from gdf_mon
    * - o_pga_code
      - out
      - 6
@@ -255,7 +255,7 @@ A matched g scales the far-end cursor to one level at the slicer, so g^2 times t
 After a level step the product moves, and g is pushed back until it returns to its reference.
 
 Two averages of the residual's square serve as level estimates.
-Both take the same q as RP, and with F the fine shift ``cfg.agc.level_shift`` and C = max(F - 3, 0):
+Both take the same q as RP, and with F the fine shift ``cfg.agc.level_shift`` and C = max(F - 5, 0):
 
 .. code-block:: text
 
@@ -289,8 +289,8 @@ Each residual is handled as follows, in this order, with the mode and settings s
 
 The request ``o_g_steer`` then follows from the new state.
 With the coarse timer above 0 it is abs(EC) > Wc >> 4, with the fine timer above 0 it is abs(EF) > Wf >> 4, and otherwise it is low.
-It is also low unless ``i_burst_active`` is high and ``i_gain_watch`` low, both sampled with the residual.
-A burst without a consistent gain error is the only state in which the decisions cannot steer g themselves.
+It is also low unless ``i_burst_active`` was high in the cycle of the residual.
+Outside a burst the decisions are right, and the monitor's gain watch follows the gain from them better than the lagging averages can.
 It is also low while abs(EC) > 4 Wc, because a level that has fallen that far has gone rather than stepped, and loss of signal or the margin will retrain.
 ``o_g_steer_up`` is high when a request is made and the error it was made on is negative.
 Both change nine clocks after ``i_res_valid`` and hold until the next residual, so the equalizer's pass of residual k + 1 uses the request from residual k.
@@ -299,11 +299,12 @@ The equalizer specification gives what a steered g does.
 The coarse average takes a large step within a few of its time constants, and the fine one, loaded from it while it steers, then removes part of the noise that the coarse average leaves in g.
 The monitor's gain watch then finishes the step from the decisions, and a small step that leaves the decisions right needs no steering at all.
 
-The gate matters most after a rise of the level.
-The release moves g within a few hundred decisions, while AC still lags the new level, so EC then reads a gain that is too small.
-An ungated coarse trigger fired there and pulled g back toward its lagging average (model link, 3 dB rise at the master of reference loop 1).
-The gate also lets the coarse average be four times faster than the fine one, because a trigger on its noise steers nothing outside a burst.
-With the gate the coarse watch acts only after a drop of the level, where the outer PAM-4 levels fall onto the decision boundary and the decisions disagree until the coarse steering has brought g most of the way.
+The gate keeps the averages from fighting the decisions once g has followed.
+After a rise AC still lags the new level when g is already right, so EC then reads a gain that is too small, and an ungated coarse trigger fired there and pulled g back toward its lagging average (model link, 3 dB rise at the master of reference loop 1).
+The gate also lets the coarse average be 32 times faster than the fine one, because a trigger on its noise steers nothing outside a burst.
+After a drop of 3 dB the outer PAM-4 levels fall onto the decision boundary, and the FBF, which cancels the old tail in the old units, turns the wrong decisions into more wrong decisions.
+The decisions then cannot tell the gain, and the time that the coarse average takes to follow the drop sets how long the burst lasts.
+With the coarse average at 256 symbols the model link retrained after two of seven drops, and at 128 and 64 symbols it held data mode in every run (Link testbench, section Level steps on the model link).
 
 Timing
 ------
@@ -325,8 +326,8 @@ Settings
   The shift rounds the RMS to within 3 dB of that, so with the cursor shares of the reference loops (0.38 to 0.77) the equalizer gain g settles between about 1.3 and 5.3, and ``cfg.dfe.g_init`` = 2.0 starts near the short loops' values.
   A smaller input puts g far above its start, and the decision-directed start then stalls, because the sign-error update of g is weak while the eye is closed.
 * ``index_hysteresis`` = 2 (2 dB) keeps the beta index from toggling on the estimate's noise.
-* ``level_shift`` = 11 gives the fine average 2,048 symbols and the coarse one 256.
-  On reference loop 1 the residual is strongly correlated from symbol to symbol, and the coarse error wandered by about 5 units (0.25 dB) RMS with a settled g at a coarse average of 1,024 symbols, so at 256 symbols it wanders about twice as far.
+* ``level_shift`` = 11 gives the fine average 2,048 symbols and the coarse one 64.
+  On reference loop 1 the residual is strongly correlated from symbol to symbol, and the coarse error wandered by about 5 units (0.25 dB) RMS with a settled g at a coarse average of 1,024 symbols, so at 64 symbols it wanders about four times as far.
   Outside a burst that wander steers nothing.
 * ``level_coarse`` = 32 (1.5 dB) and ``level_window`` = 16 (0.75 dB) set the triggers.
 * ``level_settle`` = 8 arms the watch 8,192 residuals into phase 4, four fine time constants after both averages started from RP.
@@ -350,4 +351,4 @@ Assertions
 * ``o_norm_shift`` changes only at a latch or in the quiet state.
 * ``o_pga_code`` changes only in the cycle after ``i_sym_strobe``.
 * ``o_g_steer`` is high only while the watch is armed, ``o_g_steer_up`` only with it, and both change only at the steering update of a residual.
-* ``o_g_steer`` is high only if the burst was active and the gain watch low at the residual that set it.
+* ``o_g_steer`` is high only if the burst was active at the residual that set it.

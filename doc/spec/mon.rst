@@ -404,8 +404,8 @@ D is a 14-bit signed register that stays within -4096 to 4096, and it and the wa
 D is positive when g is too small.
 
 In steady data mode on reference loop 1 D stays between about -1,100 and +1,000, because sign(x) is not exactly sign(u).
-After a 3 dB rise D passed -2,048 about 250 decisions after the step, and after a drop the watch followed the AGC's steering (AGC specification, gain steering), once the decisions agreed again.
-A rise of 0.5 dB needs no burst and no steering, and the watch alone moves g.
+After a 3 dB step the AGC's steering moves g first (AGC specification, gain steering), and the watch finishes the step once the decisions agree again.
+A step of 0.5 dB starts no burst, and the watch alone moves g.
 
 Coefficient snapshot
 --------------------
