@@ -362,7 +362,7 @@ bool AgcModel::sym_strobe() {
   return changed;
 }
 
-bool AgcModel::residual(int64_t r, const Mode& mode, const Cfg& cfg, int g, bool blind) {
+bool AgcModel::residual(int64_t r, const Mode& mode, const Cfg& cfg, int g, bool burst_active) {
   int64_t q = asr(r, 4);
   int64_t rp = static_cast<int64_t>(rp_);
   rp_ = static_cast<uint64_t>(rp + asr(q * q - rp + 128, 8));
@@ -372,7 +372,7 @@ bool AgcModel::residual(int64_t r, const Mode& mode, const Cfg& cfg, int g, bool
   // the coarse watch is active, so it does not lag a step that the coarse watch has taken.
   const bool watching = cfg.agc.level_enable != 0 && mode.phase == kPhase4;
   const int fine_shift = cfg.agc.level_shift;
-  const int coarse_shift = std::max(fine_shift - 3, 0);
+  const int coarse_shift = std::max(fine_shift - 5, 0);
   const bool follow = !watching || coarse_timer_ != 0;
   // A square above four times the coarse average is taken as that, so an impulse moves
   // the averages far less than its energy would.
@@ -421,8 +421,8 @@ bool AgcModel::residual(int64_t r, const Mode& mode, const Cfg& cfg, int g, bool
     steer_.active = in_range && std::abs(fine_error) > cfg.agc.level_window >> 4;
     steer_.up = steer_.active && fine_error < 0;
   }
-  // The decisions tell the gain better than the level wherever they can.
-  if (!blind) steer_ = GainSteer();
+  // Outside a burst the decisions tell the gain better than the level.
+  if (!burst_active) steer_ = GainSteer();
 
   if (!mode.norm_latch) return false;
   int lr = log2_16(rp_);

@@ -153,9 +153,9 @@ class AgcModel {
   // i_sym_strobe: returns true when o_pga_code changes at the end of the cycle
   bool sym_strobe();
   // i_res_valid, with g as it stands in its cycle; returns true when o_norm_shift takes a new
-  // value seven clocks later. The gain steering of this residual reaches the next one. blind is
-  // i_burst_active and not i_gain_watch in the same cycle, the only state that passes a request.
-  bool residual(int64_t r, const Mode& mode, const Cfg& cfg, int g, bool blind = true);
+  // value seven clocks later. The gain steering of this residual reaches the next one. A request
+  // passes only with i_burst_active high in the same cycle.
+  bool residual(int64_t r, const Mode& mode, const Cfg& cfg, int g, bool burst_active = true);
 
   int pga_code() const { return code_; }
   int norm_shift() const { return shift_; }

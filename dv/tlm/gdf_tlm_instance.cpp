@@ -231,8 +231,7 @@ InstanceOut InstanceModel::clock(const InstanceIn& in) {
     sym_strobes_.pop_front();
     agc_.sym_strobe();
   }
-  const bool blind = freeze && !(closed_loop_ ? mon_out_.gain_watch : in.gain_watch);
-  if (res_now && agc_.residual(out.residual, mode, cfg, static_cast<int>(g_now_), blind)) {
+  if (res_now && agc_.residual(out.residual, mode, cfg, static_cast<int>(g_now_), freeze)) {
     shifts_.push_back({c + kAgcShiftLatency, agc_.pending_shift()});
     agc_.land_shift();
   }

@@ -34,7 +34,6 @@ struct InstanceIn {
   Cfg cfg;
   bool freeze = false;
   bool g_release = false;
-  bool gain_watch = false;
   bool snap_hold = false;
   bool slice_switch = false;
   int slice_switch_idx = 0;

@@ -11,7 +11,6 @@ module gdf_agc_level
     input  logic                   i_res_valid,
     input  gain_t                  i_g,
     input  logic                   i_burst_active,
-    input  logic                   i_gain_watch,
     input  logic                   i_square_valid,
     input  logic     [POWER_W-1:0] i_square,
     input  logic                   i_power_valid,
@@ -29,7 +28,7 @@ module gdf_agc_level
   localparam int COUNT_W = 16;
   localparam int WATCH_TIMER_W = 2 ** LEVEL_SHIFT_W + 2;
   localparam int SETTLE_UNIT = 10;  // settle time in units of 1024 residuals
-  localparam int COARSE_DROP = 3;  // coarse average eight times faster than the fine one
+  localparam int COARSE_DROP = 5;  // coarse average 32 times faster than the fine one
 
   // RESIDUAL CAPTURE
   logic                      watch_r;
@@ -60,7 +59,7 @@ module gdf_agc_level
       settle_r        <= '0;
     end else if (i_res_valid) begin
       watch_r <= watch;
-      blind_r <= i_burst_active && !i_gain_watch;
+      blind_r <= i_burst_active;
       follow_r <= !watch || (coarse_timer_r != '0);
       g_r <= i_g;
       fine_shift_r <= i_cfg.level_shift;
@@ -231,8 +230,8 @@ module gdf_agc_level
     end
   end
 
-  // Only a burst without a consistent gain error is steered from the level, because wherever the
-  // decisions agree the monitor's release follows the gain better than the lagging averages.
+  // Only a burst is steered from the level. Outside one the decisions follow the gain better than
+  // the lagging averages, and a trigger on the faster coarse average's noise must steer nothing.
   assign in_range     = blind_r && (coarse_distance <= (ERROR_W'(coarse_window_r) << 2));
   assign coarse_steer = in_range && (coarse_distance > ERROR_W'(coarse_window_r >> 4));
   assign fine_steer   = in_range && (fine_distance > ERROR_W'(fine_window_r >> 4));

@@ -30,7 +30,6 @@ module gdf_mon
     output logic        o_burst_limit,
     output logic        o_burst_start,
     output logic        o_g_release,
-    output logic        o_gain_watch,
     output logic        o_suspect,
     output logic [15:0] o_mse,
     output logic [ 7:0] o_snr,
@@ -577,8 +576,6 @@ module gdf_mon
       .i_x_cursor      (i_x_cursor),
       .o_watch         (gain_watch)
   );
-
-  assign o_gain_watch = gain_watch;
 
   // SILENCE DETECTOR
   logic silent;

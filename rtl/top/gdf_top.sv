@@ -136,7 +136,6 @@ module gdf_top
   logic                           burst_active;
   logic                           burst_limit;
   logic                           g_release;
-  logic                           gain_watch;
   logic                           g_steer;
   logic                           g_steer_up;
   logic                           suspect;
@@ -290,7 +289,6 @@ module gdf_top
       .i_residual    (residual),
       .i_g           (g),
       .i_burst_active(burst_active),
-      .i_gain_watch  (gain_watch),
       .o_pga_code    (o_pga_code),
       .o_norm_shift  (norm_shift),
       .o_beta_index  (beta_index),
@@ -441,7 +439,6 @@ module gdf_top
       .o_burst_limit   (burst_limit),
       .o_burst_start   (events.burst_start),
       .o_g_release     (g_release),
-      .o_gain_watch    (gain_watch),
       .o_suspect       (suspect),
       .o_mse           (mse),
       .o_snr           (snr),

@@ -130,7 +130,6 @@ int run_far_end_case(Vgdf_agc& dut, VerilatedContext& context, const Package& pa
     dut.i_residual = 0;
     dut.i_g = 4096;
     dut.i_burst_active = 0;
-    dut.i_gain_watch = 0;
     dut.i_clk = 0;
     dut.eval();
     dut.i_clk = 1;
@@ -243,7 +242,6 @@ int run_level_case(Vgdf_agc& dut, VerilatedContext& context, const Package& pack
     dut.i_residual = static_cast<uint32_t>(residual) & 0xfffff;
     dut.i_g = g;
     dut.i_burst_active = 1;
-    dut.i_gain_watch = 0;
     dut.i_clk = 0;
     dut.eval();
     dut.i_clk = 1;
@@ -288,7 +286,7 @@ int main(int argc, char** argv) {
     int spacing = 32, next_spacing = 32, slot = 0;
     uint64_t next_settings = 0;
     int adc_power = 1000, g = 4096;
-    bool burst_active = true, gain_watch = false;
+    bool burst_active = true;
     double residual_scale = 2000.0;
     int code = 0, atten = 0, index = 0, shift = 4;
     uint64_t atten_at = 0, index_at = 0, shift_at = 0, quiet_until = 0, steer_at = 0;
@@ -387,7 +385,6 @@ int main(int argc, char** argv) {
       if (!directed && pick(0, 50) == 0) adc_power = std::max(0, std::min(65535, adc_power + pick(-3000, 3000)));
       if (!directed && pick(0, 50) == 0) g = std::max(0, std::min(65535, g + pick(-800, 800)));
       if (pick(0, 200) == 0) burst_active = directed || pick(0, 1) == 1;
-      if (pick(0, 200) == 0) gain_watch = !directed && pick(0, 3) == 0;
 
       bool sym_strobe = !reset && slot == 0;
       bool rx_valid = !reset && slot == 12;
@@ -420,7 +417,7 @@ int main(int argc, char** argv) {
             quiet_until = cycle + 10;
           }
         }
-        if (res_valid && model.residual(residual, mode, cfg, g, burst_active && !gain_watch)) {
+        if (res_valid && model.residual(residual, mode, cfg, g, burst_active)) {
           shift_next = model.pending_shift();
           shift_at = cycle + 7;
           ++latches;
@@ -443,7 +440,6 @@ int main(int argc, char** argv) {
       dut->i_residual = static_cast<uint32_t>(residual) & 0xfffff;
       dut->i_g = g;
       dut->i_burst_active = burst_active;
-      dut->i_gain_watch = gain_watch;
       dut->i_clk = 0;
       dut->eval();
       dut->i_clk = 1;

@@ -139,7 +139,6 @@ int main(int argc, char** argv) {
         checks.equal(dut->o_burst_start, expected.burst_start, "burst start, " + at);
         checks.equal(dut->o_burst_limit, expected.burst_limit, "burst limit, " + at);
         checks.equal(dut->o_g_release, expected.g_release, "gain release, " + at);
-        checks.equal(dut->o_gain_watch, expected.gain_watch, "gain watch, " + at);
         watch_rises += expected.gain_watch && !watched;
         watch_falls += !expected.gain_watch && watched;
         watched = expected.gain_watch;
