@@ -158,7 +158,13 @@ int run_far_end_case(Vgdf_agc& dut, VerilatedContext& context, const Package& pa
 // A far end whose level steps by step_db while the end is in phase 4. The testbench plays the
 // equalizer's part of the steering: while o_g_steer is high at a residual, g moves by 2^-9 of
 // itself in the requested direction. The far-end cursor at the slicer is g times the level, so
-// g must end step_db below where it started, whatever the unit's estimate says.
+// g must end step_db below where it started, whatever the unit's estimate says. The testbench also
+// plays the monitor's burst, which lasts while the outer PAM-4 level misses the slicer by more than
+// the large-error threshold, a quarter of the level spacing (a gain error above 1.4 dB). The unit
+// steers only during the burst, so it must end the burst, and a smaller step is left to the
+// decisions without any steering.
+constexpr double kBurstGainDb = 1.4;
+
 struct LevelCase {
   double step_db;
   int shift;
@@ -189,7 +195,8 @@ int run_level_case(Vgdf_agc& dut, VerilatedContext& context, const Package& pack
 
   int64_t g_stored = int64_t{9000} << 8;  // the equalizer's 24-bit g
   double g_before = 0.0;
-  bool started = false, steered_before = false;
+  bool started = false, steered_before = false, burst = false;
+  uint64_t burst_residuals = 0;
   uint64_t residuals = 0, steered = 0;
   int slot = 1;
   GainSteer steer_next;
@@ -225,7 +232,10 @@ int run_level_case(Vgdf_agc& dut, VerilatedContext& context, const Package& pack
         if (residuals < kStepAt) steered_before = true;
       }
       mode.phase = data_mode ? kPhase4 : kPhase3b;
-      model.residual(residual, mode, cfg, g);
+      const double error_db = 20.0 * std::log10(g * level / 9000.0);
+      burst = std::fabs(error_db) > kBurstGainDb;
+      burst_residuals += burst;
+      model.residual(residual, mode, cfg, g, burst);
       steer_next = model.steer();
       steer_at = cycle + 9;
       ++residuals;
@@ -241,7 +251,7 @@ int run_level_case(Vgdf_agc& dut, VerilatedContext& context, const Package& pack
     dut.i_res_valid = res_valid;
     dut.i_residual = static_cast<uint32_t>(residual) & 0xfffff;
     dut.i_g = g;
-    dut.i_burst_active = 1;
+    dut.i_burst_active = burst;
     dut.i_clk = 0;
     dut.eval();
     dut.i_clk = 1;
@@ -253,8 +263,15 @@ int run_level_case(Vgdf_agc& dut, VerilatedContext& context, const Package& pack
   const double moved_db = 20.0 * std::log10(static_cast<double>(g_stored >> 8) / g_before);
   std::printf("%s, fine average 2^%d residuals: g moved %+.2f dB in %llu steered residuals\n", name.c_str(),
               test.shift, moved_db, static_cast<unsigned long long>(steered));
+  std::printf("%s: burst for %llu residuals, g ends %+.2f dB from the step\n", name.c_str(),
+              static_cast<unsigned long long>(burst_residuals), moved_db + test.step_db);
   checks.expect(!steered_before, name + ": no steering before the step");
-  checks.expect(std::fabs(moved_db + test.step_db) <= 0.35, name + ": g follows the step within 0.35 dB");
+  checks.expect(!burst, name + ": the burst has ended");
+  checks.expect(burst_residuals <= (2u << test.shift), name + ": the burst ends within two fine time constants");
+  if (std::fabs(test.step_db) <= kBurstGainDb)
+    checks.expect(steered == 0, name + ": a step inside the burst threshold is not steered");
+  else
+    checks.expect(std::fabs(moved_db + test.step_db) <= kBurstGainDb, name + ": g within 1.4 dB of the step");
   return 0;
 }
 
