@@ -1023,6 +1023,58 @@ Slave step transient
 ``slave_step.py --model DIR`` computes the echo error that a slave's own phase step leaves for the symbols after it, from the echo responses of the loop model, the shaping filter and the matched filter, over the sampling phases of one UI.
 On loops 1 and 5 at 4 MBd it is -37 to -39 dB of the echo power for the first four symbols and below -49 dB from the sixth on, which the canceller specification quotes.
 
+Level step in tracking
+~~~~~~~~~~~~~~~~~~~~~~
+
+``level_step.py`` (run from ``dv/model``) scales the far-end response of the receiver model by a level step and gives the slicer SNR at the tracking phase in three ways: with g following the level exactly and every other coefficient held, with the whole equalizer solved again, and with g held at its old value.
+It also gives the gain error that alone takes the MSE to the monitor's margin threshold at the reset ``CFG_MON1.MARGIN_MSE``.
+Both cases are with background and NEXT noise at 4 MBd.
+
+.. list-table::
+   :header-rows: 1
+
+   * - case
+     - step
+     - g follows exactly (dB)
+     - solved again (dB)
+     - g held (dB)
+   * - loop1, PAM-4, 33.93 dB before the step
+     - +3 dB
+     - 35.67
+     - 35.68
+     - 5.12
+   * -
+     - -3 dB
+     - 31.73
+     - 31.73
+     - 8.12
+   * -
+     - +0.5 dB
+     - 34.26
+     - 34.26
+     - 21.70
+   * -
+     - -0.5 dB
+     - 33.59
+     - 33.59
+     - 22.19
+   * - loop5, PAM-16, 44.65 dB before the step
+     - +3 dB
+     - 46.18
+     - 46.18
+     - 7.45
+   * -
+     - -3 dB
+     - 42.63
+     - 42.63
+     - 10.45
+
+A g that follows the level exactly is as good as a new solution, so a level step needs nothing but g, and the floor is a receiver that marks no beat and decides no symbol wrong.
+The held g shows why the monitor marks beats during a step.
+On loop1 a gain error of 0.38 dB alone reaches the PAM-4 margin threshold (24.0 dB), and on loop5 in PAM-16 0.12 dB reaches its threshold (36.3 dB).
+So a 0.5 dB step in PAM-4 already drops the margin flag until g has followed, and it does so below the AGC's coarse and fine windows.
+The error of a held g grows with E[(a + F)^2], the power of the FFE output at the slicer's scale, which is 1.80 on loop1 and 1.06 on loop5, because the FBF cancels the old tail in the old units.
+
 Equalizer against the model
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~
 

@@ -321,6 +321,56 @@ The link cases written for open rows of the design review gave these results at 
      - fail. The master is reset at about symbol 44,100 of the run, the slave enters phase 2 within 3,000 symbols of it and times out there (cause 3) at about symbol 127,000, the master times out in phase 2 at about 189,000, the two ends then time out in turn, and neither is in data mode 300,000 symbols after the reset
      - 471 s
 
+Level steps on the model link
+-----------------------------
+
+The AGC step tests step the far-end level 3 dB up for 20,000 symbols of data and back, and they need at least 17,800 of each half's beats in order at the stepped end.
+A double-precision receiver whose g follows the level exactly decides every symbol right and marks nothing (Channel, noise and receiver models, section Level step in tracking), so every mark comes from the time g takes to follow.
+We ran ``make model-link MODEL_LINK_ARGS="+level_step=master +traffic=40000 +settle=N"`` on loop1 at seed 1 with the settle time N moved, so that the step meets the link at different noise.
+The table gives the beats marked suspect at the master in the 4,000 symbols after the rise and after the drop, for three designs: the steering by the level alone with a coarse average of 1,024 symbols (the design before this change), the gain watch with the level steering gated by the burst and a coarse average of 256 symbols, and the same with 64 symbols (this design).
+
+.. list-table::
+   :header-rows: 1
+
+   * - settle N
+     - before, rise and drop
+     - coarse 256, rise and drop
+     - coarse 64, rise and drop
+   * - 10,000
+     - 2,132 and 3,672
+     - 547 and 576
+     - 290 and 432
+   * - 10,500
+     - not run
+     - 439 and 3,960, retrain on the burst limit
+     - 308 and 318
+   * - 11,500
+     - not run
+     - 517 and 1,708
+     - 294 and 385
+   * - 12,500
+     - not run
+     - 754 and 1,856
+     - 1,011 and 703
+   * - 13,000
+     - not run
+     - 788 and 465
+     - 309 and 279
+   * - 14,000
+     - not run
+     - not run
+     - 958 and 739
+
+No beat was wrong without the mark in any run.
+The drop is the harder half.
+The outer PAM-4 levels fall onto the decision boundary, the FBF, which cancels the old tail in the old units, turns wrong decisions into more wrong decisions, and the gain watch then reads no consistent sign.
+Only the level steering can move g there, and it waits for the coarse average to follow the drop.
+At 256 symbols that took long enough for the errors to hold the burst until its limit in one run, and the run at N = 7,000, where the step comes before the steering has taken its reference, retrained in the same way.
+At 64 symbols every drop ended within about 750 beats.
+
+With the monitor's faster MSE average under a released g, the margin flag rises about 100 decisions after g has settled, where the average at the reset ``mse_shift`` took 800 to 900 decisions more.
+In the steady window of ``make model-link`` (loop1, 100,000 symbols) the design gives the same figures as before the change to the last digit (33.54 and 33.84 dB, 48.6 and 50.6 dB, no suspect beat), so neither the watch nor the steering acts there.
+
 Target runs
 -----------
 
