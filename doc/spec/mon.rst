@@ -407,6 +407,12 @@ In steady data mode on reference loop 1 D stays between about -1,100 and +1,000,
 After a 3 dB step the AGC's steering moves g first (AGC specification, gain steering), and the watch finishes the step once the decisions agree again.
 A step of 0.5 dB starts no burst, and the watch alone moves g.
 
+An impulse that drives z beyond the outer decision boundary also gives s = -1, because the decision is then the outer level on the side of z and the error points back toward the grid, whatever the sign of the impulse.
+A strong impulse therefore sets the watch about 45 decisions after it starts and releases g (a symbol-level model of the slicer put it at decisions 43 to 55 for a 100-symbol impulse 20 to 30 dB above the far end).
+The released update skips every decision beyond the grid, and the decisions inside it give no consistent sign, so g only wanders by its released step.
+In the same model g held within 0.4 dB through a 1,000-symbol impulse 10 dB above the far end.
+The watch falls about 150 decisions after the impulse.
+
 Coefficient snapshot
 --------------------
 
