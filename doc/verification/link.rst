@@ -371,6 +371,26 @@ At 64 symbols every drop ended within about 750 beats.
 With the monitor's faster MSE average under a released g, the margin flag rises about 100 decisions after g has settled, where the average at the reset ``mse_shift`` took 800 to 900 decisions more.
 In the steady window of ``make model-link`` (loop1, 100,000 symbols) the design gives the same figures as before the change to the last digit (33.54 and 33.84 dB, 48.6 and 50.6 dB, no suspect beat), so neither the watch nor the steering acts there.
 
+The RTL link tests on this design gave these results at seed 1.
+
+.. list-table::
+   :header-rows: 1
+
+   * - test
+     - result
+   * - link_agc_step_master
+     - pass, 19,710 and 19,333 of the slave's beats in order at the master over the rise and the drop, 956 marked suspect and none wrong, PGA code 4, 1 after the rise and 4 after the drop, master slicer SNR 27.23 dB over the 40,000 symbols
+   * - link_agc_step_slave
+     - pass, 19,641 and 19,144 of the master's beats in order at the slave, 1,214 marked suspect and none wrong, PGA code 5, 1 and 4, slave slicer SNR 27.26 dB
+   * - link_agc_step_small
+     - pass, 20,000 of the slave's beats in order in each half and none marked, PGA code 4, 3 and 4, master slicer SNR 33.47 dB
+   * - link_impulse_burst
+     - pass, 844 beats marked suspect, slave slicer SNR 34.00 dB before and 33.50 dB after
+   * - link_impulse_long
+     - pass, the 1,000-symbol burst ends in data mode with 2,011 beats marked suspect and as many skipped, slicer SNR 33.25 dB before and 33.75 dB after
+   * - link_cold_start
+     - fails on the master's echo return loss enhancement alone, with the figures of the design before this change (33.54 and 33.84 dB, 48.6 and 50.6 dB, no suspect beat)
+
 Target runs
 -----------
 
