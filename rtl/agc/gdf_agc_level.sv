@@ -32,7 +32,7 @@ module gdf_agc_level
 
   // RESIDUAL CAPTURE
   logic                      watch_r;
-  logic                      blind_r;  // a burst that the decisions cannot tell the gain in
+  logic                      blind_r;  // burst at the residual
   logic                      follow_r;  // fine average follows the coarse one
   gain_t                     g_r;
   logic  [LEVEL_SHIFT_W-1:0] fine_shift_r;
@@ -43,8 +43,11 @@ module gdf_agc_level
   logic  [WATCH_TIMER_W-1:0] coarse_timer_r;
   logic  [WATCH_TIMER_W-1:0] fine_timer_r;
   logic                      watch;
+  logic  [LEVEL_SHIFT_W-1:0] coarse_shift;
 
   assign watch = i_cfg.level_enable && (i_phase == PHASE_4);
+  assign coarse_shift = (i_cfg.level_shift < LEVEL_SHIFT_W'(COARSE_DROP)) ? '0 :
+      i_cfg.level_shift - LEVEL_SHIFT_W'(COARSE_DROP);
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -58,16 +61,15 @@ module gdf_agc_level
       coarse_window_r <= '0;
       settle_r        <= '0;
     end else if (i_res_valid) begin
-      watch_r <= watch;
-      blind_r <= i_burst_active;
-      follow_r <= !watch || (coarse_timer_r != '0);
-      g_r <= i_g;
-      fine_shift_r <= i_cfg.level_shift;
-      coarse_shift_r  <= (i_cfg.level_shift < LEVEL_SHIFT_W'(COARSE_DROP)) ? '0 :
-          i_cfg.level_shift - LEVEL_SHIFT_W'(COARSE_DROP);
-      fine_window_r <= i_cfg.level_window;
+      watch_r         <= watch;
+      blind_r         <= i_burst_active;
+      follow_r        <= !watch || (coarse_timer_r != '0);
+      g_r             <= i_g;
+      fine_shift_r    <= i_cfg.level_shift;
+      coarse_shift_r  <= coarse_shift;
+      fine_window_r   <= i_cfg.level_window;
       coarse_window_r <= i_cfg.level_coarse;
-      settle_r <= i_cfg.level_settle;
+      settle_r        <= i_cfg.level_settle;
     end
   end
 
@@ -283,6 +285,12 @@ module gdf_agc_level
   steer_only_armed :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_steer |-> armed_r)
   else $error("gain steering before the reference was taken");
+
+  steer_only_in_burst :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) error_valid_r |=> !o_steer || $past(
+      blind_r
+  ))
+  else $error("gain steering outside a burst");
 
   up_only_steering :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_steer_up |-> o_steer)
