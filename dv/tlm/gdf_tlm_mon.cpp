@@ -132,8 +132,7 @@ MonOut MonModel::clock(const MonIn& in, const Mode& mode, const Cfg& cfg) {
   // SAMPLES OF THIS CYCLE
   if (in.dec_valid) {
     // A released g moves faster than the MSE average would forget it.
-    const bool fast = out.g_release && (mode.phase != kPhase4 || cfg.common.data_const <= kPam4);
-    int mse_shift = fast ? std::min(cfg.mon.mse_shift, kMseReleaseShift) : cfg.mon.mse_shift;
+    int mse_shift = out.g_release ? std::min(cfg.mon.mse_shift, kMseReleaseShift) : cfg.mon.mse_shift;
     mse_ = average(mse_, in.err, mse_shift);
     mse_due_.push_back({c + kVisible, mse_});
     sat_due_.push_back({c + kVisible, mse_ >= (uint64_t{1} << 24)});

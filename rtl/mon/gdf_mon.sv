@@ -119,6 +119,17 @@ module gdf_mon
   logic resid_written;
   logic [SHIFT_W-1:0] mse_shift_r;
 
+  // A released g settles faster than the MSE average would forget its transient. The shift is
+  // taken with the decision, because the average applies it six cycles later.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      mse_shift_r <= '0;
+    end else if (i_dec_valid) begin
+      mse_shift_r <= (o_g_release && (i_cfg.mon.mse_shift > MSE_RELEASE_SHIFT)) ?
+          MSE_RELEASE_SHIFT : i_cfg.mon.mse_shift;
+    end
+  end
+
   gdf_mon_avg #(
       .RESET_VALUE(MSE_RESET)
   ) u_mse (
@@ -546,18 +557,6 @@ module gdf_mon
           end
         end
       end
-    end
-  end
-
-  // A released g settles faster than the MSE average would forget its transient. Past PAM-4 a
-  // wrong decision leaves a small error, so the average keeps its memory there. The shift is
-  // taken with the decision, because the average applies it six cycles later.
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      mse_shift_r <= '0;
-    end else if (i_dec_valid) begin
-      mse_shift_r <= (o_g_release && release_allowed && (i_cfg.mon.mse_shift > MSE_RELEASE_SHIFT)) ?
-          MSE_RELEASE_SHIFT : i_cfg.mon.mse_shift;
     end
   end
 
