@@ -45,7 +45,7 @@ Every A is a 32-bit unsigned word and never exceeds the largest square (2^30), s
      - ``cfg.mon.power_shift``
      - 0
 
-While ``o_g_release`` is high in the ``i_dec_valid`` cycle, and the data constellation is PAM-4 or smaller or ``i_mode.phase`` is not PHASE_4, the MSE average takes the shift min(``mse_shift``, MSE_RELEASE_SHIFT) with MSE_RELEASE_SHIFT = 5 (see Gain release below).
+While ``o_g_release`` is high in the ``i_dec_valid`` cycle, the MSE average takes the shift min(``mse_shift``, MSE_RELEASE_SHIFT) with MSE_RELEASE_SHIFT = 5 (see Gain release below).
 A new A is visible from the ninth cycle after its valid (valid in cycle c, new A in cycle c + 9).
 Samples arrive at most once a receive symbol, so an update never meets the next one.
 
@@ -381,7 +381,6 @@ While g is released, the MSE average runs at MSE_RELEASE_SHIFT (32 decisions) in
 A 3 dB step drives the MSE to about 50 times the PAM-4 margin threshold, and at the reset shift of 8 the average would need about 1,000 decisions to forget that once g has settled.
 The margin flag and the suspect mark would then stay up for beats that were decided at the settled gain.
 The faster average still follows the error of every decision, so a beat decided while g is off keeps its mark.
-Past PAM-4 a wrong decision can leave an error no larger than a right one, and with the faster average in PAM-16 the 3 dB rise of ``link_agc_step_master_pam16`` passed 26 wrong beats without the mark, so there the average keeps ``mse_shift``.
 
 A window of 0 counts nothing, so no burst starts and an active burst ends at the next decision.
 The stream's suspect mark samples ``o_suspect`` three cycles after ``i_dec_valid``, which includes the burst state after decision k and the margin flag after decision k - 1.
