@@ -390,6 +390,8 @@ The RTL link tests on this design gave these results at seed 1.
      - pass, the 1,000-symbol burst ends in data mode with 2,011 beats marked suspect and as many skipped, slicer SNR 33.25 dB before and 33.75 dB after
    * - link_cold_start
      - fails on the master's echo return loss enhancement alone, with the figures of the design before this change (33.54 and 33.84 dB, 48.6 and 50.6 dB, no suspect beat)
+   * - link_agc_step_master_pam16 (``make link-extended``)
+     - fail. Data mode at 139,996 and 139,954 symbols on loop5, the master's PGA code is already 0, the rise clips its ADC (608 samples), 26 of the slave's beats arrive wrong without the mark about 3,250 symbols into the rise, and the master retrains on its margin (cause 5) at about 175,000 symbols. The known issues of the design before this change give the retrain and the clipping but no wrong beat, and that run was not repeated here
 
 Target runs
 -----------
