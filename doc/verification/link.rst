@@ -379,6 +379,78 @@ The crossed PAM-8 run and the PAM-8, PAM-16 and PAM-32 runs gave the same figure
      - pass
      - the first activation times out in the slave's phase 3B (cause 3) at 57,600 symbols, with the master's cause 9, and after both ends time out twice more in phases 1 and 2 the link reaches data mode at 205,966 and 205,916 symbols, 36.96 and 39.74 dB over 4,000 symbols. The slave clips 44,661 ADC samples
 
+Level steps on the model link
+-----------------------------
+
+The AGC step tests step the far-end level 3 dB up for 20,000 symbols of data and back, and they need at least 17,800 of each half's beats in order at the stepped end.
+A double-precision receiver whose g follows the level exactly decides every symbol right and marks nothing (Channel, noise and receiver models, section Level step in tracking), so every mark comes from the time g takes to follow.
+We ran ``make model-link MODEL_LINK_ARGS="+level_step=master +traffic=40000 +settle=N"`` on loop1 at seed 1 with the settle time N moved, so that the step meets the link at different noise.
+The table gives the beats marked suspect at the master in the 4,000 symbols after the rise and after the drop, for three designs: the steering by the level alone with a coarse average of 1,024 symbols (the design before this change), the gain watch with the level steering gated by the burst and a coarse average of 256 symbols, and the same with 64 symbols (this design).
+
+.. list-table::
+   :header-rows: 1
+
+   * - settle N
+     - before, rise and drop
+     - coarse 256, rise and drop
+     - coarse 64, rise and drop
+   * - 10,000
+     - 2,132 and 3,672
+     - 547 and 576
+     - 290 and 432
+   * - 10,500
+     - not run
+     - 439 and 3,960, retrain on the burst limit
+     - 308 and 318
+   * - 11,500
+     - not run
+     - 517 and 1,708
+     - 294 and 385
+   * - 12,500
+     - not run
+     - 754 and 1,856
+     - 1,011 and 703
+   * - 13,000
+     - not run
+     - 788 and 465
+     - 309 and 279
+   * - 14,000
+     - not run
+     - not run
+     - 958 and 739
+
+No beat was wrong without the mark in any run.
+The drop is the harder half.
+The outer PAM-4 levels fall onto the decision boundary, the FBF, which cancels the old tail in the old units, turns wrong decisions into more wrong decisions, and the gain watch then reads no consistent sign.
+Only the level steering can move g there, and it waits for the coarse average to follow the drop.
+At 256 symbols that took long enough for the errors to hold the burst until its limit in one run, and the run at N = 7,000, where the step comes before the steering has taken its reference, retrained in the same way.
+At 64 symbols every drop ended within about 750 beats.
+
+With the monitor's faster MSE average under a released g, the margin flag rises about 100 decisions after g has settled, where the average at the reset ``mse_shift`` took 800 to 900 decisions more.
+In the steady window of ``make model-link`` (loop1, 100,000 symbols) the design gives the same figures as before the change to the last digit (33.54 and 33.84 dB, 48.6 and 50.6 dB, no suspect beat), so neither the watch nor the steering acts there.
+
+The RTL link tests on this design gave these results at seed 1.
+
+.. list-table::
+   :header-rows: 1
+
+   * - test
+     - result
+   * - link_agc_step_master
+     - pass, 19,710 and 19,333 of the slave's beats in order at the master over the rise and the drop, 956 marked suspect and none wrong, PGA code 4, 1 after the rise and 4 after the drop, master slicer SNR 27.23 dB over the 40,000 symbols
+   * - link_agc_step_slave
+     - pass, 19,641 and 19,144 of the master's beats in order at the slave, 1,214 marked suspect and none wrong, PGA code 5, 1 and 4, slave slicer SNR 27.26 dB
+   * - link_agc_step_small
+     - pass, 20,000 of the slave's beats in order in each half and none marked, PGA code 4, 3 and 4, master slicer SNR 33.47 dB
+   * - link_impulse_burst
+     - pass, 844 beats marked suspect, slave slicer SNR 34.00 dB before and 33.50 dB after
+   * - link_impulse_long
+     - pass, the 1,000-symbol burst ends in data mode with 2,011 beats marked suspect and as many skipped, slicer SNR 33.25 dB before and 33.75 dB after
+   * - link_cold_start
+     - fails on the master's echo return loss enhancement alone, with the figures of the design before this change (33.54 and 33.84 dB, 48.6 and 50.6 dB, no suspect beat)
+   * - link_agc_step_master_pam16 (``make link-extended``)
+     - fail. Data mode at 139,996 and 139,954 symbols on loop5, the master's PGA code is already 0, the rise clips its ADC (608 samples), 26 of the slave's beats arrive wrong without the mark about 3,250 symbols into the rise, and the master retrains on its margin (cause 5) at about 175,000 symbols. The known issues of the design before this change give the retrain and the clipping but no wrong beat, and that run was not repeated here
+
 Target runs
 -----------
 

@@ -95,6 +95,7 @@ class InstanceModel {
   const DfeModel& dfe() const { return dfe_; }
   const TloopModel& tloop() const { return tloop_; }
   const AgcModel& agc() const { return agc_; }
+  const MonModel& mon() const { return mon_; }
   const SeqModel& seq() const { return seq_; }
   const SeqOut& seq_out() const { return seq_out_; }  // registered sequencer outputs after the last clock
   uint64_t cycle() const { return cycle_; }

@@ -10,6 +10,7 @@ module gdf_agc_level
     input  phase_e                 i_phase,
     input  logic                   i_res_valid,
     input  gain_t                  i_g,
+    input  logic                   i_burst_active,
     input  logic                   i_square_valid,
     input  logic     [POWER_W-1:0] i_square,
     input  logic                   i_power_valid,
@@ -27,9 +28,11 @@ module gdf_agc_level
   localparam int COUNT_W = 16;
   localparam int WATCH_TIMER_W = 2 ** LEVEL_SHIFT_W + 2;
   localparam int SETTLE_UNIT = 10;  // settle time in units of 1024 residuals
+  localparam int COARSE_DROP = 5;  // coarse average 32 times faster than the fine one
 
   // RESIDUAL CAPTURE
   logic                      watch_r;
+  logic                      blind_r;  // burst at the residual
   logic                      follow_r;  // fine average follows the coarse one
   gain_t                     g_r;
   logic  [LEVEL_SHIFT_W-1:0] fine_shift_r;
@@ -40,12 +43,16 @@ module gdf_agc_level
   logic  [WATCH_TIMER_W-1:0] coarse_timer_r;
   logic  [WATCH_TIMER_W-1:0] fine_timer_r;
   logic                      watch;
+  logic  [LEVEL_SHIFT_W-1:0] coarse_shift;
 
   assign watch = i_cfg.level_enable && (i_phase == PHASE_4);
+  assign coarse_shift = (i_cfg.level_shift < LEVEL_SHIFT_W'(COARSE_DROP)) ? '0 :
+      i_cfg.level_shift - LEVEL_SHIFT_W'(COARSE_DROP);
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       watch_r         <= 1'b0;
+      blind_r         <= 1'b0;
       follow_r        <= 1'b1;
       g_r             <= '0;
       fine_shift_r    <= '0;
@@ -55,10 +62,11 @@ module gdf_agc_level
       settle_r        <= '0;
     end else if (i_res_valid) begin
       watch_r         <= watch;
+      blind_r         <= i_burst_active;
       follow_r        <= !watch || (coarse_timer_r != '0);
       g_r             <= i_g;
       fine_shift_r    <= i_cfg.level_shift;
-      coarse_shift_r  <= (i_cfg.level_shift == '0) ? '0 : i_cfg.level_shift - 1'b1;
+      coarse_shift_r  <= coarse_shift;
       fine_window_r   <= i_cfg.level_window;
       coarse_window_r <= i_cfg.level_coarse;
       settle_r        <= i_cfg.level_settle;
@@ -224,7 +232,9 @@ module gdf_agc_level
     end
   end
 
-  assign in_range     = coarse_distance <= (ERROR_W'(coarse_window_r) << 2);
+  // Only a burst is steered from the level. Outside one the decisions follow the gain better than
+  // the lagging averages, and a trigger on the faster coarse average's noise must steer nothing.
+  assign in_range     = blind_r && (coarse_distance <= (ERROR_W'(coarse_window_r) << 2));
   assign coarse_steer = in_range && (coarse_distance > ERROR_W'(coarse_window_r >> 4));
   assign fine_steer   = in_range && (fine_distance > ERROR_W'(fine_window_r >> 4));
 
@@ -275,6 +285,12 @@ module gdf_agc_level
   steer_only_armed :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_steer |-> armed_r)
   else $error("gain steering before the reference was taken");
+
+  steer_only_in_burst :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) error_valid_r |=> !o_steer || $past(
+      blind_r
+  ))
+  else $error("gain steering outside a burst");
 
   up_only_steering :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_steer_up |-> o_steer)
