@@ -185,6 +185,7 @@ Transfers
 ~~~~~~~~~
 
 Every transfer takes exactly one wait state, except a read of the snapshot window, which takes two.
+The register file takes the address in the setup phase, so ``i_paddr`` must hold it through the access phase, as APB4 requires.
 In the first cycle of the access phase the register file acts (it writes, or captures the read data and clears what a read clears), and for a snapshot read it does so in the second.
 In the next cycle ``o_pready`` is high with ``o_prdata`` and ``o_pslverr``.
 A write takes effect on ``o_cfg`` and on the command outputs from that second cycle.

@@ -48,14 +48,30 @@ module gdf_regs
   logic ready_r;
   logic snap_wait;
   logic snap_wait_r;
+  logic setup;
+  logic [REG_ADDR_W-1:2] word_addr_r;
   logic [REG_ADDR_W-1:0] addr;
+  logic [REG_ADDR_W-1:0] setup_addr;
   logic [31:0] byte_mask;
   logic write;
   logic read;
 
-  assign access    = i_psel && i_penable && !ready_r;
-  assign addr      = {i_paddr[REG_ADDR_W-1:2], 2'b00};
-  assign byte_mask = {{8{i_pstrb[3]}}, {8{i_pstrb[2]}}, {8{i_pstrb[1]}}, {8{i_pstrb[0]}}};
+  assign access     = i_psel && i_penable && !ready_r;
+  assign setup      = i_psel && !i_penable;
+  assign setup_addr = {i_paddr[REG_ADDR_W-1:2], 2'b00};
+  assign addr       = {word_addr_r, 2'b00};
+  assign byte_mask  = {{8{i_pstrb[3]}}, {8{i_pstrb[2]}}, {8{i_pstrb[1]}}, {8{i_pstrb[0]}}};
+
+  // The decode and the read mux work from the address of the setup phase, so the
+  // port's input delay never meets the read mux. The address is taken in reset
+  // too, because a transfer can have its setup phase in the last reset cycle.
+  always_ff @(posedge i_clk) begin
+    if (setup) begin
+      word_addr_r <= i_paddr[REG_ADDR_W-1:2];
+    end else if (!i_rst_n) begin
+      word_addr_r <= '0;
+    end
+  end
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -75,18 +91,20 @@ module gdf_regs
   logic [REG_ADDR_W-1:0] cfg_offset;
   logic [REG_ADDR_W-1:0] sat_offset;
   logic [REG_ADDR_W-1:0] snap_offset;
+  logic [REG_ADDR_W-1:0] snap_raddr_offset;
   logic [COUNTER_INDEX_W-1:0] sat_index;
 
   assign cfg_offset = addr - REG_ADDR_W'(CFG_BASE);
   assign sat_offset = addr - REG_ADDR_W'(SAT_COUNT_ADDR);
   assign snap_offset = addr - REG_ADDR_W'(SNAP_BASE);
+  assign snap_raddr_offset = setup_addr - REG_ADDR_W'(SNAP_BASE);
   assign cfg_index = CFG_INDEX_W'(cfg_offset >> 2);
   assign sat_index = COUNTER_INDEX_W'(sat_offset >> 2);
   assign in_cfg      = (addr >= REG_ADDR_W'(CFG_BASE)) && (cfg_offset < REG_ADDR_W'(4 * CFG_WORDS))
       && (CFG_MASK[cfg_index] != '0);
   assign in_sat = (addr >= REG_ADDR_W'(SAT_COUNT_ADDR)) && (sat_offset < REG_ADDR_W'(4 * SAT_COUNT_COUNT));
   assign in_snap = (addr >= REG_ADDR_W'(SNAP_BASE)) && (snap_offset < REG_ADDR_W'(4 * SNAP_WINDOW_WORDS));
-  assign o_snap_raddr = SNAP_ADDR_W'(snap_offset >> 2);
+  assign o_snap_raddr = SNAP_ADDR_W'(snap_raddr_offset >> 2);
 
   // STORAGE
   logic [31:0] cfg_word_r[CFG_WORDS];
@@ -507,6 +525,15 @@ module gdf_regs
   a_ready_in_access :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_pready |-> i_psel && i_penable)
   else $error("ready outside an access phase");
+
+  a_setup_then_access :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_psel && !i_penable |=> i_psel && i_penable && $stable(
+      i_paddr[REG_ADDR_W-1:2]
+  ) && $stable(
+      i_pwrite
+  ))
+  else $error("setup phase not followed by its access phase");
 
   a_apb_stable :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
