@@ -2,7 +2,7 @@
 # One SymbiYosys file a proof in dv/formal/, each run from that folder with its
 # harness. The verdict is read from the solver's status file.
 
-FORMAL_PROOFS  := stream_fifo stream_rx stream_rx_cover stream_tx seq seq_cover seq_cover_master seq_cover_slave seq_cover_missed seq_pair tloop tloop_cover
+FORMAL_PROOFS  := stream_fifo stream_rx stream_rx_cover stream_tx seq seq_cover seq_cover_master seq_cover_slave seq_cover_missed seq_pair tloop tloop_cover regs_apb
 FORMAL_DIR      = $(BUILD)/formal
 FORMAL_TIMEOUT ?= 900
 # The slave's cover of data mode took 512 s on a loaded machine.

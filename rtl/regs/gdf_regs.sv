@@ -48,7 +48,6 @@ module gdf_regs
   logic ready_r;
   logic snap_wait;
   logic snap_wait_r;
-  logic setup;
   logic [REG_ADDR_W-1:2] word_addr_r;
   logic [REG_ADDR_W-1:0] addr;
   logic [REG_ADDR_W-1:0] setup_addr;
@@ -57,19 +56,17 @@ module gdf_regs
   logic read;
 
   assign access     = i_psel && i_penable && !ready_r;
-  assign setup      = i_psel && !i_penable;
   assign setup_addr = {i_paddr[REG_ADDR_W-1:2], 2'b00};
   assign addr       = {word_addr_r, 2'b00};
   assign byte_mask  = {{8{i_pstrb[3]}}, {8{i_pstrb[2]}}, {8{i_pstrb[1]}}, {8{i_pstrb[0]}}};
 
   // The decode and the read mux work from the address of the setup phase, so the
-  // port's input delay never meets the read mux. The address is taken in reset
-  // too, because a transfer can have its setup phase in the last reset cycle.
+  // port's input delay never meets the read mux. The flop follows the port outside
+  // access phases and has no reset, because a transfer can have its setup phase in
+  // the last reset cycle or keep its access phase through a reset.
   always_ff @(posedge i_clk) begin
-    if (setup) begin
+    if (!(i_psel && i_penable)) begin
       word_addr_r <= i_paddr[REG_ADDR_W-1:2];
-    end else if (!i_rst_n) begin
-      word_addr_r <= '0;
     end
   end
 
