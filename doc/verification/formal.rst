@@ -1,7 +1,7 @@
 Formal proofs and coverage
 ==========================
 
-We prove the properties that simulation misses most easily on three places of the block: the activation sequencer, the phase-step handshake of the timing loop, and the streams (their FIFOs, the receive output register and the transmit path).
+We prove the properties that simulation misses most easily on four places of the block: the activation sequencer, the phase-step handshake of the timing loop, the streams (their FIFOs, the receive output register and the transmit path) and the register file's APB handshake.
 Each proof is a SymbiYosys file in ``dv/formal`` with a harness module beside it.
 The harness instantiates the unit, leaves every input free apart from the few rules listed below, and states the properties from the unit's ports.
 Where a property needs the unit's own state to close by induction, the harness reads that register by its hierarchical name and asserts the relation, so the helper is proved too.
@@ -11,6 +11,7 @@ The harnesses are written in that form.
 The concurrent SVA forms stay in the RTL, where the simulator runs them in every test, and the table of twins below shows which properties have one.
 ``gdf_seq`` and ``gdf_tloop`` are read with ``FORMAL`` defined and ``SYNTHESIS`` undefined, so their own one-expression assertions join the proof.
 The stream files are read with ``SYNTHESIS`` defined, because their assertion blocks hold sequence operators that the reader refuses, and the FIFO's ``FORMAL`` block adds its tag invariants.
+``gdf_regs`` is read with ``SYNTHESIS`` defined for the same reason.
 
 Running
 -------
@@ -64,6 +65,11 @@ The covers of data mode described below take about 6 minutes each on a loaded ma
      - ``gdf_tloop`` as shipped
      - 12
      - 14
+     - proved by k-induction
+   * - ``regs_apb``
+     - ``gdf_regs`` as shipped, every register of the map
+     - 6
+     - 9
      - proved by k-induction
 
 The assertion counts include the unit's own one-expression assertions.
@@ -138,9 +144,33 @@ Beyond that:
 * ``stream_rx`` and ``stream_tx``: the soft reset is asserted whenever the hard reset is, as at the top level, and decisions are never in consecutive cycles (the unit's own input rule).
   Both stream interfaces, the constellation apply, the data mode and the transmit direction are free, so the source need not hold an offered beat, and the line pops only while the transmit direction is open, as gdf_tx does.
 * ``stream_fifo``: no push while full and no pop while empty, as the FIFO's users guarantee.
+* ``regs_apb``: the master keeps the APB4 rules.
+  Every access phase follows a setup phase or an access phase without ready, and in it ``i_paddr``, ``i_pwrite``, ``i_pwdata`` and ``i_pstrb`` hold their values of the cycle before.
+  The bus is idle in the first cycle, reset may rise and fall in any later cycle, also inside a transfer, and status, events and snapshot data are free.
 
 Properties
 ----------
+
+Register file
+~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - property
+     - statement in the harness
+   * - wait states
+     - ``o_pready`` is high exactly in the second access cycle after reset, and in the third for a read of the snapshot window (words 0 to 599), and a reset inside the access phase starts the count again
+   * - quiet outputs
+     - out of reset, ``o_pslverr`` and ``o_prdata`` are zero while ``o_pready`` is low, and ``o_prdata`` is zero with an error
+   * - decode
+     - a read of ``ID`` returns 0x47440100 without an error, a write to ``ID`` or ``STATUS`` and every transfer above the snapshot window end with an error
+   * - address flop
+     - in every access phase the register file's address flop holds the word address on ``i_paddr``
+
+The proof found that an address flop with a reset, loaded only in setup phases, took address zero when reset fell inside an access phase and served the transfer after reset at that address.
+The flop now follows the bus outside access phases and has no reset.
+A cover run of this harness did not finish its fourth step within 10 minutes on the shared machine, so no cover of the register file's transfers is run.
 
 Sequencer
 ~~~~~~~~~
