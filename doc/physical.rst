@@ -6,8 +6,9 @@ All layouts start from the one set of layout settings in ``syn/config.mk`` and t
 Each routed netlist is then proved equal to its RTL.
 The commands behind each make target are described in the README of the tools folder.
 
-The figures below were measured on the RTL of commit bf60001 unless a row names another commit.
-The flow changes of this round (the corner report of ``make pnr-report``) do not touch the RTL, and a later change of the RTL needs the runs again.
+Each figure below names the commit of the RTL it was measured on.
+The latest runs are on commit 8c731f9, the merged RTL with the register read decode taken from an address flop.
+The layouts and equivalence proofs of ``gdf_ec``, ``gdf_dfe``, ``gdf_agc``, ``gdf_seq`` and ``gdf_mon`` are those of commit bf60001, and a later change of a unit's RTL, or of a package, needs its runs again.
 
 Constraints
 -----------
@@ -95,7 +96,12 @@ It takes 32 s on three threads and peaks at 1.1 GB.
 On the RTL of this round's merge (the canceller, sequencer and equalizer split into sub-modules, the equalizer's finer FBF word, FFE settling and gain acquisition, the monitor's silence detector and entry flag), ``make synth`` gives 202,380 cells, 30,830 registers and 3,377,421 um2 with both SRAM macros.
 The estimate meets the clock with 0.02 ns to spare, on a path from the canceller's pass control (``u_ec.lane_slot_r[0]``) into the step-tap ring of lane 1, and the worst slack with ideal clocks is -2.567 ns (total -4,903 ns).
 ``make gate-reset`` passes on that netlist.
-The unit layouts and equivalence proofs below were not run again on it.
+
+With the register read decode taken from an address flop (commit 8c731f9, see Register read timing), ``make synth`` gives 202,291 cells, 30,890 registers and 3,377,329 um2.
+The estimate meets the clock with 0.01 ns to spare, on the same path as on the merged RTL (``u_ec.lane_slot_r[0]`` into ``u_ec.g_lane[10].u_lane.ring_r[19][18]``), and no path from ``i_paddr`` is among the worst paths it reports.
+The worst slack with ideal clocks is -2.887 ns (total -5,051 ns), again in the canceller's adder tree (``u_ec.g_lane[6].u_lane.o_product[1]`` to ``u_ec.u_sum.part_r[1][30]``).
+It took 106 s on two threads at a load of about 20, and peaked at 1.0 GB.
+The first version of the change (commit 992c1c7) gave 201,755 cells and 0.11 ns to spare, so the estimate's margin moves by about 0.1 ns between runs of nearly the same RTL.
 
 At 37d930c the estimate's latest path runs from ``u_ted.s1_first_r`` to ``u_ted.beta_settled_r`` in the timing error detector, and at f741be3 from ``u_dfe.u_ffe.m2_first_r`` to ``u_dfe.u_ffe.acc_r[35]`` in the FFE.
 
@@ -106,39 +112,57 @@ Whole-block layout
 ------------------
 
 ``make pnr UNIT=gdf_top`` lays out the netlist of ``make synth`` in one piece, from the same settings and constraints as the units.
-On the RTL of commit bf60001 it closed on its first attempt, with three threads (``JOBS=3``).
+On the merged RTL with the register read decode from an address flop (commit 8c731f9) it closed on its first attempt, with two threads (``JOBS=2``).
+The RTL of commit bf60001, before this round's merge, is given beside it, with three threads.
 
 .. list-table::
    :header-rows: 1
 
    * - figure
-     - result
+     - 8c731f9
+     - bf60001
    * - cells after layout, buffers and hold cells included
+     - 272,076
      - 267,126
    * - standard cell area
-     - 3,820,310 um2 (4,121,607 um2 with both SRAM macros, 43% of the core)
+     - 3,894,620 um2
+     - 3,820,310 um2
+   * - area with both SRAM macros, and share of the core
+     - 4,195,915 um2, 44%
+     - 4,121,607 um2, 43%
    * - setup slack, slow and fast corner
+     - 0.449 and 2.507 ns
      - 0.637 and 2.766 ns
    * - hold slack, slow and fast corner
+     - 0.543 and 0.086 ns
      - 0.443 and 0.106 ns
    * - nets routed, and unrouted
+     - 261,340, and none
      - 257,293, and none
    * - router DRC violations
      - 0
+     - 0
    * - antenna, slew, capacitance and fan-out violations
      - 0
+     - 0
    * - equivalence of the routed netlist (``make equiv UNIT=gdf_top``)
+     - not run
      - no answer within 3,600 s, so it fails (see below)
    * - run time and peak memory of ``make pnr``
+     - 32 min 39 s at a load of 18 to 22, 2.6 GB
      - 19 min 50 s at a load of 16 to 21, 2.6 GB
 
-The worst setup path at the slow corner runs from the input port ``i_paddr[5]`` to ``u_regs.read_word_r[13]``, the register read decode that the synthesis estimate also names.
-The worst path between registers runs from ``u_ec.ctx_r[49]`` into the step-tap ring of lane 4 (``u_ec.g_lane[4].u_lane.ring_r[19][15]``) with 0.72 ns to spare, and the worst hold path at the fast corner from ``u_ec.u_sum.acc_lo_r[16]`` to ``u_ec.u_sum.est_r[16]``.
+At 8c731f9 the worst setup path at the slow corner runs from the reset port ``i_rst_n``, behind its 30% input delay, to ``u_rxfe.s1_adc_r[2]``.
+The worst path between registers runs from ``u_dfe.u_ffe.g_r[16]`` to ``u_dfe.u_ffe.g_r[7]`` with 0.57 ns to spare, and the worst hold path at the fast corner from ``u_dfe.window_r[48]`` to ``u_dfe.u_ffe.rd_x_prod_r[1][0]``.
+No path from ``i_paddr`` is among the worst any more.
+The first version of the change (commit 992c1c7) also closed on its first attempt, with 271,872 cells, setup slack of 0.480 and 2.488 ns and hold slack of 0.559 and 0.141 ns, in 21 min 1 s.
+
+At bf60001 the worst setup path at the slow corner ran from the input port ``i_paddr[5]`` to ``u_regs.read_word_r[13]``, the register read decode that the synthesis estimate also named.
+Its worst path between registers ran from ``u_ec.ctx_r[49]`` into the step-tap ring of lane 4 (``u_ec.g_lane[4].u_lane.ring_r[19][15]``) with 0.72 ns to spare, and the worst hold path at the fast corner from ``u_ec.u_sum.acc_lo_r[16]`` to ``u_ec.u_sum.est_r[16]``.
 The paths between units are timed end to end in this layout, and the worst paths lie inside units or behind the block's ports.
 
-On the RTL of this round's merge the same flow (one attempt, ``JOBS=2``) gives 272,207 cells, no router DRC, hold slack of 0.693 and 0.134 ns and setup slack of 2.480 ns at the fast corner, but -0.255 ns at the slow corner, so it fails.
-The violating path runs from the input port ``i_paddr[4]``, behind its 30% input delay, to ``u_regs.read_word_r[5]``, the same register read decode that limits the layout at bf60001.
-A merge that still held the canceller's fraction bits, a larger netlist, closed at 0.375 ns (slow setup) and 0.122 ns (fast hold), so this path sits near the limit and moves with placement, and its fix belongs in the register file's read path.
+On the merged RTL before the read decode change (commit b7a3e32) the same flow (one attempt, ``JOBS=2``) gave 272,207 cells, no router DRC, hold slack of 0.693 and 0.134 ns and setup slack of 2.480 ns at the fast corner, but -0.255 ns at the slow corner, so it failed.
+The violating path ran from the input port ``i_paddr[4]`` to ``u_regs.read_word_r[5]``, and the section on register read timing below gives the fix.
 
 ``make equiv UNIT=gdf_top EQ_BUDGET=3600`` gave no answer: the checker used up its budget of 3,600 s without finding a relation between the registers of the RTL and of the routed netlist, and left 3,692 registers without a partner.
 It ended with exit status 2, which fails the check.
@@ -146,14 +170,15 @@ Its diagnosis suggests naming the reset (``i_rst_n`` low) for the search, which 
 A second run with the reset named (``make equiv UNIT=gdf_top EQ_RESET=i_rst_n EQ_BUDGET=2100``) gave no answer either, after 2,034 s and 3.7 GB, again with 3,692 registers without a partner.
 Each unit's routed netlist is proved equal to its RTL below, so the equivalence of the block is taken unit by unit, but the routed netlist of the whole block is not proved.
 
-In the whole block and in ``gdf_ec``, ``gdf_dfe``, ``gdf_mon``, ``gdf_regs`` and ``gdf_stream``, hold repair after the clock tree stops at the flow's limit on inserted buffers (42,858 hold buffers in the whole block, 21,798 in ``gdf_ec``).
-Every layout of this round keeps 0.106 to 0.197 ns of hold slack at the fast corner, short of the 0.2 ns margin that ``syn/config.mk`` asks the repair for, but above the zero that the acceptance rule needs.
+In the whole block and in ``gdf_ec``, ``gdf_dfe``, ``gdf_mon`` and ``gdf_stream``, hold repair after the clock tree stops at the flow's limit on inserted buffers (43,529 hold buffers in the whole block at 8c731f9, 940 in ``gdf_stream`` at b7a3e32, and 21,798 in ``gdf_ec`` at bf60001).
+Every layout keeps 0.086 to 0.199 ns of hold slack at the fast corner, short of the 0.2 ns margin that ``syn/config.mk`` asks the repair for, but above the zero that the acceptance rule needs.
 
 Unit layouts
 ------------
 
-Every unit was laid out again on the RTL of commit bf60001.
-The files of ``gdf_rxfe`` have not changed since its last layout at commit c639326, but the package it reads has, and it now synthesizes to 8,789 cells instead of 8,683.
+The rows of ``gdf_tx``, ``gdf_rxfe``, ``gdf_ted``, ``gdf_tloop`` and ``gdf_stream`` were measured on the merged RTL of commit b7a3e32, and the row of ``gdf_regs`` on commit 8c731f9, which changes only the register file's read decode.
+The files of those five units and the packages are the same at both commits.
+The rows of ``gdf_ec``, ``gdf_dfe``, ``gdf_agc``, ``gdf_seq`` and ``gdf_mon`` are still those of commit bf60001, before this round's merge, and have to be run again on the final RTL.
 Cells and area after synthesis come from ``make synth-unit`` and include both SRAM macros of ``gdf_mon``.
 Cells and area after layout count standard cells only, buffers and hold cells included, and come from ``make pnr``, as do the slacks of each corner, unrouted nets and router DRC.
 The KLayout DRC column is ``make pnr-drc``, and the equivalence column is ``make equiv`` on the routed netlist.
@@ -209,30 +234,30 @@ Slacks are in ns.
      - pass
      - pass
    * - gdf_tx
-     - 2,255
+     - 2,241
      - 181
-     - 28,536
-     - 2,684
-     - 33,432
-     - 2.273
-     - 3.279
-     - 0.229
-     - 0.196
+     - 28,518
+     - 2,659
+     - 33,316
+     - 2.147
+     - 3.283
+     - 0.209
+     - 0.199
      - 0
      - 0
      - not run
      - pass
      - pass
    * - gdf_rxfe
-     - 8,789
+     - 8,702
      - 1,047
-     - 123,608
-     - 11,136
-     - 150,550
-     - 1.087
-     - 5.479
-     - 0.284
-     - 0.184
+     - 122,933
+     - 10,999
+     - 150,080
+     - 0.943
+     - 5.527
+     - 0.281
+     - 0.183
      - 0
      - 0
      - not run
@@ -254,30 +279,30 @@ Slacks are in ns.
      - pass
      - pass
    * - gdf_ted
-     - 2,508
+     - 2,481
      - 280
-     - 34,915
-     - 3,475
-     - 44,879
-     - 0.876
-     - 5.009
-     - 0.205
-     - 0.191
+     - 34,843
+     - 3,456
+     - 44,834
+     - 1.402
+     - 5.235
+     - 0.242
+     - 0.194
      - 0
      - 0
      - not run
      - pass
      - pass
    * - gdf_tloop
-     - 2,237
+     - 2,221
      - 263
-     - 31,184
-     - 2,909
-     - 38,701
-     - 0.789
-     - 4.443
-     - 0.234
-     - 0.190
+     - 31,119
+     - 2,892
+     - 38,612
+     - 0.963
+     - 4.520
+     - 0.215
+     - 0.197
      - 0
      - 0
      - not run
@@ -299,15 +324,15 @@ Slacks are in ns.
      - pass
      - pass
    * - gdf_stream
-     - 4,315
+     - 4,273
      - 939
-     - 77,395
-     - 6,640
-     - 105,041
-     - 3.058
-     - 3.602
-     - 0.221
-     - 0.197
+     - 77,591
+     - 6,575
+     - 105,315
+     - 2.810
+     - 3.632
+     - 0.216
+     - 0.193
      - 0
      - 0
      - not run
@@ -329,15 +354,15 @@ Slacks are in ns.
      - pass
      - pass
    * - gdf_regs
-     - 8,231
-     - 1,548
-     - 135,871
-     - 13,418
-     - 188,957
-     - 2.921
-     - 3.560
-     - 0.242
-     - 0.164
+     - 9,030
+     - 1,561
+     - 141,071
+     - 14,010
+     - 192,134
+     - 3.453
+     - 3.697
+     - 0.267
+     - 0.160
      - 0
      - 0
      - not run
@@ -351,6 +376,20 @@ In every run so far the platform's KLayout deck, a subset of the kit's rules, re
 The chip's fill has to meet those, so ``make pnr-drc`` lists them without judging them.
 On the layouts of commit c639326 it found 9 to 46 such results a unit, and on the layout of ``gdf_mon`` at bf60001 it found 7 and passed, in 19 min 33 s with 1.7 GB.
 It was not run on the other layouts of this round, which have up to 17 times as many cells.
+
+Register read timing
+--------------------
+
+On the merged RTL the whole-block layout missed setup at the slow corner by 0.255 ns, from ``i_paddr[4]`` to ``u_regs.read_word_r[5]``.
+The read decode and the 32-bit read mux over every register sat behind the port's 30% input delay (3.125 ns), and at bf60001 the same path was already the latest one of the synthesis estimate.
+The register file now takes the word address into a flop that follows ``i_paddr`` in every cycle outside an access phase, so in the access phase it holds the address of the setup phase.
+The decode, the read mux, the error flag, the write enables and the counter clears all work from that flop.
+A transfer still takes one wait state (two for a snapshot read), so the bus timing and the register tests are unchanged.
+The snapshot RAM keeps its address from the port in the setup phase, because its word has to come two cycles later.
+
+The flop has no reset, because a transfer can have its setup phase in the last reset cycle or keep its access phase through a reset.
+A first version (commit 992c1c7) loaded the flop in setup phases only and reset it, and the APB proof of the register file (``make formal-regs_apb``) found that it then served a transfer whose access phase ran through a reset at address zero.
+An assertion in ``gdf_regs`` checks in simulation that every setup phase is followed by its access phase with the same address and direction.
 
 Snapshot read timing
 --------------------
@@ -377,8 +416,8 @@ A read of the ID register starts in the first cycle after each hard reset ends, 
 From the first clock edge on, the testbench checks at every cycle that ``o_pready``, ``o_tx_tready``, ``o_rx_tvalid``, ``o_phase_req``, ``o_irq``, ``o_link_up``, ``o_pga_code``, ``o_afe_rate`` and ``o_tx_loop_timed`` are known.
 While the hard reset is on, it also checks that the first four are low, as the Resets section of the interface specification requires.
 Every ID read must complete within eight cycles, without an error and with 0x47440100.
-All 1,830 checked cycles passed on the netlist of the RTL of commit bf60001 (198,040 cells), with every control output known from the first clock edge of reset, as on the netlists of commits c639326 and 6a31068 before.
-The run takes 3 s and 0.4 GB.
+All 1,830 checked cycles passed on the netlist of the RTL of commit 8c731f9 (202,291 cells), with every control output known from the first clock edge of reset, as on the netlists of commits c639326, 6a31068, bf60001 and 992c1c7 before.
+The run takes 2 s and 0.4 GB.
 A copy of the testbench with reset never asserted fails on 1,830 of 1,830 cycles on the same netlist, which shows that it sees unknown outputs.
 
 Gate-level replay
@@ -438,6 +477,22 @@ Before this, the netlist's random start showed the loop-timed flag high and a PG
      - 25,026,671
      - 2,203 s (576 processor seconds) at a load of 16 to 21, and about 40 s to build the harness, 1.1 GB
      - pass
+   * - commit 992c1c7, 201,755 cells
+     - 142,148
+     - 145,275
+     - 3,065
+     - 18
+     - 25,031,866
+     - 923 s (483 processor seconds with the build) at a load of 9 to 25, and about 30 s to build the harness, 1.1 GB
+     - pass
+   * - commit 8c731f9, 202,291 cells
+     - 142,148
+     - 145,275
+     - 3,065
+     - 18
+     - 25,031,866
+     - 1,647 s (527 processor seconds with the build) at a load of 18 to 22, and about 35 s to build the harness, 1.1 GB
+     - pass
 
 The slave reaches data mode on its first training, with phase 2 from about symbol 70,000, 3A from about 110,000 and 3B from about 130,000.
 ``make test-replay_slave`` on the RTL of commit bf60001 took the same path as its netlist: data mode at symbol 142,118, and the same 3,485,723 cycles, 3,024 phase steps, 3,065 received beats and 18 snapshots, with progress lines every 10,000 symbols that are equal but for the count of checks, which is larger on the RTL because it compares the nets inside the block too.
@@ -448,8 +503,16 @@ The run is too long for the per-landing CI, so it is a target of its own, like `
 Run times
 ---------
 
-The sign-off steps of a release run one command each, in this order, and each writes its verdict to ``build/checks``.
-The times below were taken on the shared 8-core machine at a load of 16 to 21, with three threads for synthesis and layout (``JOBS=3``) and one layout at a time.
+The sign-off steps of a release run one command each, in this order, and each writes its verdict to ``build/checks``:
+
+* ``make synth JOBS=2``
+* ``make pnr UNIT=gdf_top JOBS=2``
+* ``make synth-unit pnr equiv UNIT=<unit> JOBS=2`` for each unit, which stops at the first step that fails
+* ``make gate-reset``
+* ``make gate-replay``
+
+The times below were taken on the shared 8-core machine with two threads for synthesis and layout (``JOBS=2``) at commits b7a3e32 and 8c731f9, at a load of 8 to 25.
+The rows of ``gdf_ec``, ``gdf_dfe``, ``gdf_mon`` and of the whole block's equivalence are from commit bf60001, with three threads at a load of 16 to 21.
 Peak memory is that of the largest process of the step.
 
 .. list-table::
@@ -458,14 +521,14 @@ Peak memory is that of the largest process of the step.
    * - command
      - wall time
      - peak memory
-   * - ``make synth JOBS=3``
-     - 32 s
-     - 1.1 GB
-   * - ``make synth-unit UNIT=<unit> JOBS=3``
-     - 2 to 65 s a unit
+   * - ``make synth JOBS=2``
+     - 1 min 46 s
+     - 1.0 GB
+   * - ``make synth-unit UNIT=<unit> JOBS=2``
+     - 1 to 13 s a unit (``gdf_regs`` the longest), 65 s for ``gdf_ec`` at bf60001
      - below 1 GB
-   * - ``make pnr UNIT=gdf_top JOBS=3``
-     - 19 min 50 s
+   * - ``make pnr UNIT=gdf_top JOBS=2``
+     - 21 to 33 minutes
      - 2.6 GB
    * - ``make pnr UNIT=gdf_ec JOBS=3``
      - 8 min 28 s
@@ -473,9 +536,15 @@ Peak memory is that of the largest process of the step.
    * - ``make pnr UNIT=gdf_dfe JOBS=3``
      - 9 min 43 s
      - 0.8 GB
-   * - ``make pnr UNIT=<unit> JOBS=3`` for each of the other units
-     - 1 min 51 s (``gdf_ted``) to 5 min 50 s (``gdf_mon``)
+   * - ``make pnr UNIT=<unit> JOBS=3`` for ``gdf_agc``, ``gdf_seq`` and ``gdf_mon``
+     - up to 5 min 50 s (``gdf_mon``)
      - 0.4 to 0.6 GB
+   * - ``make pnr UNIT=<unit> JOBS=2`` for ``gdf_tx``, ``gdf_ted``, ``gdf_tloop``, ``gdf_rxfe`` and ``gdf_stream``
+     - 53 s (``gdf_tx``) to 1 min 38 s (``gdf_stream``)
+     - below 0.5 GB
+   * - ``make pnr UNIT=gdf_regs JOBS=1``
+     - 4 min 35 s
+     - 0.5 GB
    * - ``make equiv UNIT=gdf_top``
      - 59 min 29 s, no answer at ``EQ_BUDGET=3600``
      - 3.8 GB
@@ -486,21 +555,20 @@ Peak memory is that of the largest process of the step.
      - 3 min 30 s
      - 1.0 GB
    * - ``make equiv UNIT=<unit>`` for each of the other units
-     - 2 s (``gdf_ted``) to 6 min 34 s (``gdf_rxfe``)
-     - up to 1.3 GB
+     - 2 s (``gdf_ted``) to 3 min 12 s (``gdf_rxfe``)
+     - up to 1.2 GB
    * - ``make pnr-drc UNIT=gdf_mon``
      - 19 min 33 s
      - 1.7 GB
    * - ``make gate-reset``
-     - 3 s
+     - 2 s
      - 0.4 GB
    * - ``make gate-replay``
-     - 37 min 24 s, of which about 40 s build the harness
+     - 16 to 28 minutes, of which about 30 s build the harness
      - 1.1 GB
 
-The layouts of every unit one after the other take about 50 minutes, and the equivalence checks can run beside the next layout.
 The equivalence check of the whole block needs more than an hour on this machine, and has given no answer so far.
-On a quiet machine every step is shorter, by up to a factor of four for the simulations, which got about a quarter of a core here.
+On a quiet machine every step is shorter, by up to a factor of four for the simulations.
 
 Not run
 -------
@@ -509,4 +577,5 @@ Not run
 * The KLayout deck (``make pnr-drc``) on the layouts of this round other than ``gdf_mon``, the whole block included, for the time it takes.
 * A functional test of the netlist as master, and of a routed netlist. The replay above takes the synthesized netlist as slave only.
 * A second attempt at the whole-block layout, which the first did not need.
-* An equivalence check of the whole block with a budget of more than an hour, for lack of time.
+* An equivalence check of the whole block at 8c731f9, and one with a budget of more than an hour, for lack of time.
+* The layouts and equivalence proofs of ``gdf_ec``, ``gdf_dfe``, ``gdf_agc``, ``gdf_seq`` and ``gdf_mon`` on the merged RTL. Their RTL is still changing, so they run on the final RTL.
