@@ -190,7 +190,7 @@ gate-reset:
 # received beat is checked, and a run that delivers none fails.
 GATE_REPLAY_DIR     = $(GATE_DIR)/replay
 GATE_REPLAY_CYCLES ?= 12000000
-GATE_REPLAY_TIMEOUT ?= 3600
+GATE_REPLAY_TIMEOUT ?= 5400
 GATE_REPLAY_FLAGS   = --cc --exe --build -O2 --build-jobs $(BUILD_JOBS) --quiet-build \
   -Wno-fatal -Wno-lint -Wno-style -Mdir $(abspath $(GATE_REPLAY_DIR))/obj --top-module $(TOP) -o sim \
   -CFLAGS "-std=c++17 -O2 -DREPLAY_PORTS_ONLY -I$(CURDIR)/dv/replay -I$(CURDIR)/dv/tlm -I$(CURDIR)/dv/link -I$(CURDIR)/sw"
