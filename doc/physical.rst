@@ -512,7 +512,7 @@ The sign-off steps of a release run one command each, in this order, and each wr
 * ``make gate-replay``
 
 The times below were taken on the shared 8-core machine with two threads for synthesis and layout (``JOBS=2``) at commits b7a3e32 and 8c731f9, at a load of 8 to 25.
-The rows of ``gdf_ec``, ``gdf_dfe``, ``gdf_mon`` and of the whole block's equivalence are from commit bf60001, with three threads at a load of 16 to 21.
+The rows of ``gdf_ec``, ``gdf_dfe``, ``gdf_agc``, ``gdf_seq``, ``gdf_mon``, ``make pnr-drc`` and of the whole block's equivalence are from commit bf60001, with three threads at a load of 16 to 21.
 Peak memory is that of the largest process of the step.
 
 .. list-table::
