@@ -497,6 +497,7 @@ Before this, the netlist's random start showed the loop-timed flag high and a PG
 The slave reaches data mode on its first training, with phase 2 from about symbol 70,000, 3A from about 110,000 and 3B from about 130,000.
 ``make test-replay_slave`` on the RTL of commit bf60001 took the same path as its netlist: data mode at symbol 142,118, and the same 3,485,723 cycles, 3,024 phase steps, 3,065 received beats and 18 snapshots, with progress lines every 10,000 symbols that are equal but for the count of checks, which is larger on the RTL because it compares the nets inside the block too.
 It used 173 processor seconds, so the netlist runs about 3.3 times slower than the RTL.
+On the RTL of commit 8c731f9 the two again took one path, with data mode at symbol 142,148, 3,486,443 cycles, 3,025 phase steps, 3,065 received beats, 18 snapshots and equal progress lines.
 
 The run is too long for the per-landing CI, so it is a target of its own, like ``make gate-reset``, and both need ``make synth`` first.
 
