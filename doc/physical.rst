@@ -8,7 +8,7 @@ The commands behind each make target are described in the README of the tools fo
 
 Each figure below names the commit of the RTL it was measured on.
 The latest runs are on commit 8c731f9, the merged RTL with the register read decode taken from an address flop.
-The layouts and equivalence proofs of ``gdf_ec``, ``gdf_dfe``, ``gdf_agc``, ``gdf_seq`` and ``gdf_mon`` are those of commit bf60001, and a later change of a unit's RTL, or of a package, needs its runs again.
+The layouts and equivalence proofs of ``gdf_ec`` and ``gdf_dfe`` are those of commit bf60001, and a later change of a unit's RTL, or of a package, needs its runs again.
 
 Constraints
 -----------
@@ -178,7 +178,8 @@ Unit layouts
 
 The rows of ``gdf_tx``, ``gdf_rxfe``, ``gdf_ted``, ``gdf_tloop`` and ``gdf_stream`` were measured on the merged RTL of commit b7a3e32, and the row of ``gdf_regs`` on commit 8c731f9, which changes only the register file's read decode.
 The files of those five units and the packages are the same at both commits.
-The rows of ``gdf_ec``, ``gdf_dfe``, ``gdf_agc``, ``gdf_seq`` and ``gdf_mon`` are still those of commit bf60001, before this round's merge, and have to be run again on the final RTL.
+The rows of ``gdf_agc``, ``gdf_seq`` and ``gdf_mon`` were measured on the merged RTL of commit b7a3e32 too, while their RTL was still changing, and those of ``gdf_ec`` and ``gdf_dfe`` are still those of commit bf60001, before this round's merge.
+All five have to be run again on the final RTL.
 Cells and area after synthesis come from ``make synth-unit`` and include both SRAM macros of ``gdf_mon``.
 Cells and area after layout count standard cells only, buffers and hold cells included, and come from ``make pnr``, as do the slacks of each corner, unrouted nets and router DRC.
 The KLayout DRC column is ``make pnr-drc``, and the equivalence column is ``make equiv`` on the routed netlist.
@@ -264,15 +265,15 @@ Slacks are in ns.
      - pass
      - pass
    * - gdf_agc
-     - 6,162
+     - 6,178
      - 644
-     - 82,672
-     - 7,659
-     - 100,275
-     - 1.134
-     - 4.716
-     - 0.286
-     - 0.178
+     - 82,699
+     - 7,664
+     - 99,979
+     - 0.846
+     - 4.693
+     - 0.283
+     - 0.189
      - 0
      - 0
      - not run
@@ -309,15 +310,15 @@ Slacks are in ns.
      - pass
      - pass
    * - gdf_seq
-     - 3,451
-     - 399
-     - 46,942
-     - 4,770
-     - 60,142
-     - 0.863
-     - 4.502
-     - 0.222
-     - 0.184
+     - 3,596
+     - 419
+     - 48,948
+     - 4,909
+     - 62,586
+     - 0.871
+     - 4.449
+     - 0.231
+     - 0.195
      - 0
      - 0
      - not run
@@ -339,19 +340,19 @@ Slacks are in ns.
      - pass
      - pass
    * - gdf_mon
-     - 11,120
-     - 1,612
-     - 468,330
-     - 15,485
-     - 216,253
-     - 0.980
-     - 2.730
-     - 0.290
-     - 0.176
+     - 12,829
+     - 1,854
+     - 493,537
+     - 17,975
+     - 248,747
+     - 1.349
+     - 2.861
+     - 0.188
+     - 0.167
      - 0
      - 0
-     - pass
-     - pass
+     - not run
+     - no answer (fail)
      - pass
    * - gdf_regs
      - 9,030
@@ -370,12 +371,16 @@ Slacks are in ns.
      - pass
 
 No unit has a slew, capacitance or fan-out violation, or an antenna violation after routing.
+
+On the merged RTL the routed netlist of ``gdf_mon`` is no longer proved equal to its RTL.
+``make equiv UNIT=gdf_mon`` ended after 928 s with exit status 2 (no answer), with 392 registers without a partner and the checker's advice to name the reset, so it fails.
+The same check passed at bf60001, before the monitor's silence detector and entry flag.
 ``gdf_ec`` has grown to about 98,000 cells in synthesis and 139,000 after layout with the step taps, and is still laid out whole.
 
 In every run so far the platform's KLayout deck, a subset of the kit's rules, reported nothing but the global and windowed density rules of Activ and Metal1 to Metal5.
 The chip's fill has to meet those, so ``make pnr-drc`` lists them without judging them.
 On the layouts of commit c639326 it found 9 to 46 such results a unit, and on the layout of ``gdf_mon`` at bf60001 it found 7 and passed, in 19 min 33 s with 1.7 GB.
-It was not run on the other layouts of this round, which have up to 17 times as many cells.
+It was not run on any later layout, that of ``gdf_mon`` at b7a3e32 included, for the time it takes.
 
 Register read timing
 --------------------
@@ -513,7 +518,7 @@ The sign-off steps of a release run one command each, in this order, and each wr
 * ``make gate-replay``
 
 The times below were taken on the shared 8-core machine with two threads for synthesis and layout (``JOBS=2``) at commits b7a3e32 and 8c731f9, at a load of 8 to 25.
-The rows of ``gdf_ec``, ``gdf_dfe``, ``gdf_agc``, ``gdf_seq``, ``gdf_mon``, ``make pnr-drc`` and of the whole block's equivalence are from commit bf60001, with three threads at a load of 16 to 21.
+The rows of ``gdf_ec``, ``gdf_dfe``, ``make pnr-drc`` and of the whole block's equivalence are from commit bf60001, with three threads at a load of 16 to 21.
 Peak memory is that of the largest process of the step.
 
 .. list-table::
@@ -537,9 +542,9 @@ Peak memory is that of the largest process of the step.
    * - ``make pnr UNIT=gdf_dfe JOBS=3``
      - 9 min 43 s
      - 0.8 GB
-   * - ``make pnr UNIT=<unit> JOBS=3`` for ``gdf_agc``, ``gdf_seq`` and ``gdf_mon``
-     - up to 5 min 50 s (``gdf_mon``)
-     - 0.4 to 0.6 GB
+   * - ``make pnr UNIT=<unit> JOBS=2`` for ``gdf_agc``, ``gdf_seq`` and ``gdf_mon``
+     - 2 min (``gdf_seq``) to 2 min 54 s (``gdf_mon``)
+     - 0.4 to 0.7 GB
    * - ``make pnr UNIT=<unit> JOBS=2`` for ``gdf_tx``, ``gdf_ted``, ``gdf_tloop``, ``gdf_rxfe`` and ``gdf_stream``
      - 53 s (``gdf_tx``) to 1 min 38 s (``gdf_stream``)
      - below 0.5 GB
@@ -555,6 +560,9 @@ Peak memory is that of the largest process of the step.
    * - ``make equiv UNIT=gdf_dfe``
      - 3 min 30 s
      - 1.0 GB
+   * - ``make equiv UNIT=gdf_mon``
+     - 15 min 28 s, no answer
+     - 0.8 GB
    * - ``make equiv UNIT=<unit>`` for each of the other units
      - 2 s (``gdf_ted``) to 3 min 12 s (``gdf_rxfe``)
      - up to 1.2 GB
@@ -579,4 +587,4 @@ Not run
 * A functional test of the netlist as master, and of a routed netlist. The replay above takes the synthesized netlist as slave only.
 * A second attempt at the whole-block layout, which the first did not need.
 * An equivalence check of the whole block at 8c731f9, and one with a budget of more than an hour, for lack of time.
-* The layouts and equivalence proofs of ``gdf_ec``, ``gdf_dfe``, ``gdf_agc``, ``gdf_seq`` and ``gdf_mon`` on the merged RTL. Their RTL is still changing, so they run on the final RTL.
+* The layouts and equivalence proofs of ``gdf_ec`` and ``gdf_dfe`` on the merged RTL, and those of every unit whose RTL is still changing (``gdf_ec``, ``gdf_dfe``, ``gdf_agc``, ``gdf_seq`` and ``gdf_mon``) on the final RTL.
