@@ -141,7 +141,7 @@ Each direction of the link opens and closes on its own.
   ``o_tx_tready`` is low while it is closed, and beats already accepted stay queued.
 * The receive port of an end is open from the symbol after the far end's marker (and gap) until that end retrains or is reset.
   It gives one beat for every symbol received while it is open, and none otherwise.
-  ``tuser[1]`` marks the first beat of each opening, and ``tuser[0]`` marks a beat decoded while loss of signal was pending, a burst was active, the margin was low or the far-end signal had dropped.
+  ``tuser[1]`` marks the first beat of each opening, and ``tuser[0]`` marks a beat decoded while loss of signal was pending, a burst was active, the margin was low, the far-end signal had dropped or the ADC had clipped.
 * ``STATUS.DATA_MODE``, its interrupt and ``o_link_up`` mean that both directions of the end are open.
 
 Which beats arrive
@@ -172,6 +172,7 @@ Accepted beats that never arrive are exactly these:
 Beats queued at A when a retrain closes its transmit port are sent first when it opens again.
 Every underrun of an open transmit port counts in ``TX_UNDERRUN_COUNT``, and a closed port counts none.
 A beat marked ``tuser[0]`` may be wrong, and an unmarked beat is wrong only through a decision error that the monitor did not flag.
+Every beat whose symbol B decided within 40 symbols after a full-scale ADC word (-2048 or +2047) at B arrives marked, and so do up to 64 beats decided before that word, because a clipped sample can move a decision by one level with no other sign.
 
 Registers
 ---------

@@ -130,7 +130,7 @@ Flags
      - below, and the count of consecutive below updates (this one included) has reached ``cfg.mon.los_time``
      - with LOS below
    * - ``o_suspect``
-     - LOS below, ``o_silent``, ``o_burst_active`` or not ``o_margin_ok`` (an OR of the four registers)
+     - LOS below, ``o_silent``, ``o_burst_active``, not ``o_margin_ok`` or the overload hold (an OR of the five registers)
      - every cycle
 
 The margin flag asks whether the noise allows the data constellation, so M follows ``cfg.common.data_const`` in every phase, also while the slicer still decides 2-PAM.
@@ -204,6 +204,27 @@ The sum is exact, because every term is truncated before it is added.
 T uses the P_in of the update that started it and ``echo_ratio`` as it stood in that cycle, and the compare uses P_res as it stands in the cycle of the compare.
 The consecutive-below count saturates at 65535 and restarts at 0 on an update that is not below.
 A ``los_time`` of 0 makes ``o_los`` equal to LOS below.
+
+ADC overload
+------------
+
+A clipped ADC sample compresses the outer levels, and in PAM-16 it can move a decision one level inward with an ordinary slicer error.
+Such a decision raises neither the MSE nor the burst detector, so the monitor marks every decision that may have used a clipped sample.
+
+* An overload sample is an ``i_adc_valid`` cycle with ``i_adc_data`` at full scale, -2048 or +2047.
+* An overload sample loads the hold counter with OVERLOAD_HOLD (40).
+  Otherwise the counter counts down by one on every ``i_dec_valid`` until it reaches 0.
+  A reset clears it.
+* The overload hold is the counter being non-zero, registered, so it is high from the cycle after the overload sample.
+
+A decision of symbol n is started by residual n + 23 and uses ADC samples back to the first sample of the matched filter window of residual n, 107 samples (26.75 symbols) before the selected sample of residual n + 23.
+With the pipeline from the ADC to ``i_dec_valid`` every decision uses samples at most 29 symbols old, so the hold covers it with 11 decisions to spare.
+The stream's OR over S(k) to S(k + 64) then marks the beat of every such decision, together with up to 64 beats decided before the overload sample.
+
+The model link's PAM-16 level step (``make model-link MODEL_LINK_ARGS="+loop=loop5 +const=3 +agc_step=master +traffic=40000"``) clipped 605 samples at the master's PGA code 0.
+Without the hold, 11 beats of the window arrived wrong and unmarked, each 5 to 27 symbols after a clipped sample.
+With it, none did, and 7,607 of the 40,000 beats were marked against 1,008 before.
+The cold start on loop 1 (``make model-link``) clips 2,432 samples at the slave, all before data mode, and marked no beat of its 100,000-symbol window.
 
 Silence detector
 ----------------

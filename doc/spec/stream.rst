@@ -154,6 +154,7 @@ O(k) is ``i_dec_data_const`` of decision k, taken with its ``i_dec_valid``.
   So every beat still in the line when the receive direction closes leaves marked, because the silence detector may not have risen before a close for another cause.
   gdf_mon drives ``o_suspect`` so that S(k) includes the burst state after decision k.
   A burst that the detector finds at decision k had its first large error at decision k - 63 or later, so the mark covers it.
+  A full-scale ADC word raises ``o_suspect`` from the next cycle for the next 40 decisions (Monitor specification, section ADC overload), so every decision that used the clipped sample leaves marked.
 * ``tuser[1]`` (first) is set on the first beat formed after a decision with O low, or after a reset.
   If that beat is dropped for overflow, the mark moves to the next beat that enters the receive FIFO.
 
