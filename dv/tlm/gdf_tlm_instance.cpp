@@ -250,6 +250,8 @@ InstanceOut InstanceModel::clock(const InstanceIn& in) {
     mon_in.rx_sample = out.rx_sample;
     mon_in.res_valid = res_now;
     mon_in.residual = out.residual;
+    mon_in.adc_valid = in.adc_valid;
+    mon_in.adc_data = in.adc_data;
     mon_in.dec_valid = dec_now;
     mon_in.err = decision.err;
     mon_in.x_cursor = decision.x_cursor;

@@ -20,6 +20,8 @@ constexpr int kMseReleaseShift = 5;  // MSE_RELEASE_SHIFT
 constexpr int kSilentFastShift = 4;   // SILENT_FAST_SHIFT
 constexpr int kSilentRefShift = 10;   // SILENT_REF_SHIFT
 constexpr int kSilentRatioShift = 4;  // SILENT_RATIO_SHIFT
+constexpr int kOverloadHold = 40;  // OVERLOAD_HOLD
+constexpr int64_t kAdcMax = 2047, kAdcMin = -2048;
 constexpr uint64_t kMseReset = (uint64_t{1} << 24) - 1;
 constexpr int kSnrTab[32] = {0,   34,  67,  100, 131, 161, 191, 220, 248, 276, 302,
                              328, 354, 379, 403, 427, 451, 474, 496, 518, 540, 561,
@@ -104,6 +106,7 @@ void MonModel::reset() {
   armed_ = false;
   los_level_ = silent_los_ = false;
   silent_count_ = 0;
+  overload_ = 0;
   burst_count_due_.clear();
   out_ = MonOut();
   out_.snr = snr_of(0xffff, kPam2);
@@ -331,7 +334,15 @@ MonOut MonModel::clock(const MonIn& in, const Mode& mode, const Cfg& cfg) {
     silent_los_ = false;
   }
   out.los = los_level_ || silent_los_;
-  out.suspect = out.los_below || out.burst_active || !out.margin_ok || out.silent;
+
+  // ADC OVERLOAD
+  if (in.adc_valid && (in.adc_data == kAdcMax || in.adc_data == kAdcMin))
+    overload_ = kOverloadHold;
+  else if (in.dec_valid && overload_ > 0)
+    --overload_;
+  out.overload = overload_ != 0;
+
+  out.suspect = out.los_below || out.burst_active || !out.margin_ok || out.silent || out.overload;
   return out;
 }
 

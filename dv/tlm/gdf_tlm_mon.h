@@ -14,6 +14,8 @@ struct MonIn {
   int64_t rx_sample = 0;
   bool res_valid = false;
   int64_t residual = 0;
+  bool adc_valid = false;
+  int64_t adc_data = 0;  // signed ADC word
   bool dec_valid = false;
   int64_t err = 0;
   int64_t x_cursor = 0;  // equalizer input at the cursor of the decision
@@ -39,6 +41,7 @@ struct MonOut {
   bool g_release = false;
   bool gain_watch = false;  // decisions show a consistent gain error
   bool silent = false;
+  bool overload = false;  // a full-scale ADC word within the last OVERLOAD_HOLD decisions
   bool sat_mon = false;
   // Snapshot
   bool snap_busy = false, snap_hold = false, snap_rd = false, snap_done = false;
@@ -91,6 +94,7 @@ class MonModel {
   bool los_level_ = false, silent_los_ = false;  // the two causes of o_los
   int silent_count_ = 0;  // residual updates with o_silent set
   int silent_los_time_ = 8192;
+  int overload_ = 0;  // decisions left in the overload hold
   std::deque<Due<int>> burst_count_due_;  // count of marks, -1 when burst_arm was low
   MonOut out_;
   uint64_t history_ = 0;

@@ -9,6 +9,8 @@ module gdf_mon
     input cfg_t  i_cfg,
     input mode_t i_mode,
 
+    input logic                     i_adc_valid,
+    input logic  [       ADC_W-1:0] i_adc_data,
     input logic                     i_rx_valid,
     input line_t                    i_rx_sample,
     input logic                     i_res_valid,
@@ -58,6 +60,8 @@ module gdf_mon
   localparam int COUNT_W = $clog2(HISTORY) + 1;
   localparam logic [31:0] MSE_RESET = 32'h00FF_FFFF;
   localparam logic [SHIFT_W-1:0] MSE_RELEASE_SHIFT = SHIFT_W'(5);
+  localparam int OVERLOAD_HOLD = 40;  // decisions marked after a full-scale ADC word
+  localparam int HOLD_W = $clog2(OVERLOAD_HOLD + 1);
 
   // SNR CONSTANTS
   // Units of 1/256 dB: 771 is round(2560 log10 2), TAB[m] is round(2560 log10(1 + m/32)),
@@ -598,8 +602,29 @@ module gdf_mon
 
   assign o_los = los_r || silent_los;
 
+  // ADC OVERLOAD
+  // A clipped sample can move the decisions of the next 29 symbols by one level with no large error
+  // and no rise of the MSE, so the hold marks those decisions directly.
+  localparam logic [ADC_W-1:0] ADC_FULL_HIGH = {1'b0, {(ADC_W - 1) {1'b1}}};
+  localparam logic [ADC_W-1:0] ADC_FULL_LOW = {1'b1, {(ADC_W - 1) {1'b0}}};
+
+  logic adc_full;
+  logic [HOLD_W-1:0] overload_left_r;
+
+  assign adc_full = i_adc_valid && (i_adc_data == ADC_FULL_HIGH || i_adc_data == ADC_FULL_LOW);
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      overload_left_r <= '0;
+    end else if (adc_full) begin
+      overload_left_r <= HOLD_W'(OVERLOAD_HOLD);
+    end else if (i_dec_valid && overload_left_r != '0) begin
+      overload_left_r <= overload_left_r - 1'b1;
+    end
+  end
+
   // SUSPECT MARK
-  assign o_suspect = los_below_r || silent || burst_active_r || !margin_ok_r;
+  assign o_suspect = los_below_r || silent || burst_active_r || !margin_ok_r || overload_left_r != '0;
 
   // SNAPSHOT
   gdf_mon_snap u_snap (
@@ -673,6 +698,13 @@ module gdf_mon
 
   f_window_count :
   assert property (@(posedge i_clk) !i_rst_n || window_count <= COUNT_W'(HISTORY));
+
+  a_overload_marks :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) adc_full |=> o_suspect)
+  else $error("full-scale ADC word without the suspect mark");
+
+  f_overload_hold :
+  assert property (@(posedge i_clk) !i_rst_n || overload_left_r <= HOLD_W'(OVERLOAD_HOLD));
 `endif
 
 endmodule

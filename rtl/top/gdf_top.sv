@@ -419,6 +419,8 @@ module gdf_top
       .i_rst_n         (dp_rst_n),
       .i_cfg           (cfg),
       .i_mode          (mode),
+      .i_adc_valid     (i_adc_valid),
+      .i_adc_data      (i_adc_data),
       .i_rx_valid      (rx_valid),
       .i_rx_sample     (rx_sample),
       .i_res_valid     (res_valid),

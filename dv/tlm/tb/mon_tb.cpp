@@ -87,6 +87,12 @@ int main(int argc, char** argv) {
     bool open = true;
     uint64_t silent_rises = 0, silent_alone = 0, silent_los = 0;
     bool was_silent = false;
+    // Overload hold from the rule itself: decisions after the last full-scale ADC word
+    constexpr int kOverloadHold = 40;
+    bool full_seen = false;
+    int since_full = 0, clip_left = 0;
+    uint64_t overload_checks = 0, overload_alone = 0, overload_ends = 0;
+    bool was_overload = false;
     bool margin_seen[5][2] = {};
     // Both flags against their thresholds once the MSE and the settings have held for three cycles
     int held_cycles = 0, held_mse = -1, held_margin = -1, held_entry = -1;
@@ -159,6 +165,12 @@ int main(int argc, char** argv) {
         silent_rises += expected.silent && !was_silent;
         silent_alone += expected.silent && !expected.los_below && !expected.burst_active && expected.margin_ok;
         was_silent = expected.silent;
+        const bool overload = full_seen && since_full < kOverloadHold;
+        checks.expect(expected.overload == overload, "overload hold of 40 decisions, " + at);
+        ++overload_checks;
+        overload_ends += was_overload && !overload;
+        was_overload = overload;
+        overload_alone += overload && !expected.los_below && !expected.burst_active && expected.margin_ok && !expected.silent;
         silent_los += expected.los && !expected.los_below;
         if (cycle > kRandomCycles && segment < kSegmentCount - 1) directed_false_silence += expected.silent;
         if (cycle > kRandomCycles && segment == kSegmentCount - 1) directed_silence += expected.silent;
@@ -238,6 +250,15 @@ int main(int argc, char** argv) {
       in.rx_valid = !reset && slot == 0;
       in.res_valid = !reset && slot == 7;
       in.dec_valid = !reset && slot == 12;
+
+      // ADC words, with a short run of full-scale words now and then
+      in.adc_valid = !reset && slot % 6 == 3;
+      if (!directed && slot == 0 && pick(0, 120) == 0) clip_left = pick(1, 6);
+      in.adc_data = pick(-2047, 2046);
+      if (in.adc_valid && clip_left > 0) {
+        --clip_left;
+        in.adc_data = pick(0, 1) ? 2047 : -2048;
+      }
       in.rx_sample = std::max<int64_t>(-(1 << 19), std::min<int64_t>((1 << 19) - 1, std::llround(rx_scale * normal(rng))));
       in.residual = std::max<int64_t>(-(1 << 19), std::min<int64_t>((1 << 19) - 1, std::llround(res_scale * normal(rng))));
       in.err = std::max<int64_t>(-32768, std::min<int64_t>(32767, std::llround(err_scale * normal(rng))));
@@ -257,6 +278,16 @@ int main(int argc, char** argv) {
       in.norm_shift = pick(0, 15);
       slot = (slot + 1) % spacing;
 
+      const bool full = in.adc_valid && (in.adc_data == 2047 || in.adc_data == -2048);
+      if (reset) {
+        full_seen = false;
+      } else if (full) {
+        full_seen = true;
+        since_full = 0;
+      } else if (in.dec_valid) {
+        ++since_full;
+      }
+
       const bool busy_now = expected.snap_busy;
       if (reset) {
         model.reset();
@@ -271,6 +302,8 @@ int main(int argc, char** argv) {
       drive(dut->i_cfg, pack(package, cfg));
       drive(dut->i_mode, pack(package, mode));
       dut->i_rst_n = !reset;
+      dut->i_adc_valid = in.adc_valid;
+      dut->i_adc_data = static_cast<uint16_t>(in.adc_data) & 0xfff;
       dut->i_rx_valid = in.rx_valid;
       dut->i_rx_sample = static_cast<uint32_t>(in.rx_sample) & 0xfffff;
       dut->i_res_valid = in.res_valid;
@@ -306,6 +339,9 @@ int main(int argc, char** argv) {
     checks.expect(snr_after_reset > 0, "SNR compared right after a reset");
     checks.expect(silent_rises > 0 && silent_alone > 0, "silence detected, some of it with no other suspect condition");
     checks.expect(silent_los > 0, "loss of signal after a held silence");
+    checks.expect(overload_ends > 0 && overload_alone > 0, "overload holds ended, some cycles marked by the hold alone");
+    std::printf("result: overload hold checked in %llu cycles, %llu holds ended, %llu cycles marked by it alone\n",
+                (unsigned long long)overload_checks, (unsigned long long)overload_ends, (unsigned long long)overload_alone);
     checks.expect(directed_false_silence == 0, "no silence after a 3,200-symbol burst at +20 dB or a train of six 1,000-symbol bursts");
     checks.expect(directed_silence > 0, "a 40 dB drop after the bursts still detected");
     checks.expect(releases > 0 && release_tails > 0, "gain releases, some held past their burst by the margin flag");
