@@ -275,6 +275,7 @@ The burst model is then loaded without its schedule, as in the link testbench's 
 The far-end symbol of every beat formed at the other end is found from the lag at which that end's decisions in the window match the levels the far end sent, and the run fails unless every beat decoded from a symbol that was not sent arrives with ``tuser[0]``.
 It prints how many decisions after the first such beat the monitor's silence detector rose, and where the first marked beat lies against the far end's last real symbol.
 In every run the window also gives the silence detector's lowest fast over reference power while the far end is in data mode, and a rise of the detector there fails the run.
+Every beat of the window is also compared with the level the far end sent at that lag, and a wrong beat without ``tuser[0]`` fails the run, with the symbols since the last clipped ADC sample printed for each.
 ``+dump=PREFIX`` writes ``PREFIX_master.txt`` and ``PREFIX_slave.txt`` with one line for every equalizer input of the window (``r``, the canceller's residual, the canceller's input less its exact echo part and the normalization shift) and one for every decision (``d``, the level, g and c[-1]).
 ``make model-link-fit`` runs the model link with it and fits the equalizer to each end's window (Channel, noise and receiver models, section Data-mode loss on the long loops).
 

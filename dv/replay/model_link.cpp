@@ -289,6 +289,10 @@ class End {
   std::vector<int64_t> beat_slot;
   uint64_t formed_beats = 0, port_beats = 0;
   std::vector<bool> beat_marked;
+  std::vector<int8_t> beat_level;        // decided level of every formed beat, after the inversion
+  std::vector<int64_t> beat_clip_age;    // symbols from the last clipped ADC sample to the beat's decision
+  uint64_t last_clip_cycle = 0;
+  bool clipped_once = false;
   bool silent_flag = false;
   int64_t silent_rise_beat = -1;
   std::map<int64_t, uint64_t> lag_matches;
@@ -557,6 +561,10 @@ void Link::track_symbols(End& end, int index, const gdf_tlm::StreamOut& port) {
       std::fprintf(end.dump, "d %d %lld %lld\n", out.decision.level,
                    static_cast<long long>(out.decision.g), static_cast<long long>(out.decision.cm1));
     end.beat_slot.push_back(far_slot);
+    end.beat_level.push_back(static_cast<int8_t>(out.mode.rx_invert ? -out.decision.level : out.decision.level));
+    end.beat_clip_age.push_back(end.clipped_once ? static_cast<int64_t>((end.afe.cycle - end.last_clip_cycle) /
+                                                                        kClocksPerSymbol[end.afe.rate()])
+                                                 : -1);
     ++end.formed_beats;
     if (measuring && end.link_up && end.lag_decisions < 20000) {
       ++end.lag_decisions;
@@ -726,7 +734,11 @@ void Link::after_edge(End& end, int index) {
 
   // strobes, and the PGA code from the next ADC sample on
   end.afe_in = end.afe.next([this, index](double instant, double& echo) { return received(index, instant, echo); });
-  if (end.afe_in.adc_clipped) ++end.adc_clipped;
+  if (end.afe_in.adc_clipped) {
+    ++end.adc_clipped;
+    end.last_clip_cycle = end.afe.cycle;
+    end.clipped_once = true;
+  }
   end.afe.follow_pga(end.model.agc().pga_code());
   in.adc_valid = end.afe_in.adc_valid;
   in.adc_data = end.afe_in.adc;
@@ -1017,6 +1029,43 @@ void silent_line(Link& link, int quiet, const std::function<void(bool, const std
   check(unmarked == 0, near.name + ": every beat from the silent line marked suspect");
 }
 
+// WRONG BEATS
+// Every beat of the window that differs from the level the far end sent must carry the suspect mark.
+void wrong_beats(Link& link, int index, uint64_t first, uint64_t last,
+                 const std::function<void(bool, const std::string&)>& check) {
+  End& near = *link.ends[index];
+  const End& far = *link.ends[1 - index];
+  const int64_t lag = link.best_lag(near);
+  if (lag < 0) return;
+  uint64_t wrong = 0, unmarked = 0, marked = 0, clip_near = 0;
+  int64_t oldest_age = -1;
+  std::map<int64_t, uint64_t> ages;
+  for (uint64_t n = first; n < last && n < near.port_beats; ++n) {
+    const int64_t slot = near.beat_slot[n] - lag;
+    if (slot < 0 || static_cast<size_t>(slot) >= far.sent.size()) continue;
+    if (near.beat_marked[n]) ++marked;
+    if (near.beat_level[n] == far.sent[slot]) continue;
+    ++wrong;
+    if (near.beat_marked[n]) continue;
+    ++unmarked;
+    const int64_t age = near.beat_clip_age[n];
+    ++ages[age < 0 ? -1 : age / 16 * 16];
+    if (age >= 0 && age < 128) ++clip_near;
+    oldest_age = std::max(oldest_age, age);
+    if (unmarked <= 40)
+      std::printf("wrong beat: %s beat %llu, level %d where %d was sent, %lld symbols after a clipped sample\n",
+                  near.name.c_str(), static_cast<unsigned long long>(n), near.beat_level[n], far.sent[slot],
+                  static_cast<long long>(age));
+  }
+  std::ostringstream text;
+  for (const auto& item : ages) text << " " << item.first << ":" << item.second;
+  std::printf("result: %s %llu of the window's beats wrong, %llu of them unmarked (%llu within 128 symbols of a "
+              "clipped sample), %llu marked, clip ages of the unmarked by 16 symbols%s\n",
+              near.name.c_str(), static_cast<unsigned long long>(wrong), static_cast<unsigned long long>(unmarked),
+              static_cast<unsigned long long>(clip_near), static_cast<unsigned long long>(marked), text.str().c_str());
+  check(unmarked == 0, near.name + ": every wrong beat of the window marked suspect");
+}
+
 // RUN
 // Reset, configuration, cold start, settling traffic and the measurement window, as link_cold_start.
 int run(Link& link) {
@@ -1144,6 +1193,7 @@ int run(Link& link) {
   const uint64_t falls[2] = {link.ends[0]->link_up_falls, link.ends[1]->link_up_falls};
   const uint64_t slave_start = link.ends[1]->afe.cycle;
   link.measuring = true;
+  const uint64_t window_beats[2] = {link.ends[0]->formed_beats, link.ends[1]->formed_beats};
   const uint64_t blocks = 10;
   for (uint64_t block = 0; block < blocks && link.failure.empty(); ++block) {
     for (int i = 0; i < 2; ++i) link.far_gain[i] = block < blocks / 2 ? options.far_gain[i] : 1.0;
@@ -1188,6 +1238,7 @@ int run(Link& link) {
     }
   }
   link.measuring = false;
+  for (int i = 0; i < 2; ++i) wrong_beats(link, i, window_beats[i], link.ends[i]->formed_beats, check);
   if (options.burst >= 0) {
     const End& hit = *link.ends[options.burst];
     const uint32_t mse = link.read(options.burst, GDF_MSE_OFFSET);
