@@ -214,12 +214,15 @@ Such a decision raises neither the MSE nor the burst detector, so the monitor ma
 * An overload sample is an ``i_adc_valid`` cycle with ``i_adc_data`` at full scale, -2048 or +2047.
 * An overload sample loads the hold counter with OVERLOAD_HOLD (40).
   Otherwise the counter counts down by one on every ``i_dec_valid`` until it reaches 0.
+  A load in an ``i_dec_valid`` cycle wins, and that decision is not counted.
   A reset clears it.
 * The overload hold is the counter being non-zero, registered, so it is high from the cycle after the overload sample.
 
 A decision of symbol n is started by residual n + 23 and uses ADC samples back to the first sample of the matched filter window of residual n, 107 samples (26.75 symbols) before the selected sample of residual n + 23.
 With the pipeline from the ADC to ``i_dec_valid`` every decision uses samples at most 29 symbols old, so the hold covers it with 11 decisions to spare.
 The stream's OR over S(k) to S(k + 64) then marks the beat of every such decision, together with up to 64 beats decided before the overload sample.
+An isolated overload sample therefore marks up to 105 beats.
+A clip in the last 38 symbols before the receive direction opens still marks the first beats of the opening, because their decisions used it.
 
 The model link's PAM-16 level step (``make model-link MODEL_LINK_ARGS="+loop=loop5 +const=3 +agc_step=master +traffic=40000"``) clipped 605 samples at the master's PGA code 0.
 Without the hold, 11 beats of the window arrived wrong and unmarked, each 5 to 27 symbols after a clipped sample.

@@ -91,7 +91,7 @@ int main(int argc, char** argv) {
     constexpr int kOverloadHold = 40;
     bool full_seen = false;
     int since_full = 0, clip_left = 0;
-    uint64_t overload_checks = 0, overload_alone = 0, overload_ends = 0;
+    uint64_t overload_checks = 0, overload_alone = 0, overload_ends = 0, load_on_decision = 0;
     bool was_overload = false;
     bool margin_seen[5][2] = {};
     // Both flags against their thresholds once the MSE and the settings have held for three cycles
@@ -179,6 +179,8 @@ int main(int argc, char** argv) {
       // STIMULUS
       const bool directed = cycle >= kRandomCycles;
       bool reset = cycle < 3 || (!directed && pick(0, 150000) == 0) || cycle == kRandomCycles;
+      // The datapath reset restarts the sequencer too, so phase 4 never outlives it.
+      if (reset && mode.phase == kPhase4) mode.phase = kPhaseQuiet;
       if (directed) {
         cfg.mon.mse_shift = 8;
         cfg.mon.power_shift = 8;
@@ -251,8 +253,9 @@ int main(int argc, char** argv) {
       in.res_valid = !reset && slot == 7;
       in.dec_valid = !reset && slot == 12;
 
-      // ADC words, with a short run of full-scale words now and then
-      in.adc_valid = !reset && slot % 6 == 3;
+      // ADC words, with a short run of full-scale words now and then. The strobe of slot 12 meets the
+      // decision, where the load must win over the count.
+      in.adc_valid = !reset && slot % 4 == 0;
       if (!directed && slot == 0 && pick(0, 120) == 0) clip_left = pick(1, 6);
       in.adc_data = pick(-2047, 2046);
       if (in.adc_valid && clip_left > 0) {
@@ -284,6 +287,7 @@ int main(int argc, char** argv) {
       } else if (full) {
         full_seen = true;
         since_full = 0;
+        load_on_decision += in.dec_valid;
       } else if (in.dec_valid) {
         ++since_full;
       }
@@ -340,8 +344,11 @@ int main(int argc, char** argv) {
     checks.expect(silent_rises > 0 && silent_alone > 0, "silence detected, some of it with no other suspect condition");
     checks.expect(silent_los > 0, "loss of signal after a held silence");
     checks.expect(overload_ends > 0 && overload_alone > 0, "overload holds ended, some cycles marked by the hold alone");
-    std::printf("result: overload hold checked in %llu cycles, %llu holds ended, %llu cycles marked by it alone\n",
-                (unsigned long long)overload_checks, (unsigned long long)overload_ends, (unsigned long long)overload_alone);
+    checks.expect(load_on_decision > 0, "full-scale words in a decision's cycle");
+    std::printf("result: overload hold checked in %llu cycles, %llu holds ended, %llu cycles marked by it alone, %llu loads "
+                "in a decision's cycle\n",
+                (unsigned long long)overload_checks, (unsigned long long)overload_ends, (unsigned long long)overload_alone,
+                (unsigned long long)load_on_decision);
     checks.expect(directed_false_silence == 0, "no silence after a 3,200-symbol burst at +20 dB or a train of six 1,000-symbol bursts");
     checks.expect(directed_silence > 0, "a 40 dB drop after the bursts still detected");
     checks.expect(releases > 0 && release_tails > 0, "gain releases, some held past their burst by the margin flag");
