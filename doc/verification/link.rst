@@ -451,6 +451,33 @@ The RTL link tests on this design gave these results at seed 1.
    * - link_agc_step_master_pam16 (``make link-extended``)
      - fail. Data mode at 139,996 and 139,954 symbols on loop5, the master's PGA code is already 0, the rise clips its ADC (608 samples), 26 of the slave's beats arrive wrong without the mark about 3,250 symbols into the rise, and the master retrains on its margin (cause 5) at about 175,000 symbols. The known issues of the design before this change give the retrain and the clipping but no wrong beat, and that run was not repeated here
 
+ADC overload mark
+-----------------
+
+The PAM-16 level step on loop5 clips the master's ADC at PGA code 0, and before the overload hold (Monitor specification, section ADC overload) beats of the slave arrived wrong at the master without the suspect mark.
+The model link's per-beat check found 11 of them in its window, each an outer level decided one level inward 5 to 27 symbols after a clipped sample.
+We ran the cases below on the design with the hold of 40 decisions, at seed 1, two or three at a time.
+
+.. list-table::
+   :header-rows: 1
+
+   * - run
+     - result
+   * - ``make test-link_agc_step_master_pam16``
+     - fail on two checks that the hold does not touch: 12,726 of the slave's beats in order over the 20,000 symbols of the rise (7,716 skipped at alignments) and the master's PGA code, 0 before and after the rise. Data mode at 139,727 and 139,685 symbols, 605 ADC samples clipped at the master, 7,607 beats marked suspect and none wrong without the mark, no retrain
+   * - ``make model-link MODEL_LINK_ARGS="+loop=loop5 +const=3 +agc_step=master +traffic=40000"``
+     - 605 clipped samples, 242 wrong beats in the window and none unmarked, 7,607 of 40,000 beats marked (1,008 without the hold). A hold of 128 decisions, built for the measurement alone, marked 11,244 with no wrong beat unmarked either
+   * - ``make test-link_cold_start LINK_BRANCHES="link_agc_step_master link_impulse_burst"``
+     - the cold start fails on the master's slicer SNR (33.26 dB) and echo return loss enhancement (48.7 dB) as on the design before the hold. The slave clips 2,432 samples, all before its receive direction opens, and no beat of either direction is marked. ``link_agc_step_master`` passes with 1,020 beats marked and none wrong, and ``link_impulse_burst`` passes with 706 marked
+   * - ``make model-link``
+     - the loop 1 cold start marks no beat in its 100,000-symbol window, with the same figures as the RTL run
+   * - ``make test-link_pam16``
+     - pass, data mode at 139,727 and 139,685 symbols, 43.40 and 43.28 dB, 60,005 and 59,938 beats in order and none marked. The master's 424 clipped samples all fall before its receive direction opens
+   * - ``make test-replay_slave test-replay_master test-replay_retrain test-replay_reset test-replay_master_loop5``
+     - pass, every replay equal to the model in every cycle. The retrain replay gives 6,068 receive beats with 64 marked, the beats in the delay line at the close
+
+We did not run a case with a steady clip rate in data mode, nor one that clips a single sample on the cursor of an outer level to follow the feedback filter's error propagation past the hold.
+
 Target runs
 -----------
 
