@@ -248,6 +248,7 @@ Snapshot window
 
 Words 0 to 599 of the coefficient snapshot are read at ``SNAP[n]`` (byte offsets 0x800 to 0x115C), in the order of the snapshot word table in the block specification.
 Words 0 to 359 hold the canceller's coefficients, the equalizer's coefficients and g, and words 360 to 599 the canceller's step taps s[0] to s[239], sign-extended to 32 bits.
+A canceller coefficient reads as its upper 24 bits, in 2^-8 line LSB per level unit, and a step tap as the upper 24 bits of its 32, in 2^-12 line LSB per level unit and 1/128 UI.
 The RAM is read at the address of the setup phase, so a read whose setup phase falls in a capture or in a soft reset returns zero.
 A snapshot is requested by ``CTRL.SNAP_REQ``, ``STATUS.SNAP_BUSY`` is high while it runs, and ``IRQ_STATUS.SNAP_DONE`` is set when it ends.
 

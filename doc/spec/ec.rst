@@ -96,9 +96,13 @@ Number formats
      - line LSB
      - saturating at the residual
    * - coefficient C
-     - 24, signed
+     - 36, signed
+     - 2^-20 line LSB per level unit
+     - -2^35 .. 2^35 - 1, saturating
+   * - product coefficient P
+     - 25, signed
      - 2^-8 line LSB per level unit
-     - -2^23 .. 2^23 - 1, saturating
+     - -2^23 .. 2^23, C rounded half up
    * - transmit level a
      - 6, signed
      - level unit
@@ -112,35 +116,46 @@ Number formats
      - line LSB
      - -65535 .. 65535, and -err_clip .. err_clip for the DFE error
    * - update step
-     - 17, signed
-     - coefficient LSB
+     - 29, signed
+     - C LSB
      - exact
    * - step tap S
-     - 24, signed
-     - 2^-4 coefficient LSB per 1/128 UI
-     - -2^23 .. 2^23 - 1, saturating
+     - 32, signed
+     - C LSB per 1/128 UI
+     - -2^31 .. 2^31 - 1, saturating
    * - compensation move M
-     - 22, signed
-     - coefficient LSB
+     - 34, signed
+     - C LSB
      - exact
    * - learning step q
-     - 21, signed
-     - step tap LSB
+     - 29, signed
+     - C LSB
      - exact
 
-We chose the coefficient format for 50 dB of echo return loss enhancement with room to spare.
+We chose the product's coefficient format for 50 dB of echo return loss enhancement with room to spare.
 
 - A transmit signal that fills the ADC at PGA code 0 has an RMS of about 2^10 ADC LSB. An echo 10 dB below it is about 2^16.3 line LSB, and 50 dB below that echo is about 2^8 line LSB (one ADC LSB).
 - Rounding 240 coefficients to 2^-8 line LSB per level unit, with a level RMS of 16 to 18, leaves about 0.3 line LSB of noise. That is about 58 dB below the 50 dB residual.
 - The integer part reaches 2^15 line LSB per level unit, so one tap can carry a full-scale echo of a 2-PAM symbol (16 * 2^15 = 2^19 line LSB).
-- The smallest update is one coefficient LSB, which lets the last gear make steps of 2^-8 line LSB per level unit.
+
+The coefficient C carries F = 12 bits below the LSB that the product uses (EC_COEF_LOW), and the product takes P = floor((C + 2^11) / 2^12).
+F is sized from the slowest gear's step and the residual that 50 dB leaves.
+
+- The slowest shift that the reset values reach is gear 3 with the full settle shift, mu = 8 + 4 = 12.
+- 50 dB below the echo leaves about 2^8 line LSB of residual (first list above). In data mode the DFE error referred to the residual is about 2^10.2 line LSB on loop 1 (1,200 line LSB RMS), and on the long loops it lies near 2^8.
+- An update moves a coefficient by e 2^-mu product LSB. At mu = 12 an error of 2^8 line LSB therefore asks for 2^-4 product LSB. Rounded to the product's LSB every error below 2^(mu - 1) = 2^11 line LSB gives no update, which is 18 dB above the residual that the settled gear is meant to reach, so the settling stops there.
+- With F low bits the update is e 2^(F - mu) C LSB, exact for mu <= F, and it rounds to zero only below 2^(mu - F - 1) line LSB. That bound must lie below one line LSB at mu = 12, so F >= 12. With F = 12 every error of one line LSB or more moves C at every shift up to 12, and the smallest one lies 48 dB below the 50 dB residual. F = 12 is also the least F for which the update is not rounded at all at any shift that the reset values reach, so the step taps, which share the LSB of C, take exactly what C moves.
+- Rounding P half up keeps the estimate free of the half-LSB bias that truncation would give every tap.
+- P reaches 2^23 when C rounds up from its largest value, so P has 25 bits, and the products and the estimate accumulator keep their widths. A saturated positive tap therefore enters the product as +2^23 and never wraps.
+- The low bits cost 12 flops a tap, 2,880 in the 240 taps.
 
 The step tap format follows from the slope of the echo.
 
-- The echo path is band-limited by the front end's low-pass filters (corner 0.6 times the symbol rate), so one 1/128 UI step changes a tap by at most 2 pi 0.6 / 128 (about 2^-5.1) of the largest tap value. A coefficient at full scale (2^23 LSB) can therefore need up to about 2^17.9 coefficient LSB a step.
-- Nineteen bits above the coefficient LSB cover that with a factor of two to spare. On reference loop 1 at 4 MBd the largest step tap is about 4,200 coefficient LSB (2^12), so a real echo sits far inside the range.
-- Four fractional bits below the coefficient LSB let S learn from the last gears. There an update is mostly one coefficient LSB or nothing, and a learning shift of up to 4 still passes it on exactly.
-- The compensation rounds S to the coefficient LSB. The rounding error is at most half an LSB on each tap and step, which is about 0.5 line LSB of estimate error over 240 taps, far below the 50 dB residual. A step and its reverse use the same rounded value, so they cancel exactly in the coefficients when S did not change between them.
+- The echo path is band-limited by the front end's low-pass filters (corner 0.6 times the symbol rate), so one 1/128 UI step changes a tap by at most 2 pi 0.6 / 128 (about 2^-5.1) of the largest tap value. A coefficient at full scale (2^23 product LSB) can therefore need up to about 2^17.9 product LSB a step.
+- Nineteen bits above the product's LSB cover that with a factor of two to spare. On reference loop 1 at 4 MBd the largest step tap is about 4,200 product LSB (2^12), so a real echo sits far inside the range.
+- S has the LSB of C, 12 bits below the product's LSB, so with a learning shift of 0 every update that moves C moves S by the same amount, and the slow gears of data mode still teach it.
+- The compensation adds n S to C exactly. A step and its reverse cancel exactly in the coefficients when S did not change between them.
+- S costs 32 flops a tap, 8 more than a format with 4 bits below the product's LSB, 1,920 in the 240 taps. With the low bits of C the rings hold 68 bits a tap, 16,320 in all, against 11,520 before.
 
 Transmit history
 ----------------
@@ -305,7 +320,7 @@ The gear is n = ``mode.ec_gear``, or min(``mode.ec_gear``, ``cfg.ec.step_boost_g
 Gears count toward smaller steps, so the boost can only make the step larger.
 The shift is mu = ``cfg.ec.mu_shift_<n>``, plus the settle shift x on a settling pass (next paragraphs).
 
-- step = e for mu = 0, and step = floor((e + 2^(mu - 1)) / 2^mu) for mu > 0 (round half up). step is 0 for mu >= 17.
+- step = e 2^(12 - mu) for mu <= 12, and step = floor((e + 2^(mu - 13)) / 2^(mu - 12)) for mu > 12 (round half up). step is 0 for mu >= 29.
 - For each logical tap j the regressor is the transmit symbol that the same coefficient multiplied in pass m: a[m + O_m - j'] with j' = (j - R_k + R_m) mod 240, where R_k and R_m are the realign positions of passes k and m. Without a realign between m and k, j' = j.
 - sgn(a) is +1, 0 or -1.
 
@@ -315,15 +330,15 @@ On an adapting pass every coefficient becomes
 
    L  = sign(C) * (|C| >> leak_shift)          on a leakage pass, else 0
    U  = sgn(a) * step          on a pass with an update, else 0
-   M  = n * floor((S + 8) / 16) on a compensating pass with n steps, else 0
-   C' = sat24(C - L + U + M)
+   M  = n * S                  on a compensating pass with n steps, else 0
+   C' = sat36(C - L + U + M)
 
    Ls = sign(S) * (|S| >> step_leak_shift)     on a step leakage pass, else 0
    Q  = sgn(a) * d_m * q       on a learning pass, else 0
-   S' = sat24(S - Ls + Q)
+   S' = sat32(S - Ls + Q)
 
 M and Q are defined in the step taps section. Both C' and S' use the values of C and S before the pass, so the compensation uses the step tap as it stood before this pass's learning.
-A holding pass that compensates makes C' = sat24(C + M) and leaves S unchanged.
+A holding pass that compensates makes C' = sat36(C + M) and leaves S unchanged.
 
 Leakage.
 A leak counter counts adapting passes.
@@ -402,7 +417,7 @@ That is one or two symbols at -42 dB of the echo or less, which vanishes in the 
 Compensation.
 Let n be the net count of steps (+1 later, -1 earlier) that this rule assigns to pass k, clamped to -3 .. 3.
 Pass k is a compensating pass when it is not a clear pass, ``mode.ec_step_en`` is high, ``i_snap_hold`` is low and n is not 0.
-It then adds M = n * floor((S[j] + 8) / 16) to every C[j], merged into its update. This happens on holding passes too, because the echo moved whether or not the canceller adapts.
+It then adds M = n * S[j] to every C[j], merged into its update. This happens on holding passes too, because the echo moved whether or not the canceller adapts.
 
 - Under ``i_snap_hold`` no coefficient may change, so the count is held and added to the count of the next pass.
 - With ``mode.ec_step_en`` low the count is dropped, and so is it on a clear pass.
@@ -431,8 +446,8 @@ Here sgn(a) is the regressor sign of the same coefficient's update and q is the 
 
 .. code-block:: text
 
-   q = step * 2^(4 - v)                                          for v <= 4, exact
-   q = sign(step) * floor((|step| + 2^(v - 5)) / 2^(v - 4))      for v > 4, half away from zero
+   q = step                                                      for v = 0
+   q = sign(step) * floor((|step| + 2^(v - 1)) / 2^v)            for v > 0, half away from zero
 
 So S takes every LMS increment of C in the window, times d, at 2^-v of its size.
 Rounding half away from zero keeps increments of both signs symmetric, so the rounding adds no drift.
@@ -462,13 +477,15 @@ Estimate and residual
 
 .. code-block:: text
 
-   S  = 128 + sum over j = 0..239 of C'[j] * a[k + O_k - j]     (exact, 37 bits)
+   P  = floor((C'[j] + 2^11) / 2^12)                            (25 bits)
+   S  = 128 + sum over j = 0..239 of P[j] * a[k + O_k - j]      (exact, 37 bits)
    y  = floor(S / 2^8)                                          (round half up to the line LSB)
    r  = sat20(x - y)       with ec_enable high, x the receive sample
    r  = x                  with ec_enable low
 
 ``o_sat_resid`` pulses with ``o_res_valid`` when the clamp acts.
 A clear pass has every C' = 0, so y = 0.
+P[j] is at most 2^23 in magnitude and a level at most 32, so 240 products stay below 2^36.
 
 Timing
 ------
@@ -514,8 +531,9 @@ Lanes
 
 Physical coefficient p (0 to 239) sits in lane p mod 12, slot p div 12.
 Each lane keeps its 20 coefficients and their 20 step taps in two rings of flops that turn together once a clock during the update clocks, so slot t reaches the lane's update logic at T + 6 + t and the rings are back in place after the pass.
-A ring has no read mux and no write decoder, and it needs a read and a write every clock, so it stays in flops (960 bits a lane, 11,520 in all, against the 4,096-bit limit for a macro).
-The compensation move of a slot is rounded and multiplied by n in the clock before the slot reaches the update logic, from the step tap at the next ring position, so the update clock adds one more registered operand and no carry chain in series.
+A ring has no read mux and no write decoder, and it needs a read and a write every clock, so it stays in flops (1,360 bits a lane, 16,320 in all, against the 4,096-bit limit for a macro).
+The compensation move of a slot is multiplied by n in the clock before the slot reaches the update logic, from the step tap at the next ring position, so the update clock adds one more registered operand and no carry chain in series.
+The rounding of C to P is a carry-in of bit 11 of C into the selected copy, in the clock that selects the radix-4 digits.
 
 Logical tap j is physical p = (j + b) mod 240, with the base b = -R mod 240.
 A realign moves the base and the pairing together, so a coefficient never moves between lanes, and the entering tap is the physical coefficient whose logical index wraps.
@@ -531,7 +549,7 @@ Snapshot read port
 
 Address j from 0 to 239 reads coefficient C[j], and address 240 + j reads step tap S[j], both by logical tap.
 A read in cycle t returns in cycle t + 3 (SNAP_READ_LATENCY) the value held in cycle t + 1, sign-extended to 32 bits.
-S is returned as its raw 24-bit word, in its own LSB.
+A coefficient is returned as floor(C / 2^12), in the product's LSB, and a step tap as floor(S / 2^8), in 2^-4 product LSB, each a 24-bit word.
 Every other address returns zero.
 ``o_snap_data`` changes only in the return cycle of a read and holds its value otherwise.
 A read may be issued every cycle, and the port has its own muxes, so it never delays or changes a pass.
@@ -601,7 +619,7 @@ The reset values of the steps follow from the update's time constant, about 2^(m
   In phase 3A the master's residual still holds the far-end signal, and gear 2 leaves the residual echo about 15 dB below it by the end of the phase.
   Gear 3 then converges on the DFE error within phase 3B.
 * ``settle_max`` = 4 and ``settle_time`` = 16 take gear 3 from mu = 8 to 12 in data mode, in levels of 4,096, 8,192, 16,384 and 32,768 passes, about one time constant of each shift. The canceller's own testbench reaches 50.8 dB on the DFE error of loop 1 at the reference noise (``ec_data_mode``), where gear 3 alone stops near 43 dB, and in the two-end model of loop 1 the slave reached 50.0 and 49.0 dB on seeds 1 and 3 against 44.0 and 44.3 dB without settling. With the step taps learning and the settling kept across learned steps, the master of the two-end model of loop 1 reaches 46.6 dB over its first 100,000 symbols of data mode and 46.0 to 47.4 dB in its last 50,000, with no retrain.
-* ``leak_shift`` = 18 and ``leak_interval`` = 255 leak only coefficients above 2^18 LSB (1,024 line LSB per level unit), which on loop 1 are the few largest taps, by about 2^-26 of their value a symbol. The LMS holds that at a bias of 2^(mu - 22) of the tap, about -60 dB at mu = 12, while the leak of 16 every 64 passes would bias every large tap by 2^(mu - 18), -36 dB at mu = 12.
+* ``leak_shift`` = 18 and ``leak_interval`` = 255 leak every coefficient above 2^18 C LSB (a quarter line LSB per level unit), which is nearly every tap of an echo, by about 2^-26 of its value a symbol. The LMS holds that at a bias of 2^(mu - 22) of the tap, about -60 dB at mu = 12, while the leak of 16 every 64 passes would bias every tap by 2^(mu - 18), -36 dB at mu = 12.
 * ``step_boost_count`` = 0 turns the boost off. Boosted passes at mu = 7 add gradient noise to the coefficients and, through the learning window, to the step taps, which the step taps no longer need once they carry the step.
 * ``err_clip`` = 32768 bounds impulse errors at half the line word. A clip near the slicer's half spacing would turn the update into a sign-sign update with a far smaller step while the DFE error is still large.
 * ``step_learn_window`` = 4096 turns learning on. The window covers about one time constant of gear 3 at mu = 8 (2^(8 + 4) symbols), so one window after an uncompensated step takes in most of the step. In data mode the settled shift moves the coefficients far less within a window, so there S learns slowly but with little noise. ``cfg.tloop.dither_interval`` must be at least this window, so that every dither step's window closes before the next step.
@@ -630,7 +648,7 @@ Design review cases
      - error clip, large-error discard under ``burst_arm``, freeze of the passes and of the errors formed in the burst
      - impulse burst corner case
    * - 240 coefficients over 4,096 bits
-     - twelve flop rings of 480 bits
+     - twelve flop rings of 720 bits beside twelve of 640 bits for the step taps
      - synthesis report, no macro in the unit
    * - ten lanes need 24 clocks
      - twelve lanes, 20 clocks, 22-clock spacing

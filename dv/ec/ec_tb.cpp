@@ -48,8 +48,11 @@ constexpr std::array<int, 4> kMuShiftReset = {6, 7, 8, 8};
 constexpr int kSettleMax = 4;
 constexpr int kSettleTimeReset = 16;
 constexpr int kDitherStepsReset = 4;
+constexpr int kDitherIntervalReset = 4160;
 constexpr int kStepLearnShiftReset = 0;
 constexpr int kStepLearnWindowReset = 4096;
+// Receive symbols over which the echo return loss enhancement after a step is taken
+constexpr int kStepErleWindow = 4096;
 constexpr int kStepLearnHoldReset = 64;
 // Clocks from receive symbol m + 23 to the DFE error of symbol m in the block
 constexpr int kDfeErrorArrival = 54;
@@ -1237,7 +1240,7 @@ void ec_bounds(EcBench& bench) {
   }
 
   // Every regressor +16 and a step of -2^15 with h = 1 and no shift, so each
-  // tap falls by 2^15 a pass and lands exactly on -2^23 after 256 updates.
+  // tap falls by 2^15 product LSB a pass and lands exactly on -2^23 after 256 updates.
   bench.reset();
   bench.level_fixed = true;
   bench.cfg.ec.err_clip = 65535;
@@ -1245,23 +1248,37 @@ void ec_bounds(EcBench& bench) {
   bench.mode.ec_gear = 0;
   bench.norm_shift = 3;
   bench.fixed_error = 16384;
-  // Runs passes until some tap of the array reads exactly -2^23 with no saturation pulse yet.
-  auto lands_on_limit = [&](int passes, const std::function<int64_t(int)>& tap,
+  // Runs passes until some tap of the array reads exactly its negative limit with no saturation
+  // pulse yet.
+  auto lands_on_limit = [&](int passes, int64_t limit, const std::function<int64_t(int)>& tap,
                             const std::function<uint64_t()>& pulses) {
     bool exact = false;
     for (int i = 0; i < passes; ++i) {
       bench.run(1);
-      for (int j = 0; j < kEcTaps && !exact; ++j) exact = tap(j) == -(int64_t{1} << 23) && pulses() == 0;
+      for (int j = 0; j < kEcTaps && !exact; ++j) exact = tap(j) == limit && pulses() == 0;
     }
     return exact;
   };
-  bool exact = lands_on_limit(700, [&](int j) { return bench.model().coef(j); },
+  bool exact = lands_on_limit(700, -(int64_t{1} << 35), [&](int j) { return bench.model().coef_fine(j); },
                               [&] { return bench.coef_sat_pulses(); });
-  bench.checks.expect(exact, "a coefficient reached exactly -2^23 before any saturation pulse");
-  bench.checks.expect(bench.coef_sat_pulses() > 0, "coefficient saturation pulsed past -2^23");
+  bench.checks.expect(exact, "a coefficient reached exactly -2^35 (-2^23 product LSB) before any saturation pulse");
+  bench.checks.expect(bench.coef_sat_pulses() > 0, "coefficient saturation pulsed past -2^35");
 
-  // The same update learned by the step taps at 16 times its size after one master step, so
-  // a step tap lands exactly on -2^23 after 16 updates.
+  // The same step upward saturates a coefficient at 2^35 - 1, which the product rounds up to
+  // 2^23. The residuals are compared with the model's at every pass, so a product that wrapped
+  // to -2^23 would show there.
+  bench.reset();
+  bench.fixed_error = -16384;
+  uint64_t pulses = bench.coef_sat_pulses();
+  bench.run(700);
+  bool top = false;
+  for (int j = 0; j < kEcTaps; ++j) top = top || bench.model().coef_fine(j) == (int64_t{1} << 35) - 1;
+  bench.checks.expect(top, "a coefficient held at 2^35 - 1 (2^23 product LSB after rounding)");
+  bench.checks.expect(bench.coef_sat_pulses() > pulses, "coefficient saturation pulsed past 2^35 - 1");
+  bench.fixed_error = 16384;
+
+  // The same update learned by the step taps at its own size after one master step, so a
+  // step tap lands exactly on -2^31 after 16 updates.
   bench.reset();
   bench.mode.ec_step_en = 1;
   bench.cfg.ec.step_learn_window = 65535;
@@ -1271,10 +1288,10 @@ void ec_bounds(EcBench& bench) {
   step.step_done = true;
   step.step_later = true;
   bench.slot(step);
-  exact = lands_on_limit(100, [&](int j) { return bench.model().step_tap(j); },
+  exact = lands_on_limit(100, -(int64_t{1} << 31), [&](int j) { return bench.model().step_tap(j); },
                          [&] { return bench.step_sat_pulses(); });
-  bench.checks.expect(exact, "a step tap reached exactly -2^23 before any saturation pulse");
-  bench.checks.expect(bench.step_sat_pulses() > 0, "step tap saturation pulsed past -2^23");
+  bench.checks.expect(exact, "a step tap reached exactly -2^31 before any saturation pulse");
+  bench.checks.expect(bench.step_sat_pulses() > 0, "step tap saturation pulsed past -2^31");
   bench.mode.ec_step_en = 0;
   bench.level_fixed = false;
   bench.sample_fixed = false;
@@ -1562,7 +1579,7 @@ void full_duplex_settings(EcBench& bench) {
 void ec_data_mode(EcBench& bench) {
   PhaseEcho echo;
   if (!load_loop1_echo(bench, echo)) return;
-  const int window = kStepLearnWindowReset;
+  const int window = kStepErleWindow;
   full_duplex_settings(bench);
 
   // Own residual alone, gears at the sequencer's default times
@@ -1581,7 +1598,7 @@ void ec_data_mode(EcBench& bench) {
   bench.mode.ec_step_en = 1;
   for (int i = 0; i < kDitherStepsReset; ++i) {
     run.step(i % 2 == 0);
-    run.run(window);
+    run.run(kDitherIntervalReset);
   }
   now = bench.pass_count();
   bench.checks.note("after the dither: ERLE " + fixed(run.erle(now - window, now)) + " dB");
@@ -1654,7 +1671,7 @@ void ec_step_truth(EcBench& bench) {
   std::vector<double> next = fit_response(echo, 1, offset_next);
   bench.checks.equal(offset_next, offset, "pairing offset of the fits at both phases");
 
-  const int dither_interval = 4160;
+  const int dither_interval = kDitherIntervalReset;
   std::vector<std::pair<std::string, bool>> targets;
   for (int converged_first = 0; converged_first < 2; ++converged_first) {
     full_duplex_settings(bench);

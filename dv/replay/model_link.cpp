@@ -40,6 +40,9 @@ constexpr double kSnrWindowDb = 0.5;
 constexpr double kErleDb = 50.0;
 constexpr double kLevelStep = 1.4125;  // 3 dB
 constexpr uint64_t kStepFollow = 10000;  // symbols after an own phase step over which the taps' movement is taken
+// One product LSB in the coefficients' and the step taps' own LSB
+constexpr double kCoefScale = double(int64_t{1} << gdf_tlm::kEcCoefLow);
+constexpr double kStepScale = double(int64_t{1} << gdf_tlm::kEcStepFrac);
 
 // OPTIONS
 struct Override {
@@ -737,28 +740,30 @@ void Link::bus_act(End& end) {
 }
 
 // Status poll of both ends every 1,000 master symbols, with the SNR register inside the window.
-// Energy of what the step taps add at a step (S / 16) against that of the coefficients.
+// Energy of what the step taps add at a step against that of the coefficients, both in the
+// product's LSB.
 double Link::step_tap_energy(const End& end) const {
   const gdf_tlm::EcModel& ec = end.model.ec();
   double held = 0.0, taps = 0.0;
   for (int tap = 0; tap < gdf_tlm::kEcTaps; ++tap) {
-    const double step = std::floor((static_cast<double>(ec.step_tap(tap)) + 8.0) / 16.0);
+    const double step = static_cast<double>(ec.step_tap(tap)) / kStepScale;
+    const double coef = static_cast<double>(ec.coef_fine(tap)) / kCoefScale;
     held += step * step;
-    taps += static_cast<double>(ec.coef(tap)) * static_cast<double>(ec.coef(tap));
+    taps += coef * coef;
   }
   if (taps <= 0.0) return 0.0;
   return held > 0.0 ? 10.0 * std::log10(held / taps) : -999.0;
 }
 
 // The movement the coefficients make after a step is what the step taps should have held. A step
-// adds S / 16 to C, rounded as the canceller does.
+// adds S to C, both in the coefficient's LSB.
 void Link::open_step(End& end, bool later) {
   if (end.step_open) close_step(end);
   const gdf_tlm::EcModel& ec = end.model.ec();
   end.coef_at_step.resize(gdf_tlm::kEcTaps);
   end.step_taps_at_step.resize(gdf_tlm::kEcTaps);
   for (int tap = 0; tap < gdf_tlm::kEcTaps; ++tap) {
-    end.coef_at_step[tap] = ec.coef(tap);
+    end.coef_at_step[tap] = ec.coef_fine(tap);
     end.step_taps_at_step[tap] = ec.step_tap(tap);
   }
   end.step_direction = later ? 1 : -1;
@@ -771,12 +776,13 @@ void Link::close_step(End& end) {
   const gdf_tlm::EcModel& ec = end.model.ec();
   double moved = 0.0, held = 0.0, left = 0.0, taps = 0.0;
   for (int tap = 0; tap < gdf_tlm::kEcTaps; ++tap) {
-    const double delta = static_cast<double>(ec.coef(tap) - end.coef_at_step[tap]);
-    const double step = end.step_direction * std::floor((static_cast<double>(end.step_taps_at_step[tap]) + 8.0) / 16.0);
+    const double delta = static_cast<double>(ec.coef_fine(tap) - end.coef_at_step[tap]) / kCoefScale;
+    const double step = end.step_direction * static_cast<double>(end.step_taps_at_step[tap]) / kStepScale;
     moved += delta * delta;
     held += step * step;
     left += (delta - step) * (delta - step);
-    taps += static_cast<double>(end.coef_at_step[tap]) * static_cast<double>(end.coef_at_step[tap]);
+    const double coef = static_cast<double>(end.coef_at_step[tap]) / kCoefScale;
+    taps += coef * coef;
   }
   char text[240];
   std::snprintf(text, sizeof(text),

@@ -16,7 +16,7 @@ int64_t toward_zero(int64_t value, int shift) {
 
 }  // namespace
 
-constexpr int kCoefBits = 24;
+constexpr int kCoefBits = 36;
 constexpr int kLineBits = 20;
 
 void EcModel::reset() {
@@ -71,9 +71,12 @@ void EcModel::step_done(int64_t cycle, const Mode& mode, const CfgEc& cfg, bool 
   steps_due_.push_back({cycle + kEcStepRxDelay, later ? 1 : -1});
 }
 
+int64_t EcModel::coef(int tap) const { return asr(coef_[tap], kEcCoefLow); }
+
 uint32_t EcModel::snap_word(int address) const {
-  if (address < kEcTaps) return static_cast<uint32_t>(static_cast<int32_t>(coef_[address]));
-  if (address < 2 * kEcTaps) return static_cast<uint32_t>(static_cast<int32_t>(step_[address - kEcTaps]));
+  if (address < kEcTaps) return static_cast<uint32_t>(static_cast<int32_t>(coef(address)));
+  if (address < 2 * kEcTaps)
+    return static_cast<uint32_t>(static_cast<int32_t>(asr(step_[address - kEcTaps], kEcSnapStepLow)));
   return 0;
 }
 
@@ -279,24 +282,26 @@ EcPass EcModel::receive(int64_t cycle, int64_t sample, const Mode& mode, const C
         settle_count_ = 0;
       }
     }
+    // The step is exact in the coefficient's low bits up to a shift of kEcCoefLow and rounds half
+    // up above it.
     int64_t step = 0;
-    if (mu == 0) {
-      step = error;
-    } else if (mu < 17) {
-      step = asr(error + (int64_t{1} << (mu - 1)), mu);
+    if (mu <= kEcCoefLow) {
+      step = error * (int64_t{1} << (kEcCoefLow - mu));
+    } else if (mu - kEcCoefLow < 17) {
+      step = asr(error + (int64_t{1} << (mu - kEcCoefLow - 1)), mu - kEcCoefLow);
     }
     out.updated = have;
     out.sat_err_clip = have && clipped;
 
-    // Step taps learn the increments of updates whose error falls in a window, rounded half
-    // away from zero below the step tap LSB.
+    // Step taps learn the increments of updates whose error falls in a window, in the
+    // coefficient's LSB, rounded half away from zero by the learning shift.
     const int learn_dir = have && mode.ec_step_en && records_[m].learn ? records_[m].learn_dir : 0;
     out.learned = learn_dir != 0;
     int64_t learn_step = 0;
-    const int down = cfg.step_learn_shift - kEcStepFrac;
+    const int down = cfg.step_learn_shift - (kEcStepFrac - kEcCoefLow);
     if (down <= 0) {
       learn_step = step * (int64_t{1} << -down);
-    } else if (down < 18) {
+    } else if (down < 17 + kEcCoefLow) {
       int64_t magnitude = (std::abs(step) + (int64_t{1} << (down - 1))) >> down;
       learn_step = step < 0 ? -magnitude : magnitude;
     }
@@ -316,7 +321,7 @@ EcPass EcModel::receive(int64_t cycle, int64_t sample, const Mode& mode, const C
         update = a * step;
         learn = j < kEcLearnTaps ? a * learn_dir * learn_step : 0;
       }
-      int64_t moved = out.compensation * asr(s + (int64_t{1} << (kEcStepFrac - 1)), kEcStepFrac);
+      int64_t moved = out.compensation * s;
       bool hit = false;
       coef_[j] = sat_signed(c - leak + update + moved, kCoefBits, hit);
       out.sat_coef = out.sat_coef || hit;
@@ -326,7 +331,7 @@ EcPass EcModel::receive(int64_t cycle, int64_t sample, const Mode& mode, const C
     }
   } else if (out.compensation != 0) {
     for (int j = 0; j < kEcTaps; ++j) {
-      int64_t moved = out.compensation * asr(step_[j] + (int64_t{1} << (kEcStepFrac - 1)), kEcStepFrac);
+      int64_t moved = out.compensation * step_[j];
       bool hit = false;
       coef_[j] = sat_signed(coef_[j] + moved, kCoefBits, hit);
       out.sat_coef = out.sat_coef || hit;
@@ -336,7 +341,10 @@ EcPass EcModel::receive(int64_t cycle, int64_t sample, const Mode& mode, const C
   // ESTIMATE AND RESIDUAL
   int64_t sum = 128;
   if (paired_) {
-    for (int j = 0; j < kEcTaps; ++j) sum += coef_[j] * level(static_cast<int64_t>(k) + offset_ - j, newest);
+    for (int j = 0; j < kEcTaps; ++j) {
+      const int64_t product_coef = asr(coef_[j] + (int64_t{1} << (kEcCoefLow - 1)), kEcCoefLow);
+      sum += product_coef * level(static_cast<int64_t>(k) + offset_ - j, newest);
+    }
   }
   out.estimate = asr(sum, 8);
   if (mode.ec_enable) {

@@ -30,8 +30,10 @@ struct EcPass {
   int64_t estimate = 0;
 };
 
-constexpr int kEcStepBits = 24;
-constexpr int kEcStepFrac = 4;      // EC_STEP_FRAC
+constexpr int kEcCoefLow = 12;      // EC_COEF_LOW, coefficient bits below the product's LSB
+constexpr int kEcStepBits = 32;
+constexpr int kEcStepFrac = 12;     // EC_STEP_FRAC
+constexpr int kEcSnapStepLow = 8;   // EC_SNAP_STEP_LOW
 constexpr int kEcStepRxDelay = 13;  // EC_STEP_RX_DELAY
 constexpr int kEcStepPassDelay = 2;  // EC_STEP_PASS_DELAY
 constexpr int kEcHeldSteps = 3;      // net steps one compensation carries
@@ -60,7 +62,9 @@ class EcModel {
                  bool snap_hold);
 
   uint64_t passes() const { return passes_; }
-  int64_t coef(int tap) const { return coef_[tap]; }
+  // Coefficient in the product's LSB (its upper bits), and with its low bits
+  int64_t coef(int tap) const;
+  int64_t coef_fine(int tap) const { return coef_[tap]; }
   int64_t step_tap(int tap) const { return step_[tap]; }
   // Word of the snapshot read port at an address.
   uint32_t snap_word(int address) const;

@@ -63,7 +63,8 @@ module gdf_ec
   localparam int ERR_W = EC_ERR_W;
   localparam int RECORDS = 32;
   localparam int REC_W = $clog2(RECORDS);
-  localparam int LEARN_W = ERR_W + EC_STEP_FRAC;
+  localparam int UPD_W = ERR_W + EC_COEF_LOW;
+  localparam int LEARN_W = UPD_W;
 
   typedef logic signed [3:0] pos_t;
   typedef logic signed [EC_STEPS_W-1:0] steps_t;
@@ -288,7 +289,7 @@ module gdf_ec
   end
 
   logic                     upd_en;
-  logic signed [ ERR_W-1:0] step;
+  logic signed [ UPD_W-1:0] step;
   logic        [ADDR_W-1:0] upd_addr;
   logic        [SLOT_W-1:0] zero_slot;
   logic        [LANE_W-1:0] zero_lane;
@@ -320,7 +321,7 @@ module gdf_ec
     logic                    subtract;
     logic                    clear;
     logic                    upd_en;
-    logic signed [ERR_W-1:0] step;
+    logic signed [UPD_W-1:0] step;
     logic                    leak;
     logic [SHIFT_W-1:0]      leak_shift;
     logic                    clip_event;
@@ -493,22 +494,22 @@ module gdf_ec
   );
 
   // LANES
-  logic signed [   PROD_W-1:0] product        [LANES];
-  logic                        lane_sat       [LANES];
-  logic signed [EC_COEF_W-1:0] snap_coef      [LANES];
-  logic signed [EC_STEP_W-1:0] snap_step_tap  [LANES];
-  logic                        lane_step_sat  [LANES];
-  logic        [    POS_W-1:0] snap_pos;
+  logic signed [                    PROD_W-1:0] product        [LANES];
+  logic                                         lane_sat       [LANES];
+  logic signed [                 EC_COEF_W-1:0] snap_coef      [LANES];
+  logic signed [EC_STEP_W-EC_SNAP_STEP_LOW-1:0] snap_step_tap  [LANES];
+  logic                                         lane_step_sat  [LANES];
+  logic        [                     POS_W-1:0] snap_pos;
 
   // Logical tap 0 sits in slot 0 of lane -R for R <= 0, and in slot 19 of lane 12 - R above.
-  logic        [   LANE_W-1:0] filt_tap0_lane;
-  logic        [   SLOT_W-1:0] filt_tap0_slot;
-  logic        [   LANE_W-1:0] upd_tap0_lane;
-  logic        [   SLOT_W-1:0] upd_tap0_slot;
-  level_t                      filt_in        [LANES];
-  level_t                      upd_in         [LANES];
-  logic                        filt_zeroed    [LANES];
-  logic                        upd_zeroed     [LANES];
+  logic        [                    LANE_W-1:0] filt_tap0_lane;
+  logic        [                    SLOT_W-1:0] filt_tap0_slot;
+  logic        [                    LANE_W-1:0] upd_tap0_lane;
+  logic        [                    SLOT_W-1:0] upd_tap0_slot;
+  level_t                                       filt_in        [LANES];
+  level_t                                       upd_in         [LANES];
+  logic                                         filt_zeroed    [LANES];
+  logic                                         upd_zeroed     [LANES];
 
   always_comb begin
     if (ctx_r.pos > 0) begin

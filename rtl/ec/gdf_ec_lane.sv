@@ -2,15 +2,16 @@
 module gdf_ec_lane
   import gdf_pkg::*;
 #(
-    parameter int SLOTS   = EC_SLOTS,
-    parameter int COEF_W  = EC_COEF_W,
-    parameter int STEP_W  = EC_ERR_W,
-    parameter int TAP_W   = EC_STEP_W,
-    parameter int FRAC    = EC_STEP_FRAC,
-    parameter int LEARN_W = EC_ERR_W + EC_STEP_FRAC,
-    parameter int COMP_W  = 3,
-    parameter int PROD_W  = EC_COEF_W + LEVEL_W,
-    parameter int POS_W   = $clog2(SLOTS)
+    parameter int SLOTS       = EC_SLOTS,
+    parameter int COEF_W      = EC_COEF_W,
+    parameter int LOW         = EC_COEF_LOW,
+    parameter int STEP_W      = EC_ERR_W + EC_COEF_LOW,
+    parameter int TAP_W       = EC_STEP_W,
+    parameter int LEARN_W     = EC_ERR_W + EC_COEF_LOW,
+    parameter int COMP_W      = 3,
+    parameter int PROD_W      = EC_COEF_W + LEVEL_W,
+    parameter int SNAP_STEP_W = EC_STEP_W - EC_SNAP_STEP_LOW,
+    parameter int POS_W       = $clog2(SLOTS)
 ) (
     input logic i_clk,
     input logic i_rst_n,
@@ -38,16 +39,17 @@ module gdf_ec_lane
     output logic                     o_sat_step,
 
     // Snapshot
-    input  logic        [ POS_W-1:0] i_snap_pos,
-    output logic signed [COEF_W-1:0] o_snap_coef,
-    output logic signed [ TAP_W-1:0] o_snap_step
+    input  logic        [      POS_W-1:0] i_snap_pos,
+    output logic signed [     COEF_W-1:0] o_snap_coef,
+    output logic signed [SNAP_STEP_W-1:0] o_snap_step
 );
 
-  localparam int SUM_W = COEF_W + 2;
+  localparam int ACC_W = COEF_W + LOW;
+  localparam int SUM_W = ACC_W + 2;
   localparam int TAP_SUM_W = TAP_W + 2;
-  localparam int MOVE_W = TAP_W - FRAC + COMP_W;
-  localparam logic signed [SUM_W-1:0] COEF_MAX = SUM_W'((64'(1) << (COEF_W - 1)) - 1);
-  localparam logic signed [SUM_W-1:0] COEF_MIN = -(SUM_W'(64'(1) << (COEF_W - 1)));
+  localparam int MOVE_W = TAP_W + COMP_W - 1;
+  localparam logic signed [SUM_W-1:0] COEF_MAX = SUM_W'((64'(1) << (ACC_W - 1)) - 1);
+  localparam logic signed [SUM_W-1:0] COEF_MIN = -(SUM_W'(64'(1) << (ACC_W - 1)));
   localparam logic signed [TAP_SUM_W-1:0] TAP_MAX = TAP_SUM_W'((64'(1) << (TAP_W - 1)) - 1);
   localparam logic signed [TAP_SUM_W-1:0] TAP_MIN = -(TAP_SUM_W'(64'(1) << (TAP_W - 1)));
   localparam int DIGITS = LEVEL_W / 2;
@@ -56,33 +58,31 @@ module gdf_ec_lane
 
   // RINGS
   // Slot t sits at ring_r[(t - rotations) mod SLOTS], and the last entry takes the updated value.
-  logic signed [  COEF_W-1:0] ring_r       [SLOTS];
-  logic signed [   TAP_W-1:0] step_ring_r  [SLOTS];
-  logic signed [  COEF_W-1:0] coef_new;
-  logic signed [   TAP_W-1:0] step_new;
-  logic                       sat_new;
-  logic                       step_sat_new;
+  logic signed [ ACC_W-1:0] ring_r       [SLOTS];
+  logic signed [ TAP_W-1:0] step_ring_r  [SLOTS];
+  logic signed [ ACC_W-1:0] coef_new;
+  logic signed [ TAP_W-1:0] step_new;
+  logic                     sat_new;
+  logic                     step_sat_new;
 
   // COMPENSATION, ONE CLOCK AHEAD
   // The move of the slot that reaches the update logic next is formed from the step tap a
-  // clock early, which keeps the rounding and the multiple out of the update path.
-  logic        [  COMP_W-2:0] comp_abs;
-  logic signed [   TAP_W-1:0] move_src;
-  logic signed [TAP_W-FRAC:0] move_round;
-  logic signed [  MOVE_W-1:0] move_abs;
-  logic signed [  MOVE_W-1:0] move_nxt;
-  logic signed [  MOVE_W-1:0] move_r;
+  // clock early, which keeps the multiple out of the update path.
+  logic        [COMP_W-2:0] comp_abs;
+  logic signed [ TAP_W-1:0] move_src;
+  logic signed [MOVE_W-1:0] move_abs;
+  logic signed [MOVE_W-1:0] move_nxt;
+  logic signed [MOVE_W-1:0] move_r;
 
   always_comb begin
     move_src = i_rotate ? step_ring_r[1] : step_ring_r[0];
-    move_round = (TAP_W - FRAC + 1)'(((TAP_W + 1)'(move_src) + (TAP_W + 1)'(1 << (FRAC - 1))) >>> FRAC);
     comp_abs = i_comp[COMP_W-1] ? (COMP_W - 1)'(-i_comp) : (COMP_W - 1)'(i_comp);
     move_abs = '0;
     if (comp_abs[0]) begin
-      move_abs = MOVE_W'(move_round);
+      move_abs = MOVE_W'(move_src);
     end
     if (comp_abs[1]) begin
-      move_abs = move_abs + (MOVE_W'(move_round) <<< 1);
+      move_abs = move_abs + (MOVE_W'(move_src) <<< 1);
     end
     move_nxt = move_abs;
     if (i_comp[COMP_W-1]) begin
@@ -139,13 +139,13 @@ module gdf_ec_lane
       coef_new = '0;
       sat_new  = 1'b0;
     end else if (sum > COEF_MAX) begin
-      coef_new = COEF_MAX[COEF_W-1:0];
+      coef_new = COEF_MAX[ACC_W-1:0];
       sat_new  = 1'b1;
     end else if (sum < COEF_MIN) begin
-      coef_new = COEF_MIN[COEF_W-1:0];
+      coef_new = COEF_MIN[ACC_W-1:0];
       sat_new  = 1'b1;
     end else begin
-      coef_new = sum[COEF_W-1:0];
+      coef_new = sum[ACC_W-1:0];
       sat_new  = 1'b0;
     end
 
@@ -213,6 +213,8 @@ module gdf_ec_lane
   // Radix-4 recoding of the level gives three digits in -2..2, so the product is three
   // selected and shifted copies of the coefficient. The selected copies are registered before
   // they are added, because the recoding, the select and the add miss the clock in one stage.
+  // The copies take the coefficient rounded half up to the product's LSB, which adds the
+  // highest low bit as a carry.
   localparam int PART_W = COEF_W + 2;
 
   logic        [ LEVEL_W:0] level_ext;
@@ -224,7 +226,7 @@ module gdf_ec_lane
 
   always_comb begin
     level_ext = {level_r, 1'b0};
-    coef_ext  = PART_W'(ring_r[SLOTS-1]);
+    coef_ext  = PART_W'(ring_r[SLOTS-1] >>> LOW) + PART_W'(ring_r[SLOTS-1][LOW-1]);
     for (int d = 0; d < DIGITS; d++) begin
       case (level_ext[2*d+:3])
         3'b001, 3'b010: partial[d] = coef_ext;
@@ -274,16 +276,18 @@ module gdf_ec_lane
   end
 
   // SNAPSHOT SLOT SELECT
-  logic signed [COEF_W-1:0] snap_pick;
-  logic signed [ TAP_W-1:0] snap_step_pick;
+  // The port reads the upper bits, coefficients in the product's LSB and step taps in
+  // 2^-4 of it.
+  logic signed [     COEF_W-1:0] snap_pick;
+  logic signed [SNAP_STEP_W-1:0] snap_step_pick;
 
   always_comb begin
     snap_pick      = '0;
     snap_step_pick = '0;
     for (int i = 0; i < SLOTS; i++) begin
       if (i_snap_pos == POS_W'(i)) begin
-        snap_pick      = ring_r[i];
-        snap_step_pick = step_ring_r[i];
+        snap_pick      = ring_r[i][ACC_W-1:LOW];
+        snap_step_pick = step_ring_r[i][TAP_W-1:EC_SNAP_STEP_LOW];
       end
     end
   end

@@ -6,9 +6,9 @@ module gdf_ec_learn
     input logic i_rst_n,
 
     // Pass context
-    input  logic signed [             EC_ERR_W-1:0] i_step,
-    input  logic        [              SHIFT_W-1:0] i_shift,
-    output logic signed [EC_ERR_W+EC_STEP_FRAC-1:0] o_learn_step,
+    input  logic signed [EC_ERR_W+EC_COEF_LOW-1:0] i_step,
+    input  logic        [             SHIFT_W-1:0] i_shift,
+    output logic signed [EC_ERR_W+EC_COEF_LOW-1:0] o_learn_step,
 
     // Read stage
     input  logic        [$clog2(EC_SLOTS+1)-1:0] i_slot,
@@ -19,30 +19,28 @@ module gdf_ec_learn
   localparam int LANES = EC_LANES;
   localparam int TAPS = EC_TAPS;
   localparam int TAP_W = $clog2(TAPS);
-  localparam int ERR_W = EC_ERR_W;
-  localparam int LEARN_W = ERR_W + EC_STEP_FRAC;
+  localparam int STEP_W = EC_ERR_W + EC_COEF_LOW;
 
   // LEARNING STEP
-  // The step taps take the coefficient step 2^(EC_STEP_FRAC - learn_shift) times, exact up
-  // to a shift of EC_STEP_FRAC and rounded half away from zero above it, so that increments
-  // of opposite sign stay symmetric. A negative step adds one less than the half before the
-  // arithmetic shift, which gives that rounding without taking the magnitude.
-  logic        [SHIFT_W:0] learn_down;
-  logic signed [ERR_W-1:0] learn_half;
-  logic signed [  ERR_W:0] learn_sum;
+  // The step taps share the coefficients' LSB and take the update step 2^-learn_shift times,
+  // rounded half away from zero, so that increments of opposite sign stay symmetric. A
+  // negative step adds one less than the half before the arithmetic shift, which gives that
+  // rounding without taking the magnitude.
+  logic signed [STEP_W-1:0] learn_half;
+  logic signed [  STEP_W:0] learn_sum;
 
   always_comb begin
-    learn_down = (SHIFT_W + 1)'(i_shift) - (SHIFT_W + 1)'(EC_STEP_FRAC);
     learn_half = '0;
     learn_sum  = '0;
-    if (learn_down[SHIFT_W] || learn_down == '0) begin
-      o_learn_step = LEARN_W'(i_step) <<< (SHIFT_W'(EC_STEP_FRAC) - i_shift);
-    end else if (learn_down >= (SHIFT_W + 1)'(ERR_W)) begin
+    if (i_shift == '0) begin
+      o_learn_step = i_step;
+    end else if (i_shift >= SHIFT_W'(STEP_W)) begin
       o_learn_step = '0;
     end else begin
-      learn_half = ERR_W'(1) << (learn_down - 1'b1);
-      learn_sum = (ERR_W + 1)'(i_step) + (ERR_W + 1)'(learn_half) - (ERR_W + 1)'(i_step[ERR_W-1]);
-      o_learn_step = LEARN_W'(learn_sum >>> learn_down);
+      learn_half = STEP_W'(1) << (i_shift - 1'b1);
+      learn_sum = (STEP_W + 1)'(i_step) + (STEP_W + 1)'(learn_half) -
+          (STEP_W + 1)'(i_step[STEP_W-1]);
+      o_learn_step = STEP_W'(learn_sum >>> i_shift);
     end
   end
 

@@ -13,10 +13,10 @@ module gdf_ec_snapshot
     input logic                                 i_rotate,
     input logic        [$clog2(EC_SLOTS+1)-1:0] i_slot,
 
-    output logic        [$clog2(EC_SLOTS)-1:0] o_pos,
-    input  logic signed [       EC_COEF_W-1:0] i_coef     [EC_LANES],
-    input  logic signed [       EC_STEP_W-1:0] i_step     [EC_LANES],
-    output logic        [          SNAP_W-1:0] o_snap_data
+    output logic        [          $clog2(EC_SLOTS)-1:0] o_pos,
+    input  logic signed [                 EC_COEF_W-1:0] i_coef     [EC_LANES],
+    input  logic signed [EC_STEP_W-EC_SNAP_STEP_LOW-1:0] i_step     [EC_LANES],
+    output logic        [                    SNAP_W-1:0] o_snap_data
 );
 
   localparam int LANES = EC_LANES;

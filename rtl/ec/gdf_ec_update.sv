@@ -14,7 +14,7 @@ module gdf_ec_update
     input logic signed [                      3:0] i_err_pos,
     input logic                                    i_realign_up,
 
-    output logic signed [             EC_ERR_W-1:0] o_step,
+    output logic signed [ EC_ERR_W+EC_COEF_LOW-1:0] o_step,
     output logic        [$clog2(EC_HIST_DEPTH)-1:0] o_upd_addr,
     output logic        [   $clog2(EC_SLOTS+1)-1:0] o_zero_slot,
     output logic        [     $clog2(EC_LANES)-1:0] o_zero_lane
@@ -29,12 +29,15 @@ module gdf_ec_update
   localparam int LANE_W = $clog2(LANES);
   localparam int TAP_W = $clog2(TAPS);
   localparam int ERR_W = EC_ERR_W;
+  localparam int LOW = EC_COEF_LOW;
+  localparam int STEP_W = ERR_W + LOW;
   localparam int RECIP = 171;  // floor(x * 171 / 2048) = floor(x / 12) for x < 288
   localparam int RECIP_SHIFT = 11;
 
   typedef logic signed [3:0] pos_t;
 
   logic signed [   ERR_W:0] step_sum;
+  logic        [ SHIFT_W:0] step_down;
   logic signed [ADDR_W+1:0] upd_addr_calc;
   pos_t                     zero_pos;
   logic signed [ TAP_W+1:0] zero_tap_calc;
@@ -42,16 +45,16 @@ module gdf_ec_update
   logic        [ TAP_W+7:0] zero_prod;
 
   always_comb begin
-    // round half up, exact for a shift of zero
-    if (i_mu_shift == '0) begin
-      o_step   = i_err;
-      step_sum = '0;
-    end else if (i_mu_shift >= SHIFT_W'(ERR_W)) begin
-      o_step   = '0;
-      step_sum = '0;
+    // Shifts up to LOW are exact in the coefficient's low bits, and larger ones round half up.
+    step_down = (SHIFT_W + 1)'(i_mu_shift) - (SHIFT_W + 1)'(LOW);
+    step_sum  = '0;
+    if (step_down[SHIFT_W] || step_down == '0) begin
+      o_step = STEP_W'(i_err) <<< (SHIFT_W'(LOW) - i_mu_shift);
+    end else if (step_down >= (SHIFT_W + 1)'(ERR_W)) begin
+      o_step = '0;
     end else begin
-      step_sum = (ERR_W + 1)'(i_err) + ((ERR_W + 1)'(1) <<< (i_mu_shift - 1'b1));
-      o_step   = ERR_W'(step_sum >>> i_mu_shift);
+      step_sum = (ERR_W + 1)'(i_err) + ((ERR_W + 1)'(1) <<< (step_down - 1'b1));
+      o_step   = STEP_W'(step_sum >>> step_down);
     end
 
     // Address of the error symbol's tap 0 at the offset in force for it. A pass moves the

@@ -96,7 +96,8 @@ package gdf_pkg;
   // ECHO CANCELLER
   localparam int EC_SLOTS = EC_TAPS / EC_LANES;  // coefficients a lane, one a clock
   localparam int EC_COEF_W = 24;
-  localparam int EC_COEF_FRAC = 8;  // coefficient LSB is 2^-8 line LSB per level unit
+  localparam int EC_COEF_FRAC = 8;  // product coefficient LSB is 2^-8 line LSB per level unit
+  localparam int EC_COEF_LOW = 12;  // coefficient bits below the product's LSB
   localparam int EC_ERR_W = 17;  // clipped error, line LSB
   localparam int EC_HIST_ROWS = 24;
   localparam int EC_HIST_DEPTH = EC_HIST_ROWS * EC_LANES;  // transmit symbols kept
@@ -105,8 +106,9 @@ package gdf_pkg;
   localparam int EC_DFE_ERR_DELAY = 26;  // symbols from the DFE error index to the pass using it
   localparam int EC_RES_LATENCY = 33;  // clocks from i_rx_valid to o_res_valid
   localparam int EC_MIN_SPACING = 22;  // clocks between receive symbols the unit accepts
-  localparam int EC_STEP_W = 24;
-  localparam int EC_STEP_FRAC = 4;  // step tap LSB is 2^-4 coefficient LSB
+  localparam int EC_STEP_W = 32;
+  localparam int EC_STEP_FRAC = 12;  // step tap LSB is 2^-12 product coefficient LSB
+  localparam int EC_SNAP_STEP_LOW = 8;  // step tap bits below the snapshot word's LSB
   localparam int EC_STEP_RX_DELAY = 13;  // clocks from an ADC strobe to its symbol's i_rx_valid
   localparam int EC_STEP_PASS_DELAY = 2;  // passes from the first new-phase symbol to compensation
   localparam int EC_STEPS_W = 3;  // net master steps of one compensation, -3 to 3
