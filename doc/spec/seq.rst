@@ -195,9 +195,9 @@ A change of role in the quiet state returns the receive-alone stages to WAIT.
      - pattern: not-ready
      - EC adapts on its own residual, ``ec_gear`` = sched(c).
        Equalizer and loop frozen.
-       From c >= ``p3a_time`` the dither stage: ``tloop_dither``, ``ec_step_en``, and the EC on the DFE error at gear 3
+       From c >= ``p3a_time`` the dither stage: ``ec_step_en`` and the EC on the DFE error at gear 3, and ``tloop_dither`` from s >= L
      - dither stage and ``i_dither_done`` high: phase 3B.
-       Timeout at s >= ``p3a_time`` in the dither stage
+       Timeout at s >= ``p3b_limit`` in the dither stage
    * - 3A
      - slave
      - pattern: not-ready
@@ -244,9 +244,14 @@ A real margin first reached within the master's last ``los_time`` symbols is ref
 
 The master's 3A has two stages.
 For ``p3a_time`` + 1 symbols its canceller re-converges on its own residual at the receive phase it reached in phase 2.
-The tick with c >= ``p3a_time`` starts the dither stage, in which gdf_tloop sends ``cfg.tloop.dither_steps`` (rounded up to even) single steps of alternating sign, ``cfg.tloop.dither_interval`` receive symbols apart, and the canceller learns its step taps after each.
+The tick with c >= ``p3a_time`` starts the dither stage, which opens with a lead of L = 256 ``cfg.ec.step_learn_hold`` symbols on the equalizer's error at gear 3 with no step.
+The lead is the canceller's own learning hold, so the step taps learn from the first dither step on, at the gear and error source at which 3B and data mode use them.
+From the tick with s >= L, gdf_tloop sends ``cfg.tloop.dither_steps`` (rounded up to even) single steps of alternating sign, ``cfg.tloop.dither_interval`` receive symbols apart, and the canceller learns its step taps after each.
+``tloop_dither`` stays low on the tick that starts the stage, whatever the compare of the old stage count shows.
 The master leaves 3A at the first tick that sees ``i_dither_done`` high, which gdf_tloop raises after the last step and its interval.
-The steps must fit in the limit, that is, ``dither_steps`` x (``dither_interval`` + 2) < ``p3a_time``, or the stage times out.
+The stage times out at s >= ``p3b_limit``.
+The slave enters its 3B within a few hundred symbols of the start of the master's dither stage, because both ends spend ``p3a_time`` + 1 symbols in 3A before it, so the slave's own 3B limit already has to cover the lead, the steps and the master's 3B, and the same bound lets both ends time out together.
+The lead and the steps must therefore fit with the master's ready exchange in that limit: L + ``dither_steps`` x (``dither_interval`` + 2) plus the master's 3B must stay below ``p3b_limit``.
 In the dither stage the canceller adapts on the equalizer's error, not on its own residual.
 The step taps learn from the canceller's increments after each step, and the own residual carries the slave's 2-PAM signal at about 5.7 dB above the echo on loop 1, so on the residual they learned mostly gradient noise (-16.5 dB of the coefficients' energy against a real step's change of -34 to -38 dB).
 The master's equalizer converged on the slave in phase 2 and still decides in 3A, frozen, so its error carries only the residual echo and the noise.
@@ -299,7 +304,7 @@ The mode vector
    * - ``tloop_int_freeze``
      - a master in every phase, and stage ADAPT after the handover
    * - ``tloop_dither``
-     - master in the dither stage of 3A
+     - master in the dither stage of 3A from s >= L, never on the tick that starts the stage
    * - ``rx_invert``
      - set by a complemented pattern, cleared at the next retrain
 
@@ -478,10 +483,10 @@ The defaults below are the reset values of the registers.
      - phase 2 at both ends, slave echo canceller and master receive-alone acquisition
    * - ``p3a_time``
      - 20,000
-     - master's echo canceller at its new receive phase, and the limit of the dither stage
+     - master's echo canceller at its new receive phase
    * - ``p3b_limit``
-     - 40,000
-     - phase 3B up to data mode
+     - 120,000
+     - phase 3B up to data mode, and the limit of the master's dither stage, which the slave waits out in its 3B
    * - ``agc_time``
      - 2,000
      - AGC acquisition before the equalizer adapts
@@ -526,13 +531,17 @@ The stage therefore settles within about 41,500 symbols when the estimate is ste
 * The slave settles within the master's phase 1 of 60,001 symbols, with about 10,000 symbols to spare at best and 8,000 at worst, less the master's late start.
   A master's estimate is held at zero, so it is steady from one window into its stage and hands over at ``handover_time``.
 * The master's phase 2 adds the slave's loss-of-signal time (1,000 symbols) before its own stage starts, so it ends after about 50,500 symbols, within ``p2_limit``.
-* The master's 3A takes 20,001 symbols and then the dither, 4 steps of 4,160 symbols (about 16,700), which fits the dither stage's limit of ``p3a_time``.
+* The master's 3A takes 20,001 symbols and then the dither stage, a lead of 16,384 symbols and 8 steps of 4,162 (49,680 in all).
+  The slave waits that out in its 3B, and with the master's ready exchange it must stay below ``p3b_limit``.
+  The exchange takes about 450 symbols at 4 MBd and at rate step 5 with the reset timers, but with every activation timer halved the slave's timing still settles during the master's frozen 3A, and at rate step 5 the master's MSE rose from 2,100 to 17,000 over the dither stage and its 3B took 17,000 symbols (model link), so the slave waited 49,900 symbols.
+  ``p3b_limit`` = 120,000 keeps 10,000 symbols in hand in that case.
 * Phase 3B is the ready exchange, a few hundred symbols plus ``ready_count``.
 
-At the defaults a cold start therefore takes about 4,097 + 60,001 + 42,500 + 36,700 + 1,000 = 144,300 symbols of the master, and ``make test-link_cold_start`` measured 152,554 symbols.
-Even with phase 2, the dither stage and 3B at their limits, it takes at most 4,097 + 60,001 + 80,001 + 40,002 + 40,001 = 224,102 symbols, which stays well under the 300,000-symbol target.
+At the defaults a cold start therefore takes about 4,097 + 60,001 + 42,500 + 69,700 + 1,000 = 177,300 symbols of the master.
+The master's dither stage and 3B both end within the slave's 3B limit, because a slave that times out there goes quiet and the master follows on loss of signal.
+Even with phase 2 at its limit and the dither stage and 3B using the whole of the slave's 3B, a cold start takes at most 4,097 + 60,001 + 80,001 + 20,001 + 120,001 = 284,101 symbols, which stays under the 300,000-symbol target.
 With PAM-8 or larger the end that finishes its canceller last waits in 3B until its MSE is below the entry threshold, which on reference loop 1 with PAM-8 made the cold start 148,895 and 154,112 symbols at seeds 1 and 3 in ``make model-link MODEL_LINK_ARGS="+const=2 +seed=N +settle=0"``, against 143,343 and 148,102 with no guard.
-The dither must fit in its limit (``dither_steps`` x (``dither_interval`` + 2) < ``p3a_time``), and ``handover_limit`` + B + ``settle_time`` must stay below ``p1_time`` less ``agc_time`` and a margin for the master's late start.
+The dither stage must fit in its limit (L + ``dither_steps`` x (``dither_interval`` + 2) plus the master's 3B below ``p3b_limit``), and ``handover_limit`` + B + ``settle_time`` must stay below ``p1_time`` less ``agc_time`` and a margin for the master's late start.
 
 Ports
 -----

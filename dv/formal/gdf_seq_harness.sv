@@ -166,7 +166,7 @@ module gdf_seq_harness
   end
 
   // Each timed phase ends at the tick that finds its count at the limit. A master's 3A runs
-  // p3a_time + 1 symbols and then a dither stage of at most p3a_time + 1.
+  // p3a_time + 1 symbols and then a dither stage of at most p3b_limit + 1.
   logic [TIMER_W:0] limit;
   logic timed;
   logic [TIMER_W:0] dither_phase_count;  // phase count that the dither stage count implies
@@ -180,7 +180,9 @@ module gdf_seq_harness
       PHASE_QUIET: limit = (TIMER_W + 1)'(i_cfg.seq.quiet_time);
       PHASE_1:     limit = (TIMER_W + 1)'(mode.master ? i_cfg.seq.p1_time : i_cfg.seq.p1_limit);
       PHASE_2:     limit = (TIMER_W + 1)'(i_cfg.seq.p2_limit);
-      PHASE_3A:    limit = mode.tloop_dither ? {i_cfg.seq.p3a_time, 1'b1} : (TIMER_W + 1)'(i_cfg.seq.p3a_time);
+      PHASE_3A:
+      limit = u_seq.dither_r ? (TIMER_W + 1)'(i_cfg.seq.p3a_time) + (TIMER_W + 1)'(i_cfg.seq.p3b_limit) + 1'b1 :
+          (TIMER_W + 1)'(i_cfg.seq.p3a_time);
       PHASE_3B:    limit = (TIMER_W + 1)'(i_cfg.seq.p3b_limit);
       default: begin
         limit = '1;
@@ -245,11 +247,12 @@ module gdf_seq_harness
       // Phase count bounded by the phase timer
       assert (count == u_seq.u_timers.cnt_r);
       assert (!(cfg_held && timed) || ((TIMER_W + 1)'(count) <= limit));
-      assert (!(cfg_held && mode.tloop_dither) || (u_seq.u_timers.ra_cnt_r <= i_cfg.seq.p3a_time));
-      assert (!(cfg_held && mode.tloop_dither) || (count == '1) ||
+      assert (!(cfg_held && u_seq.dither_r) || (u_seq.u_timers.ra_cnt_r <= i_cfg.seq.p3b_limit));
+      assert (!(cfg_held && u_seq.dither_r) || (count == '1) ||
               ((TIMER_W + 1)'(count) == dither_phase_count));
       assert (!mode.tloop_dither || (mode.master && (mode.phase == PHASE_3A)));
-      assert (mode.tloop_dither == u_seq.dither_r);
+      assert (!mode.tloop_dither || u_seq.dither_r);
+      assert (!u_seq.dither_r || (mode.master && (mode.phase == PHASE_3A) && mode.ec_step_en));
       assert ((mode.phase != PHASE_3A) || (2'(u_seq.u_stages.ra_r) == 2'd0));
       assert (mode.master == u_seq.role_r);
       assert (!mode.ec_step_en || mode.master);

@@ -16,6 +16,7 @@ constexpr int kOpenLimit = 512;  // SEQ_OPEN_LIMIT
 constexpr int kAbsentMax = 1023;
 constexpr int kReadyHold = 64;  // SEQ_READY_HOLD
 constexpr int kReadyRunMax = 127;
+constexpr int kLearnHoldUnit = 8;  // EC_LEARN_HOLD_UNIT
 
 int sched(int n, const CfgSeq& seq) {
   if (n >= seq.gear_time_3) return 3;
@@ -412,7 +413,9 @@ void SeqModel::set_mode(const Sample& t, const Cfg& cfg, bool entered_phase, boo
   const bool handed_over = adapt_stage && !entered_stage && handed_;
   m.ted_sel = handed_over || slave_p2 || full_duplex ? (seq.track_mm_z ? 1 : 2) : 0;
   m.ec_step_en = master_ && ((p == kPhase3a && dither_) || p == kPhase3b || p == kPhase4);
-  m.tloop_dither = master_ && p == kPhase3a && dither_;
+  // The steps wait for the canceller's learning hold, and never start on the tick that starts
+  // the stage.
+  m.tloop_dither = master_ && p == kPhase3a && dither_ && !entered_stage && t.dither_lead_done;
   // A master's loop waits for its programmed gear of the stage (3 acts as 2) and stays off in
   // phase 3A.
   const bool master_stage_loop = !master_ || (m.tloop_gear >= std::min(seq.master_loop_gear, 2));
@@ -481,7 +484,8 @@ SeqOut SeqModel::clock(const SeqIn& in, const Cfg& cfg) {
     t.handover_limit_s = s_ >= seq.handover_limit;
     t.steady = steady_count_ >= seq.freq_window;
     t.settle_done = settle_count_ >= seq.settle_time;
-    t.dither_limit = s_ >= seq.p3a_time;
+    t.dither_limit = s_ >= seq.p3b_limit;
+    t.dither_lead_done = s_ >= (cfg.ec.step_learn_hold << kLearnHoldUnit);
     t.ready_count_done = ready_count_ >= seq.ready_count;
     t.margin_count_done = margin_low_ >= seq.margin_time;
     t.margin_aged = margin_age_ >= cfg.mon.los_time;

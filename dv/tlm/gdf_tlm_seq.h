@@ -58,7 +58,7 @@ class SeqModel {
     bool quiet_done = false, p1_done = false, p1_limit = false, p2_limit = false, p3a_done = false,
          p3b_limit = false, agc_done_s = false, agc_done_c = false, handover_s = false,
          handover_limit_s = false, steady = false;
-    bool settle_done = false, dither_limit = false;
+    bool settle_done = false, dither_limit = false, dither_lead_done = false;
     bool ready_count_done = false;
     bool margin_count_done = false;
     bool margin_aged = false;

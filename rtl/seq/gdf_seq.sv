@@ -146,6 +146,7 @@ module gdf_seq
   logic handover_r;
   logic handover_limit_r;
   logic dither_limit_r;
+  logic dither_lead_r;
   logic agc_done_r;
   logic ra_agc_done_r;
   logic [GEAR_W-1:0] gear_phase;
@@ -173,6 +174,7 @@ module gdf_seq
       .o_handover      (handover_r),
       .o_handover_limit(handover_limit_r),
       .o_dither_limit  (dither_limit_r),
+      .o_dither_lead   (dither_lead_r),
       .o_agc_done      (agc_done_r),
       .o_stage_agc_done(ra_agc_done_r),
       .o_gear_phase    (gear_phase),
@@ -445,11 +447,13 @@ module gdf_seq
         if (role_nxt) begin
           // The step taps learn from the canceller's increments, and its own residual carries
           // the slave's signal above the echo, so the dither stage adapts on the equalizer's
-          // error. The equalizer converged in phase 2 and still decides, frozen.
+          // error. The equalizer converged in phase 2 and still decides, frozen. The steps wait
+          // out the canceller's learning hold, and dither_r keeps them off on the tick that
+          // starts the stage, where the lead compare still shows the old stage count.
           mode_nxt.ec_err_dfe       = dither_nxt;
           mode_nxt.ec_gear          = dither_nxt ? GEAR_TRACK : gear_phase;
           mode_nxt.tloop_int_freeze = 1'b1;
-          mode_nxt.tloop_dither     = dither_nxt;
+          mode_nxt.tloop_dither     = dither_nxt && dither_r && dither_lead_r;
           mode_nxt.ec_step_en       = dither_nxt;
         end else begin
           mode_nxt.ec_err_dfe = 1'b1;

@@ -23,6 +23,7 @@ module gdf_seq_timers
     output logic              o_handover,
     output logic              o_handover_limit,
     output logic              o_dither_limit,
+    output logic              o_dither_lead,
     output logic              o_agc_done,
     output logic              o_stage_agc_done,
     output logic [GEAR_W-1:0] o_gear_phase,
@@ -83,6 +84,7 @@ module gdf_seq_timers
   logic handover_r;  // stage count past handover_time
   logic handover_limit_r;
   logic dither_limit_r;
+  logic dither_lead_r;  // stage count past the canceller's learning hold
   logic agc_done_r;  // phase count, master phase 1
   logic [2:0] gear_phase_r;  // phase count past gear_time_1..3
   logic ra_agc_done_r;
@@ -101,6 +103,7 @@ module gdf_seq_timers
       handover_r       <= 1'b0;
       handover_limit_r <= 1'b0;
       dither_limit_r   <= 1'b0;
+      dither_lead_r    <= 1'b0;
       agc_done_r       <= 1'b0;
       gear_phase_r     <= '0;
       ra_agc_done_r    <= 1'b0;
@@ -116,7 +119,8 @@ module gdf_seq_timers
       p3b_limit_r <= (cnt_r >= i_cfg.seq.p3b_limit);
       handover_r <= (ra_cnt_r >= i_cfg.seq.handover_time);
       handover_limit_r <= (ra_cnt_r >= i_cfg.seq.handover_limit);
-      dither_limit_r <= (ra_cnt_r >= i_cfg.seq.p3a_time);
+      dither_limit_r <= (ra_cnt_r >= i_cfg.seq.p3b_limit);
+      dither_lead_r <= (ra_cnt_r >= CNT_W'({i_cfg.ec.step_learn_hold, EC_LEARN_HOLD_UNIT'(0)}));
       agc_done_r <= (cnt_r >= i_cfg.seq.agc_time);
       gear_phase_r <= {
         cnt_r >= i_cfg.seq.gear_time_3,
@@ -159,6 +163,7 @@ module gdf_seq_timers
   assign o_handover       = handover_r;
   assign o_handover_limit = handover_limit_r;
   assign o_dither_limit   = dither_limit_r;
+  assign o_dither_lead    = dither_lead_r;
   assign o_agc_done       = agc_done_r;
   assign o_stage_agc_done = ra_agc_done_r;
   assign o_margin_done    = margin_done_r;

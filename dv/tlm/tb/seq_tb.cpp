@@ -239,6 +239,7 @@ int main(int argc, char** argv) {
           cfg.seq.master_loop_gear = pick(0, 3);
           cfg.mon.los_time = pick(0, 1) ? 0 : pick(1, 12);
           cfg.tloop.dither_steps = pick(0, 8);
+          cfg.ec.step_learn_hold = cfg.tloop.dither_steps & 1;  // a dither lead of 0 or 256 ticks
           const int window[] = {0, 6, 12};
           const int band[] = {0, 100, 3000};
           const int limit[] = {cfg.seq.handover_time, cfg.seq.handover_time + 25, 100000};
