@@ -452,11 +452,11 @@ Register list
    * - 0x154
      - CFG_P3A_TIME
      - RW
-     - phase 3a canceller stage length and dither stage limit
+     - phase 3a canceller stage length before the dither stage
    * - 0x158
      - CFG_P3B_LIMIT
      - RW
-     - phase 3b time limit
+     - phase 3b and dither stage time limit
    * - 0x15C
      - CFG_AGC_TIME
      - RW
@@ -1140,7 +1140,7 @@ The configuration path names the field of ``cfg_t`` that the register drives.
    * - CFG_P3B_LIMIT
      - 19:0
      - VALUE
-     - 0x9C40
+     - 0x1D4C0
      - symbols (``cfg.seq.p3b_limit``)
    * - CFG_AGC_TIME
      - 19:0
@@ -1240,7 +1240,7 @@ The configuration path names the field of ``cfg_t`` that the register drives.
    * - CFG_EC_STEP
      - 4:0
      - LEARN_SHIFT
-     - 0
+     - 1
      - coefficient increments reach the step taps this far down (``cfg.ec.step_learn_shift``)
    * - CFG_EC_STEP
      - 12:8
@@ -1265,7 +1265,7 @@ The configuration path names the field of ``cfg_t`` that the register drives.
    * - CFG_DITHER
      - 7:0
      - STEPS
-     - 4
+     - 8
      - alternating single steps, an odd count rounded up to even, 0 off (``cfg.tloop.dither_steps``)
    * - CFG_DITHER
      - 31:16

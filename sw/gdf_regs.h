@@ -388,15 +388,15 @@
 #define GDF_CFG_P2_LIMIT_VALUE_SHIFT 0u
 #define GDF_CFG_P2_LIMIT_VALUE_MASK 0x000FFFFFu
 
-/* CFG_P3A_TIME: phase 3a canceller stage length and dither stage limit (RW) */
+/* CFG_P3A_TIME: phase 3a canceller stage length before the dither stage (RW) */
 #define GDF_CFG_P3A_TIME_OFFSET 0x154u
 #define GDF_CFG_P3A_TIME_RESET 0x00004E20u
 #define GDF_CFG_P3A_TIME_VALUE_SHIFT 0u
 #define GDF_CFG_P3A_TIME_VALUE_MASK 0x000FFFFFu
 
-/* CFG_P3B_LIMIT: phase 3b time limit (RW) */
+/* CFG_P3B_LIMIT: phase 3b and dither stage time limit (RW) */
 #define GDF_CFG_P3B_LIMIT_OFFSET 0x158u
-#define GDF_CFG_P3B_LIMIT_RESET 0x00009C40u
+#define GDF_CFG_P3B_LIMIT_RESET 0x0001D4C0u
 #define GDF_CFG_P3B_LIMIT_VALUE_SHIFT 0u
 #define GDF_CFG_P3B_LIMIT_VALUE_MASK 0x000FFFFFu
 
@@ -488,7 +488,7 @@
 
 /* CFG_EC_STEP: echo canceller step taps (RW) */
 #define GDF_CFG_EC_STEP_OFFSET 0x18Cu
-#define GDF_CFG_EC_STEP_RESET 0x40001000u
+#define GDF_CFG_EC_STEP_RESET 0x40001001u
 #define GDF_CFG_EC_STEP_LEARN_SHIFT_SHIFT 0u
 #define GDF_CFG_EC_STEP_LEARN_SHIFT_MASK 0x0000001Fu
 #define GDF_CFG_EC_STEP_LEAK_SHIFT_SHIFT 8u
@@ -506,7 +506,7 @@
 
 /* CFG_DITHER: master phase dither at the end of phase 3a (RW) */
 #define GDF_CFG_DITHER_OFFSET 0x194u
-#define GDF_CFG_DITHER_RESET 0x10400004u
+#define GDF_CFG_DITHER_RESET 0x10400008u
 #define GDF_CFG_DITHER_STEPS_SHIFT 0u
 #define GDF_CFG_DITHER_STEPS_MASK 0x000000FFu
 #define GDF_CFG_DITHER_INTERVAL_SHIFT 16u

@@ -274,8 +274,8 @@ REGS = [
     timer("CFG_P1_TIME", 0x148, "seq.p1_time", 60000, "master phase 1 length"),
     timer("CFG_P1_LIMIT", 0x14C, "seq.p1_limit", 100000, "phase 1 time limit"),
     timer("CFG_P2_LIMIT", 0x150, "seq.p2_limit", 80000, "phase 2 time limit"),
-    timer("CFG_P3A_TIME", 0x154, "seq.p3a_time", 20000, "phase 3a canceller stage length and dither stage limit"),
-    timer("CFG_P3B_LIMIT", 0x158, "seq.p3b_limit", 40000, "phase 3b time limit"),
+    timer("CFG_P3A_TIME", 0x154, "seq.p3a_time", 20000, "phase 3a canceller stage length before the dither stage"),
+    timer("CFG_P3B_LIMIT", 0x158, "seq.p3b_limit", 120000, "phase 3b and dither stage time limit"),
     timer("CFG_AGC_TIME", 0x15C, "seq.agc_time", 2000, "receive-alone gain acquisition before the equalizer adapts"),
     timer("CFG_GEAR_TIME1", 0x160, "seq.gear_time_1", 4000, "symbols into a phase at which gear 1 starts"),
     timer("CFG_GEAR_TIME2", 0x164, "seq.gear_time_2", 12000, "symbols into a phase at which gear 2 starts"),
@@ -308,7 +308,7 @@ REGS = [
           "seq.master_loop_gear"),
     ]),
     Reg("CFG_EC_STEP", 0x18C, "RW", "echo canceller step taps", [
-        f("LEARN_SHIFT", 0, 5, 0, "coefficient increments reach the step taps this far down", "ec.step_learn_shift"),
+        f("LEARN_SHIFT", 0, 5, 1, "coefficient increments reach the step taps this far down", "ec.step_learn_shift"),
         f("LEAK_SHIFT", 8, 5, 16, "step-tap leakage shift", "ec.step_leak_shift"),
         f("LEAK_INTERVAL", 16, 8, 0, "symbols between step-tap leakage steps, 0 off", "ec.step_leak_interval"),
         f("HOLD", 24, 8, 64, "passes at one gear and error source before a learning window opens, in 256s",
@@ -319,7 +319,7 @@ REGS = [
           "ec.step_learn_window"),
     ]),
     Reg("CFG_DITHER", 0x194, "RW", "master phase dither at the end of phase 3a", [
-        f("STEPS", 0, 8, 4, "alternating single steps, an odd count rounded up to even, 0 off", "tloop.dither_steps"),
+        f("STEPS", 0, 8, 8, "alternating single steps, an odd count rounded up to even, 0 off", "tloop.dither_steps"),
         f("INTERVAL", 16, 16, 4160, "receive symbols from the ack of a dither step to the next", "tloop.dither_interval"),
     ]),
     timer("CFG_SETTLE_TIME", 0x198, "seq.settle_time", 12000,

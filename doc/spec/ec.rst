@@ -435,6 +435,7 @@ Reset sets it, and the gear and error source it compares with, to 0.
 The dither stage of phase 3A switches the canceller from its own residual, which still holds the far-end signal (about 9 dB of echo return loss enhancement at gear 2 on loop 1), to the DFE error at gear 3.
 A window opened during the convergence that follows takes in the coefficients' own movement, which is far larger than a step's change.
 On loop 1 the learned step taps then came to -23 to -29 dB of the echo response against a true change of -40 dB, worse than no step taps.
+The sequencer therefore holds the dither steps back for the same 256 ``step_learn_hold`` symbols after the switch, so that every dither step learns, at the gear and error source at which 3B and data mode use the taps.
 
 Learned flag.
 The flag is set by every pass that learns and cleared by reset and by a clear pass.
@@ -463,6 +464,7 @@ The noise that S takes in grows with the number of taps that learn, which is why
 A least squares fit of the loop model's echo at neighbouring phases gives the true change, and on loop 1 at 4 MBd the taps from 16 on hold 28 to 30 dB less of it than the whole, at every phase of the UI.
 Realigns move the step taps with the coefficients by up to 4 taps, and taps 3 to 11 carry most of the change, so the 16 learning taps still hold it after 4 realigns.
 With the loop 1 echo, the far-end signal and the reference noise, four dither steps at v = 0 after the hold leave S within 10.5 to 12.9 dB of the true change with 16 learning taps, depending on the seed, against 2.5 to 3.7 dB with all 240 at shifts 1 and 2.
+Eight steps at v = 1 average the noise of twice as many windows at half size and leave S within 14.7 to 14.8 dB of the true change (``ec_step_truth``, seeds 1 to 3).
 Sixty master steps of alternating sign 4,160 or 8,192 symbols apart then bring S within 17 to 18 dB of the true change, and the 4,096 symbols after each step average 50.8 and 51.2 dB of echo return loss enhancement.
 Learning does not run away under alternating steps, because a window takes in only what the coefficients move within it, which at the settled shift is a small part of the previous step's remainder.
 ``ec_step_truth`` measures the learned step taps against the true change on the unit.
@@ -624,7 +626,7 @@ The reset values of the steps follow from the update's time constant, about 2^(m
 * ``err_clip`` = 32768 bounds impulse errors at half the line word. A clip near the slicer's half spacing would turn the update into a sign-sign update with a far smaller step while the DFE error is still large.
 * ``step_learn_window`` = 4096 turns learning on. The window covers about one time constant of gear 3 at mu = 8 (2^(8 + 4) symbols), so one window after an uncompensated step takes in most of the step. In data mode the settled shift moves the coefficients far less within a window, so there S learns slowly but with little noise. ``cfg.tloop.dither_interval`` must be at least this window, so that every dither step's window closes before the next step.
 * ``step_learn_hold`` = 64 waits 16,384 passes, four time constants of gear 3 at mu = 8, so that the convergence after the switch to the DFE error has died down to the level of the gradient noise before a window opens.
-* ``step_learn_shift`` = 0 passes each window's movement to S at full size. With 16 learning taps the noise that this lets in stays 10 to 13 dB below a step's change after four windows, and a larger shift would need more master steps than the dither and the first minutes of data mode give.
+* ``step_learn_shift`` = 1 passes half of each window's movement to S. With 16 learning taps and the eight dither steps the noise that this lets in stays 12 dB or more below a step's change, where shift 0 swung between 12.0 and 15.3 dB from step to step on seed 1 because each window's noise enters at full size.
 * ``step_leak_interval`` = 0 keeps S without leakage, and ``step_leak_shift`` = 16 is there for a loop that needs it.
 
 Mode fields read: ``phase`` (PHASE_QUIET clears, PHASE_4 settles), ``master`` (boost), ``ec_enable``, ``ec_adapt``, ``ec_err_dfe``, ``ec_gear``, ``ec_step_en`` and ``burst_arm``.

@@ -325,8 +325,8 @@ M&M on the decisions of an equalizer that started at a phase where the eye does 
 The slave then sent its phase 2 pattern 1,950 ppm off, which the master's loop, having no integrator, could not follow, and phase 2 timed out at every attempt.
 At the bound the phase moves at no more than about 200 ppm against the far end, and the sequencer never takes an estimate at its bound as steady.
 
-For the dither we start with ``dither_steps`` = 4 and ``dither_interval`` = 4,160, which is the learning window and 64 symbols for the step to reach the canceller's error.
-The 4 steps take about 16,700 symbols, within the sequencer's ``p3a_time`` limit of the dither stage.
+For the dither we use ``dither_steps`` = 8 and ``dither_interval`` = 4,160, which is the learning window and 64 symbols for the step to reach the canceller's error.
+The 8 steps take about 33,300 symbols after the sequencer's lead, within the sequencer's ``p3b_limit`` limit of the dither stage.
 
 Saturation
 ----------

@@ -47,13 +47,15 @@ constexpr double kReferenceSnrDb = 33.93;
 constexpr std::array<int, 4> kMuShiftReset = {6, 7, 8, 8};
 constexpr int kSettleMax = 4;
 constexpr int kSettleTimeReset = 16;
-constexpr int kDitherStepsReset = 4;
+constexpr int kDitherStepsReset = 8;
 constexpr int kDitherIntervalReset = 4160;
-constexpr int kStepLearnShiftReset = 0;
+constexpr int kStepLearnShiftReset = 1;
 constexpr int kStepLearnWindowReset = 4096;
 // Receive symbols over which the echo return loss enhancement after a step is taken
 constexpr int kStepErleWindow = 4096;
 constexpr int kStepLearnHoldReset = 64;
+// Phase 3A of the master before its dither stage, on the own residual with the far end
+constexpr int kP3aTimeReset = 20000;
 // Clocks from receive symbol m + 23 to the DFE error of symbol m in the block
 constexpr int kDfeErrorArrival = 54;
 
@@ -1571,11 +1573,11 @@ void full_duplex_settings(EcBench& bench) {
 }
 
 // Full duplex on the loop model's echo at the register reset values. The canceller converges
-// on its own residual and learns its step taps by the master's dither, then the far-end signal
-// and the reference noise of loop 1 join the receive samples and the DFE error takes over:
-// settling, single steps, steps with a realign and a step after a long step-free spell. The
-// echo return loss enhancement must be at the target at the end of the settling and over
-// every window after a step. The dither runs before the far end joins, unlike phase 3A.
+// on its own residual, the far-end signal and the reference noise of loop 1 join in phase 3A,
+// and the dither stage runs as the sequencer runs it: the DFE error at gear 3 for the learning
+// hold, then the dither steps. Data mode follows: settling, single steps, steps with a realign
+// and a step after a long step-free spell. The echo return loss enhancement must be at the
+// target at the end of the settling and over every window after a step.
 void ec_data_mode(EcBench& bench) {
   PhaseEcho echo;
   if (!load_loop1_echo(bench, echo)) return;
@@ -1593,9 +1595,19 @@ void ec_data_mode(EcBench& bench) {
   bench.checks.note("own residual alone: ERLE " + fixed(run.erle(now - 4000, now)) + " dB, echo " +
                     fixed(echo_rms) + " line LSB RMS");
 
-  // Dither on the own residual
+  // Phase 3A: the far end joins on the own residual at gear 2
+  run.far_rms = echo_rms * std::pow(10.0, kFarOverEchoDb / 20.0);
+  run.noise_rms = std::sqrt(kCursorShare) * run.far_rms * std::pow(10.0, -kReferenceSnrDb / 20.0);
   bench.mode.phase = kPhase3a;
+  bench.mode.ec_gear = 2;
+  run.run(kP3aTimeReset);
+
+  // Dither stage: the lead on the DFE error, then the steps
+  bench.mode.ec_err_dfe = 1;
+  bench.mode.ec_gear = 3;
   bench.mode.ec_step_en = 1;
+  bench.dfe_errors = true;
+  run.run(kStepLearnHoldReset << kEcLearnHoldUnit);
   for (int i = 0; i < kDitherStepsReset; ++i) {
     run.step(i % 2 == 0);
     run.run(kDitherIntervalReset);
@@ -1603,16 +1615,9 @@ void ec_data_mode(EcBench& bench) {
   now = bench.pass_count();
   bench.checks.note("after the dither: ERLE " + fixed(run.erle(now - window, now)) + " dB");
 
-  // The far end joins
-  run.far_rms = echo_rms * std::pow(10.0, kFarOverEchoDb / 20.0);
-  run.noise_rms = std::sqrt(kCursorShare) * run.far_rms * std::pow(10.0, -kReferenceSnrDb / 20.0);
-
   // Data mode on the DFE error
   bench.mode.phase = kPhase4;
-  bench.mode.ec_err_dfe = 1;
-  bench.mode.ec_gear = 3;
   bench.mode.burst_arm = 1;
-  bench.dfe_errors = true;
   const int settle_symbols = 64000;
   int entry = static_cast<int>(bench.pass_count());
   run.run(settle_symbols, [&](int i) {
@@ -1659,10 +1664,9 @@ void ec_data_mode(EcBench& bench) {
 // Step taps against the true change of the echo per master step, which a least squares fit of
 // the loop model's echo at two neighbouring phases gives. The canceller converges on its own
 // residual and then meets the dither stage as the sequencer runs it: the far end joins on the
-// own residual at gear 2, and the dither starts together with the switch to the DFE error. A
-// second run lets the canceller converge on the DFE error for the learning hold first. Each learned
-// set must lie within kStepTapErrorDb of the true change, which is what 50 dB after a compensated
-// step needs.
+// own residual at gear 2, the canceller switches to the DFE error at gear 3 for the learning
+// hold, and the dither steps follow. The learned set must lie within kStepTapErrorDb of the true
+// change, which is what 50 dB after a compensated step needs.
 void ec_step_truth(EcBench& bench) {
   PhaseEcho echo;
   if (!load_loop1_echo(bench, echo)) return;
@@ -1673,7 +1677,7 @@ void ec_step_truth(EcBench& bench) {
 
   const int dither_interval = kDitherIntervalReset;
   std::vector<std::pair<std::string, bool>> targets;
-  for (int converged_first = 0; converged_first < 2; ++converged_first) {
+  {
     full_duplex_settings(bench);
     bench.mode.ec_step_en = 0;
     bench.mode.ec_err_dfe = 0;
@@ -1718,22 +1722,21 @@ void ec_step_truth(EcBench& bench) {
     run.noise_rms = std::sqrt(kCursorShare) * run.far_rms * std::pow(10.0, -kReferenceSnrDb / 20.0);
     bench.mode.phase = kPhase3a;
     bench.mode.ec_gear = 2;
-    run.run(20000);
+    run.run(kP3aTimeReset);
     now = bench.pass_count();
     bench.checks.note("own residual with the far end at gear 2: ERLE " + fixed(run.erle(now - 4000, now)) + " dB");
 
-    // Dither stage on the DFE error at gear 3
+    // Dither stage: the lead on the DFE error at gear 3, then the steps
     bench.mode.ec_err_dfe = 1;
     bench.mode.ec_gear = 3;
-    bench.dfe_errors = true;
-    std::string order = converged_first ? "after the hold on the DFE error" : "as the sequencer runs it";
-    if (converged_first) {
-      run.run(bench.cfg.ec.step_learn_hold << kEcLearnHoldUnit);
-      now = bench.pass_count();
-      bench.checks.note("DFE error at gear 3 before the dither: ERLE " + fixed(run.erle(now - 4000, now)) + " dB");
-    }
     bench.mode.ec_step_en = 1;
+    bench.dfe_errors = true;
+    const std::string order = "as the sequencer runs it";
     uint64_t learned = bench.learned_passes();
+    run.run(bench.cfg.ec.step_learn_hold << kEcLearnHoldUnit);
+    now = bench.pass_count();
+    bench.checks.note("DFE error at gear 3 before the dither: ERLE " + fixed(run.erle(now - 4000, now)) + " dB");
+    targets.push_back({"no learning in the lead", bench.learned_passes() == learned});
     StepTapFit fit;
     for (int i = 0; i < kDitherStepsReset; ++i) {
       run.step(i % 2 == 0);

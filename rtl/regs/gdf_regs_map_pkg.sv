@@ -487,7 +487,7 @@ package gdf_regs_map_pkg;
   localparam int CFG_P3B_LIMIT_WORD = 22;
   localparam int CFG_P3B_LIMIT_VALUE_LSB = 0;
   localparam int CFG_P3B_LIMIT_VALUE_W = 20;
-  localparam int CFG_P3B_LIMIT_VALUE_RESET = 'h9C40;
+  localparam int CFG_P3B_LIMIT_VALUE_RESET = 'h1D4C0;
 
   // CFG_AGC_TIME
   localparam int CFG_AGC_TIME_ADDR = 'h15C;
@@ -599,7 +599,7 @@ package gdf_regs_map_pkg;
   localparam int CFG_EC_STEP_WORD = 35;
   localparam int CFG_EC_STEP_LEARN_SHIFT_LSB = 0;
   localparam int CFG_EC_STEP_LEARN_SHIFT_W = 5;
-  localparam int CFG_EC_STEP_LEARN_SHIFT_RESET = 'h0;
+  localparam int CFG_EC_STEP_LEARN_SHIFT_RESET = 'h1;
   localparam int CFG_EC_STEP_LEAK_SHIFT_LSB = 8;
   localparam int CFG_EC_STEP_LEAK_SHIFT_W = 5;
   localparam int CFG_EC_STEP_LEAK_SHIFT_RESET = 'h10;
@@ -622,7 +622,7 @@ package gdf_regs_map_pkg;
   localparam int CFG_DITHER_WORD = 37;
   localparam int CFG_DITHER_STEPS_LSB = 0;
   localparam int CFG_DITHER_STEPS_W = 8;
-  localparam int CFG_DITHER_STEPS_RESET = 'h4;
+  localparam int CFG_DITHER_STEPS_RESET = 'h8;
   localparam int CFG_DITHER_INTERVAL_LSB = 16;
   localparam int CFG_DITHER_INTERVAL_W = 16;
   localparam int CFG_DITHER_INTERVAL_RESET = 'h1040;
@@ -821,7 +821,7 @@ package gdf_regs_map_pkg;
       32'h000186A0,
       32'h00013880,
       32'h00004E20,
-      32'h00009C40,
+      32'h0001D4C0,
       32'h000007D0,
       32'h00000FA0,
       32'h00002EE0,
@@ -834,9 +834,9 @@ package gdf_regs_map_pkg;
       32'h03E80400,
       32'h00000FA0,
       32'h00000004,
-      32'h40001000,
+      32'h40001001,
       32'h00001000,
-      32'h10400004,
+      32'h10400008,
       32'h00002EE0,
       32'h00000000,
       32'h00000000,
