@@ -62,6 +62,7 @@ TESTS += ec_random
 TESTS += ec_bounds
 TESTS += ec_step_taps
 TESTS += ec_data_mode
+TESTS += ec_step_truth
 TESTS += ec_step_burst
 TESTS += ec_step_learn_burst
 include dv/ec/ec.mk
