@@ -16,8 +16,8 @@ EC_FLAGS    = -CFLAGS "-std=c++17 -O2 -I$(CURDIR)/dv/tlm"
 EC_MODEL    = $(EC_DIR)/model
 EC_PYTHON  ?= python3
 
-# The full-duplex test runs about 160,000 passes.
-EC_CYCLES_ec_data_mode  = 6000000
+# The full-duplex test runs about 222,000 passes and the step-tap truth test about 110,000.
+EC_CYCLES_ec_data_mode  = 8000000
 EC_TIMEOUT_ec_data_mode = 1800
 EC_CYCLES_ec_step_truth  = 6000000
 EC_TIMEOUT_ec_step_truth = 1800
