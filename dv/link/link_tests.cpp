@@ -376,7 +376,10 @@ class LinkTest {
 
   // Every activation timer and the gear schedule are divided by the same number, so that their
   // order and the spec's fitting rules still hold. The quiet time stays above the far end's
-  // loss-of-signal time of 1,000 symbols for divisors up to 4.
+  // loss-of-signal time of 1,000 symbols for divisors up to 4. The dither stage keeps its reset
+  // interval and the 3B limit that bounds it: the canceller's learning hold and window are not
+  // timers, so a shorter interval would close every window early, and the slave waits out the
+  // whole stage in its 3B.
   void write_test_timers(int index) {
     const uint32_t divisor = options.timer_divisor;
     const std::pair<uint32_t, uint32_t> timers[] = {
@@ -385,7 +388,6 @@ class LinkTest {
         {GDF_CFG_P1_LIMIT_OFFSET, GDF_CFG_P1_LIMIT_RESET},
         {GDF_CFG_P2_LIMIT_OFFSET, GDF_CFG_P2_LIMIT_RESET},
         {GDF_CFG_P3A_TIME_OFFSET, GDF_CFG_P3A_TIME_RESET},
-        {GDF_CFG_P3B_LIMIT_OFFSET, GDF_CFG_P3B_LIMIT_RESET},
         {GDF_CFG_AGC_TIME_OFFSET, GDF_CFG_AGC_TIME_RESET},
         {GDF_CFG_GEAR_TIME1_OFFSET, GDF_CFG_GEAR_TIME1_RESET},
         {GDF_CFG_GEAR_TIME2_OFFSET, GDF_CFG_GEAR_TIME2_RESET},
@@ -399,9 +401,8 @@ class LinkTest {
       bench.write(index, timer.first, timer.second / divisor);
       same = same && bench.read(index, timer.first) == timer.second / divisor;
     }
-    const regs::Field interval{GDF_CFG_DITHER_OFFSET, GDF_CFG_DITHER_INTERVAL_SHIFT, GDF_CFG_DITHER_INTERVAL_MASK};
     const regs::Field window{GDF_CFG_FREQ_HOLD_OFFSET, GDF_CFG_FREQ_HOLD_WINDOW_SHIFT, GDF_CFG_FREQ_HOLD_WINDOW_MASK};
-    for (const regs::Field& field : {interval, window}) {
+    for (const regs::Field& field : {window}) {
       uint32_t word = bench.read(index, field.addr);
       word = field.put(word, field.get(word) / divisor);
       bench.write(index, field.addr, word);
