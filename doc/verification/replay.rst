@@ -239,3 +239,46 @@ After the link testbench started its corner cases from a copy of the cold start'
 The difference was not traced, so the model link's figures are taken as close to the RTL's, not equal.
 
 The model link ran at 142,000 to 221,000 clock cycles a second (both ends together), 57 to 89 s for the run, where the fast link harness ran at 33,000 and took 378 s, on the same loaded machine.
+
+Dither stage at shortened timers
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+An earlier dither stage of eight steps, with its lead on the equalizer's error taken out of ``p3a_time``, stopped ``link_rate5_pam4`` in phase 3B with the master's echo-converged and margin flags low.
+That design is not in the repository and its RTL was not run again, so we looked for the cause in the model link at rate step 5 (``+rate=5 +traffic=4000``, the rate's beta table and the halved timers written with ``+cfg``, as the cover run wrote them).
+
+At halved timers the slave's timing is still settling while the master's equalizer and loop stay frozen through its 3A.
+Over a dither stage of 33,000 symbols the master's MSE rose from 2,100 to 17,000 (trace every 2,000 symbols), and its margin flag came back only 17,000 symbols into 3B.
+The slave waits in its 3B for the whole dither stage and the master's 3B, so a longer dither stage eats the slave's 3B limit from both ends.
+With the reset timers at rate step 5 the master's MSE fell to between 340 and 530 once the lead had converged its canceller, stayed there through the steps, and its 3B took 443 symbols.
+
+.. list-table::
+   :header-rows: 1
+
+   * - design and timers at rate step 5
+     - data mode, symbols
+     - slave's wait in 3B
+     - slave's 3B limit
+   * - four dither steps, every timer halved
+     - 77,294
+     - 14,366
+     - 20,000
+   * - eight steps at shift 1 with the lead inside ``p3a_time`` (emulated), every timer halved
+     - 96,180
+     - 25,193
+     - 28,350
+   * - lead of the learning hold and eight steps, every timer halved
+     - 112,819
+     - 49,891
+     - 60,000
+   * - the same with the dither interval and ``p3b_limit`` at reset
+     - 126,869
+     - 63,995
+     - 120,000
+   * - the same, reset timers
+     - 171,450
+     - 49,975
+     - 120,000
+
+The earlier design left the slave about 3,000 symbols in hand in the model link, which a slower return of the master's flags on the RTL would use up, and we take that as the cause of the stop.
+The cover runs now keep the dither interval and ``p3b_limit`` at their reset values, so the learning windows keep their length and the slave can wait out the stage.
+At rate step 2 with the timers at a third and PAM-8 (``link_rate2_third_pam8``'s setting) the model link reached data mode at 94,348 symbols with the slave 50,954 symbols in 3B.
