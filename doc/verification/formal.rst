@@ -186,8 +186,9 @@ Phase 4 has no timer and is left by a retrain only.
    * - 3B
      - ``p3b_limit``
 
-A master's 3A has two stages: ``p3a_time`` + 1 symbols on the canceller and then the dither stage, whose own count times out at ``p3a_time``.
-Its bound is therefore 2 ``p3a_time`` + 1, and the harness also states that in the dither stage the phase count is ``p3a_time`` + 1 more than the stage count.
+A master's 3A has two stages: ``p3a_time`` + 1 symbols on the canceller and then the dither stage, whose own count times out at ``p3b_limit``.
+Its bound is therefore ``p3a_time`` + ``p3b_limit`` + 1, and the harness also states that in the dither stage the phase count is ``p3a_time`` + 1 more than the stage count, that ``tloop_dither`` is set only in the dither stage, and that the dither stage runs with ``ec_step_en``.
+The proof was not run again after the dither stage got its lead and its new limit.
 A retrain in the quiet state starts its count again, so software that keeps retraining holds the end quiet.
 
 Two ready ends both switch
