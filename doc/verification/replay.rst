@@ -282,3 +282,9 @@ With the reset timers at rate step 5 the master's MSE fell to between 340 and 53
 The earlier design left the slave about 3,000 symbols in hand in the model link, which a slower return of the master's flags on the RTL would use up, and we take that as the cause of the stop.
 The cover runs now keep the dither interval and ``p3b_limit`` at their reset values, so the learning windows keep their length and the slave can wait out the stage.
 At rate step 2 with the timers at a third and PAM-8 (``link_rate2_third_pam8``'s setting) the model link reached data mode at 94,348 symbols with the slave 50,954 symbols in 3B.
+
+On the RTL, ``make test-link_rate5_pam4`` with this dither stage and the dither fields at their reset values did not reach data mode.
+The master entered 3B at about symbol 113,250 and retrained on a decision-error burst (cause 6) 4,000 symbols later, and the slave followed on the missed marker (cause 9).
+The model link at the same settings entered 3B at 112,368 with the master's MSE at 15,000 (12.5 dB of SNR), which then fell to 1,946 within 8,000 symbols without a burst retrain, so the two runs differ in the burst detector's decision on an eye that is still closing.
+Both point to the same cause, the master's frozen equalizer and loop through a dither stage of 49,680 symbols while the slave's timing still settles at the shortened timers.
+The run was stopped at the retrain and not repeated with other settings.
