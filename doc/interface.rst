@@ -248,6 +248,7 @@ Snapshot window
 
 Words 0 to 599 of the coefficient snapshot are read at ``SNAP[n]`` (byte offsets 0x800 to 0x115C), in the order of the snapshot word table in the block specification.
 Words 0 to 359 hold the canceller's coefficients, the equalizer's coefficients and g, and words 360 to 599 the canceller's step taps s[0] to s[239], sign-extended to 32 bits.
+A canceller coefficient reads as its upper 24 bits, in 2^-8 line LSB per level unit, and a step tap as the upper 24 bits of its 32, in 2^-12 line LSB per level unit and 1/128 UI.
 The RAM is read at the address of the setup phase, so a read whose setup phase falls in a capture or in a soft reset returns zero.
 A snapshot is requested by ``CTRL.SNAP_REQ``, ``STATUS.SNAP_BUSY`` is high while it runs, and ``IRQ_STATUS.SNAP_DONE`` is set when it ends.
 
@@ -451,11 +452,11 @@ Register list
    * - 0x154
      - CFG_P3A_TIME
      - RW
-     - phase 3a canceller stage length and dither stage limit
+     - phase 3a canceller stage length before the dither stage
    * - 0x158
      - CFG_P3B_LIMIT
      - RW
-     - phase 3b time limit
+     - phase 3b and dither stage time limit
    * - 0x15C
      - CFG_AGC_TIME
      - RW
@@ -1139,7 +1140,7 @@ The configuration path names the field of ``cfg_t`` that the register drives.
    * - CFG_P3B_LIMIT
      - 19:0
      - VALUE
-     - 0x9C40
+     - 0x1D4C0
      - symbols (``cfg.seq.p3b_limit``)
    * - CFG_AGC_TIME
      - 19:0
@@ -1239,7 +1240,7 @@ The configuration path names the field of ``cfg_t`` that the register drives.
    * - CFG_EC_STEP
      - 4:0
      - LEARN_SHIFT
-     - 0
+     - 1
      - coefficient increments reach the step taps this far down (``cfg.ec.step_learn_shift``)
    * - CFG_EC_STEP
      - 12:8
@@ -1264,7 +1265,7 @@ The configuration path names the field of ``cfg_t`` that the register drives.
    * - CFG_DITHER
      - 7:0
      - STEPS
-     - 4
+     - 8
      - alternating single steps, an odd count rounded up to even, 0 off (``cfg.tloop.dither_steps``)
    * - CFG_DITHER
      - 31:16

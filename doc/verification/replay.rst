@@ -336,3 +336,52 @@ The replays on the change: ``make test-replay_reset`` passed with 28,541,706 che
 
 ``make test-link_ppm_plus`` on the change gave the master 33.55 dB with 48.4 dB of echo return loss enhancement and an RMS jitter of 0.63/128 UI, and the slave 33.68 dB and 50.1 dB (merged design: 33.59 dB and 49.2 dB at the master, 50.4 dB at the slave), and it fails on the master's echo return loss enhancement alone, as before.
 ``make test-link_ppm_minus`` gave the master 33.33 dB, 47.9 dB and 0.86/128 UI and the slave 33.71 dB and 50.1 dB (merged design: 33.22 and 47.5 dB at the master, 33.76 and 50.0 dB at the slave), and it fails on the master's slicer SNR and echo return loss enhancement, as before.
+
+Dither stage at shortened timers
+--------------------------------
+
+An earlier dither stage of eight steps, with its lead on the equalizer's error taken out of ``p3a_time``, stopped ``link_rate5_pam4`` in phase 3B with the master's echo-converged and margin flags low.
+That design is not in the repository and its RTL was not run again, so we looked for the cause in the model link at rate step 5 (``+rate=5 +traffic=4000``, the rate's beta table and the halved timers written with ``+cfg``, as the cover run wrote them).
+
+At halved timers the slave's timing is still settling while the master's equalizer and loop stay frozen through its 3A.
+Over a dither stage of 33,000 symbols the master's MSE rose from 2,100 to 17,000 (trace every 2,000 symbols), and its margin flag came back only 17,000 symbols into 3B.
+The slave waits in its 3B for the whole dither stage and the master's 3B, so a longer dither stage eats the slave's 3B limit from both ends.
+With the reset timers at rate step 5 the master's MSE fell to between 340 and 530 once the lead had converged its canceller, stayed there through the steps, and its 3B took 443 symbols.
+
+.. list-table::
+   :header-rows: 1
+
+   * - design and timers at rate step 5
+     - data mode, symbols
+     - slave's wait in 3B
+     - slave's 3B limit
+   * - four dither steps, every timer halved
+     - 77,294
+     - 14,366
+     - 20,000
+   * - eight steps at shift 1 with the lead inside ``p3a_time`` (emulated), every timer halved
+     - 96,180
+     - 25,193
+     - 28,350
+   * - lead of the learning hold and eight steps, every timer halved
+     - 112,819
+     - 49,891
+     - 60,000
+   * - the same with the dither interval and ``p3b_limit`` at reset
+     - 126,869
+     - 63,995
+     - 120,000
+   * - the same, reset timers
+     - 171,450
+     - 49,975
+     - 120,000
+
+The earlier design left the slave about 3,000 symbols in hand in the model link, which a slower return of the master's flags on the RTL would use up, and we take that as the cause of the stop.
+The cover runs now keep the dither interval and ``p3b_limit`` at their reset values, so the learning windows keep their length and the slave can wait out the stage.
+At rate step 2 with the timers at a third and PAM-8 (``link_rate2_third_pam8``'s setting) the model link reached data mode at 94,348 symbols with the slave 50,954 symbols in 3B.
+
+On the RTL, ``make test-link_rate5_pam4`` with this dither stage and the dither fields at their reset values did not reach data mode.
+The master entered 3B at about symbol 113,250 and retrained on a decision-error burst (cause 6) 4,000 symbols later, and the slave followed on the missed marker (cause 9).
+The model link at the same settings entered 3B at 112,368 with the master's MSE at 15,000 (12.5 dB of SNR), which then fell to 1,946 within 8,000 symbols without a burst retrain, so the two runs differ in the burst detector's decision on an eye that is still closing.
+Both point to the same cause, the master's frozen equalizer and loop through a dither stage of 49,680 symbols while the slave's timing still settles at the shortened timers.
+The run was stopped at the retrain and not repeated with other settings.
