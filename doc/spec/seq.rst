@@ -196,7 +196,7 @@ A change of role in the quiet state returns the receive-alone stages to WAIT.
      - pattern: not-ready
      - EC adapts on its own residual, ``ec_gear`` = sched(c).
        Equalizer and loop frozen.
-       From c >= ``p3a_time`` the dither stage: ``ec_step_en`` and the EC on the DFE error at gear 3, and ``tloop_dither`` from s >= L
+       From c >= ``p3a_time`` the dither stage: ``ec_step_en``, the EC on the DFE error at gear 3, FFE, FBF and g adapting at gear 3, and ``tloop_dither`` from s >= L
      - dither stage and ``i_dither_done`` high: phase 3B.
        Timeout at s >= ``p3b_limit`` in the dither stage
    * - 3A
@@ -255,8 +255,15 @@ The slave enters its 3B within a few hundred symbols of the start of the master'
 The lead and the steps must therefore fit with the master's ready exchange in that limit: L + ``dither_steps`` x (``dither_interval`` + 2) plus the master's 3B must stay below ``p3b_limit``.
 In the dither stage the canceller adapts on the equalizer's error, not on its own residual.
 The step taps learn from the canceller's increments after each step, and the own residual carries the slave's 2-PAM signal at about 5.7 dB above the echo on loop 1, so on the residual they learned mostly gradient noise (-16.5 dB of the coefficients' energy against a real step's change of -34 to -38 dB).
-The master's equalizer converged on the slave in phase 2 and still decides in 3A, frozen, so its error carries only the residual echo and the noise.
-``burst_arm`` stays low in the dither stage: the equalizer and the loop are frozen, so a burst cannot propagate through their adaptation, the canceller's error clip bounds every update, and a burst retrain there would add a path that the dither stage's limit does not cover.
+The master's equalizer converged on the slave in phase 2, so its error carries only the residual echo and the noise.
+
+The equalizer adapts through the dither stage at gear 3, c[-1] included, as in 3B.
+The slave transmits on the clock it recovered, and at shortened timers its loop is still settling in its 3B, so the master's received signal keeps moving over a stage of L + ``dither_steps`` x (``dither_interval`` + 2) symbols (49,680 at the reset values).
+With the equalizer frozen there, the master's MSE in a model link run at rate step 5 with halved timers fell to 1,242 while the lead converged the canceller and then rose to 9,619 by the end of the steps, and its 3B took 9,234 symbols.
+With the equalizer adapting, the same run held the MSE between 8 and 26 from about 16,000 symbols into the stage on, and the master's 3B took 409 symbols.
+The step taps then also learn with the equalizer in the state in which 3B and data mode use them.
+The loop stays off apart from the dither's own steps, because a step of the loop inside a learning window would be learned as part of the dither step.
+``burst_arm`` stays low in the dither stage: the loop is off, the sign-LMS updates at gear 3 move each equalizer tap by at most one gear-3 step a symbol, the canceller's error clip bounds every update, and a burst retrain there would add a path that the dither stage's limit does not cover.
 A timer alone would not do for the first stage, because in full duplex the monitor's echo flag compares the residual with an input that also carries the far end, so it cannot show when the residual echo falls below the far-end level.
 
 The slave switches from the not-ready to the echo-converged pattern at the tick at which it first sees ``i_echo_conv`` high in phase 2.
@@ -284,7 +291,7 @@ The mode vector
    * - ``ec_gear``
      - sched(c) where the EC adapts on its own residual, 3 where it adapts on the DFE error, 0 elsewhere
    * - ``ffe_adapt``, ``fbf_adapt``, ``g_adapt``
-     - stage ADAPT of the receive-alone stages, slave 3A, 3B and 4, master 3B and 4
+     - stage ADAPT of the receive-alone stages, slave 3A, 3B and 4, master in the dither stage of 3A, 3B and 4
    * - ``ec_step_en``
      - master in the dither stage of 3A, and in 3B and 4
    * - ``dfe_gear``, ``tloop_gear``

@@ -276,6 +276,11 @@ module gdf_seq_harness
       assert (mode.master == u_seq.role_r);
       assert (!mode.ec_step_en || mode.master);
 
+      // Master's equalizer in 3A adapts exactly in the dither stage, with the loop off
+      assert (!(mode.master && (mode.phase == PHASE_3A)) ||
+              ((mode.ffe_adapt == mode.ec_step_en) && (mode.fbf_adapt == mode.ec_step_en) &&
+               (mode.g_adapt == mode.ec_step_en) && !mode.tloop_enable));
+
       // Handover on a steady estimate or at its limit, integrator held from then on
       assert (!(u_seq.u_stages.handed_r && !handed_past_r) || (tick_past_r && steady_past_r));
       assert (!receive_alone_handed || mode.tloop_int_freeze);

@@ -403,7 +403,7 @@ void SeqModel::set_mode(const Sample& t, const Cfg& cfg, bool entered_phase, boo
 
   // Equalizer, detector and loop
   const bool eq_full_duplex = master_ ? (p == kPhase3b || p == kPhase4) : full_duplex;
-  m.ffe_adapt = m.fbf_adapt = m.g_adapt = adapt_stage || eq_full_duplex;
+  m.ffe_adapt = m.fbf_adapt = m.g_adapt = adapt_stage || eq_full_duplex || dither_stage;
   if (adapt_stage) {
     m.dfe_gear = m.tloop_gear = sched(gear_s, seq);
   } else if ((p == kPhase2 && !master_) || full_duplex) {

@@ -466,10 +466,15 @@ module gdf_seq
         if (role_nxt) begin
           // The step taps learn from the canceller's increments, and its own residual carries
           // the slave's signal above the echo, so the dither stage adapts on the equalizer's
-          // error. The equalizer converged in phase 2 and still decides, frozen. The steps wait
-          // out the canceller's learning hold, and dither_r keeps them off on the tick that
-          // starts the stage, where the lead compare still shows the old stage count.
+          // error. The equalizer adapts with it to follow the slave's timing, which still
+          // settles over the stage, while the loop stays off so that only the dither steps move
+          // the phase. The steps wait out the canceller's learning hold, and dither_r keeps them
+          // off on the tick that starts the stage, where the lead compare still shows the old
+          // stage count.
           mode_nxt.ec_err_dfe       = dither_nxt;
+          mode_nxt.ffe_adapt        = dither_nxt;
+          mode_nxt.fbf_adapt        = dither_nxt;
+          mode_nxt.g_adapt          = dither_nxt;
           mode_nxt.ec_gear          = dither_nxt ? GEAR_TRACK : gear_phase;
           mode_nxt.tloop_int_freeze = 1'b1;
           mode_nxt.tloop_dither     = dither_nxt && dither_r && dither_lead_r;
