@@ -570,7 +570,7 @@ The binary takes these plusargs besides the simulator's own.
    * - ``+los_level=N``
      - ``CFG_LOS.LEVEL`` at both ends before the start, for diagnosis
    * - ``+timers=N``
-     - test timers: every activation timer, the gear schedule, the handover times, the settling time, the dither interval and the frequency window written as their reset values over N before the start, so the specification's rules between them still hold
+     - test timers: every activation timer but the quiet time, the gear schedule, the handover times, the settling time and the frequency window written as their reset values over N before the start, so the specification's rules between them still hold. The quiet time, the dither interval and ``p3b_limit`` keep their reset values, because the master's phase-2 stage must leave its wait within the quiet time and the canceller's learning hold is not a timer
    * - ``+seed=N``
      - seed of every random source
    * - ``+ppm_master=X``, ``+ppm_slave=X``

@@ -375,15 +375,15 @@ class LinkTest {
   }
 
   // Every activation timer and the gear schedule are divided by the same number, so that their
-  // order and the spec's fitting rules still hold. The quiet time stays above the far end's
-  // loss-of-signal time of 1,000 symbols for divisors up to 4. The dither stage keeps its reset
+  // order and the spec's fitting rules still hold. The quiet time keeps its reset value, because
+  // the master retrains when its phase-2 stage still waits at the quiet time, and the stage left
+  // its wait up to 3,128 symbols into phase 2 in model link runs. The dither stage keeps its reset
   // interval and the 3B limit that bounds it: the canceller's learning hold and window are not
   // timers, so a shorter interval would close every window early, and the slave waits out the
   // whole stage in its 3B.
   void write_test_timers(int index) {
     const uint32_t divisor = options.timer_divisor;
     const std::pair<uint32_t, uint32_t> timers[] = {
-        {GDF_CFG_QUIET_TIME_OFFSET, GDF_CFG_QUIET_TIME_RESET},
         {GDF_CFG_P1_TIME_OFFSET, GDF_CFG_P1_TIME_RESET},
         {GDF_CFG_P1_LIMIT_OFFSET, GDF_CFG_P1_LIMIT_RESET},
         {GDF_CFG_P2_LIMIT_OFFSET, GDF_CFG_P2_LIMIT_RESET},
