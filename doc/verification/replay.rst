@@ -385,3 +385,89 @@ The master entered 3B at about symbol 113,250 and retrained on a decision-error 
 The model link at the same settings entered 3B at 112,368 with the master's MSE at 15,000 (12.5 dB of SNR), which then fell to 1,946 within 8,000 symbols without a burst retrain, so the two runs differ in the burst detector's decision on an eye that is still closing.
 Both point to the same cause, the master's frozen equalizer and loop through a dither stage of 49,680 symbols while the slave's timing still settles at the shortened timers.
 The run was stopped at the retrain and not repeated with other settings.
+
+Master's equalizer in the dither stage
+--------------------------------------
+
+The master's FFE, FBF and g now adapt at gear 3 through the dither stage, and its loop stays off apart from the dither steps (Sequencer specification, section Phases).
+We compared the two designs on the model link at rate step 5 with the cover run's settings (``+rate=5 +traffic=4000``, the rate's beta table as ``CFG_BETA_n`` overrides and the halved timers written with ``+cfg``).
+
+The quiet time was kept at its reset value in these runs.
+With the quiet time halved to 2,048 the master retrained on loss of signal (cause 4) 2,049 symbols into its phase 2, while the slave entered its phase 2 only 2,822 symbols after the master fell silent, and the two ends then took turns timing out and reached no data mode in 300,000 symbols.
+The restart rule needs the master's stage to leave its wait within ``quiet_time`` (Sequencer specification, section Restarts), which a halved quiet time does not give, so the link harness now keeps the quiet time at its reset value for every ``+timers`` divisor.
+
+.. list-table::
+   :header-rows: 1
+
+   * - master's equalizer in the dither stage
+     - master's MSE in the stage
+     - master's 3B, symbols
+     - data mode, symbols
+     - step taps, dB of the coefficients' energy
+   * - frozen
+     - 1,242 at its lowest (symbol 74,250), 9,619 at symbol 110,250
+     - 9,234
+     - 123,616
+     - -33.7
+   * - adapting at gear 3
+     - 15,857 at the start, 8 to 26 from symbol 80,250 on
+     - 409
+     - 114,791
+     - -40.3
+
+In both runs the slave entered its 3B at symbol 64,859 and the master its 3B at 114,382, and the master's net phase steps stayed at 24 to 25 through the stage.
+
+The model link's cold start at the reset settings (``make model-link``) gave:
+
+.. list-table::
+   :header-rows: 1
+
+   * - master's equalizer in the dither stage
+     - master's slicer SNR, dB
+     - master's echo return loss enhancement, dB
+     - master's sampling phase, 1/128 UI
+     - data mode, symbols
+   * - frozen
+     - 33.58
+     - 50.8
+     - -1.39
+     - 176,465
+   * - adapting at gear 3
+     - 33.75
+     - 51.9
+     - -1.38
+     - 176,465
+
+On the RTL of this design (``make test-link_rate5_pam4``, ``make test-link_cold_start``, ``make test-link_ppm_plus``):
+
+.. list-table::
+   :header-rows: 1
+
+   * - test
+     - verdict
+     - master's slicer SNR, dB
+     - master's echo return loss enhancement, dB
+     - slave's echo return loss enhancement, dB
+     - master's link-up, symbols
+   * - ``link_rate5_pam4``
+     - pass
+     - 44.81
+     - 50.1
+     - 50.7
+     - 114,883
+   * - ``link_cold_start``
+     - pass
+     - 33.75
+     - 51.9
+     - 51.5
+     - 176,465
+   * - ``link_ppm_plus``
+     - fail
+     - 33.67
+     - 51.1
+     - 49.9
+     - 176,674
+
+The cold start gave the model link's figures, with the master's sampling phase at -1.38/128 UI.
+``link_ppm_plus`` now fails on the slave's echo return loss enhancement, which was 51.4 dB on the design with the frozen equalizer.
+The master's equalizer does not act on what the slave receives, so the change reaches the slave only through the timing of the activation, and the cause of the 1.5 dB was not traced.
