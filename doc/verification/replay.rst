@@ -438,7 +438,7 @@ The model link's cold start at the reset settings (``make model-link``) gave:
      - -1.38
      - 176,465
 
-On the RTL of this design (``make test-link_rate5_pam4``, ``make test-link_cold_start``, ``make test-link_ppm_plus``):
+On the RTL of this design (``make test-link_rate5_pam4``, ``make test-link_cold_start``, ``make test-link_ppm_plus``, ``make test-link_ppm_minus``):
 
 .. list-table::
    :header-rows: 1
@@ -467,7 +467,14 @@ On the RTL of this design (``make test-link_rate5_pam4``, ``make test-link_cold_
      - 51.1
      - 49.9
      - 176,674
+   * - ``link_ppm_minus``
+     - pass
+     - 33.71
+     - 50.1
+     - 51.6
+     - 176,778
 
 The cold start gave the model link's figures, with the master's sampling phase at -1.38/128 UI.
+``link_ppm_minus`` passes, with the master's sampling phase at -1.46/128 UI and 0.87/128 UI of jitter, where the design with the frozen equalizer failed on the master's slicer SNR and echo return loss enhancement.
 ``link_ppm_plus`` now fails on the slave's echo return loss enhancement, which was 51.4 dB on the design with the frozen equalizer.
 The master's equalizer does not act on what the slave receives, so the change reaches the slave only through the timing of the activation, and the cause of the 1.5 dB was not traced.
