@@ -517,3 +517,145 @@ The slave's margin flag is first seen about 22,000 symbols into its phase 1, som
 
 So at the reset values the margin-age windows of the design review case are never reached by a late start on loop 1, and no run placed a margin that first rises on the silent line.
 The impulse case needs a burst at the slave right after the master goes silent, which the model link cannot inject, and it rests on the same margin rise.
+
+Dither stage at shortened timers
+--------------------------------
+
+An earlier dither stage of eight steps, with its lead on the equalizer's error taken out of ``p3a_time``, stopped ``link_rate5_pam4`` in phase 3B with the master's echo-converged and margin flags low.
+That design is not in the repository and its RTL was not run again, so we looked for the cause in the model link at rate step 5 (``+rate=5 +traffic=4000``, the rate's beta table and the halved timers written with ``+cfg``, as the cover run wrote them).
+
+At halved timers the slave's timing is still settling while the master's equalizer and loop stay frozen through its 3A.
+Over a dither stage of 33,000 symbols the master's MSE rose from 2,100 to 17,000 (trace every 2,000 symbols), and its margin flag came back only 17,000 symbols into 3B.
+The slave waits in its 3B for the whole dither stage and the master's 3B, so a longer dither stage eats the slave's 3B limit from both ends.
+With the reset timers at rate step 5 the master's MSE fell to between 340 and 530 once the lead had converged its canceller, stayed there through the steps, and its 3B took 443 symbols.
+
+.. list-table::
+   :header-rows: 1
+
+   * - design and timers at rate step 5
+     - data mode, symbols
+     - slave's wait in 3B
+     - slave's 3B limit
+   * - four dither steps, every timer halved
+     - 77,294
+     - 14,366
+     - 20,000
+   * - eight steps at shift 1 with the lead inside ``p3a_time`` (emulated), every timer halved
+     - 96,180
+     - 25,193
+     - 28,350
+   * - lead of the learning hold and eight steps, every timer halved
+     - 112,819
+     - 49,891
+     - 60,000
+   * - the same with the dither interval and ``p3b_limit`` at reset
+     - 126,869
+     - 63,995
+     - 120,000
+   * - the same, reset timers
+     - 171,450
+     - 49,975
+     - 120,000
+
+The earlier design left the slave about 3,000 symbols in hand in the model link, which a slower return of the master's flags on the RTL would use up, and we take that as the cause of the stop.
+The cover runs now keep the dither interval and ``p3b_limit`` at their reset values, so the learning windows keep their length and the slave can wait out the stage.
+At rate step 2 with the timers at a third and PAM-8 (``link_rate2_third_pam8``'s setting) the model link reached data mode at 94,348 symbols with the slave 50,954 symbols in 3B.
+
+On the RTL, ``make test-link_rate5_pam4`` with this dither stage and the dither fields at their reset values did not reach data mode.
+The master entered 3B at about symbol 113,250 and retrained on a decision-error burst (cause 6) 4,000 symbols later, and the slave followed on the missed marker (cause 9).
+The model link at the same settings entered 3B at 112,368 with the master's MSE at 15,000 (12.5 dB of SNR), which then fell to 1,946 within 8,000 symbols without a burst retrain, so the two runs differ in the burst detector's decision on an eye that is still closing.
+Both point to the same cause, the master's frozen equalizer and loop through a dither stage of 49,680 symbols while the slave's timing still settles at the shortened timers.
+The run was stopped at the retrain and not repeated with other settings.
+
+Master's equalizer in the dither stage
+--------------------------------------
+
+The master's FFE, FBF and g now adapt at gear 3 through the dither stage, and its loop stays off apart from the dither steps (Sequencer specification, section Phases).
+We compared the two designs on the model link at rate step 5 with the cover run's settings (``+rate=5 +traffic=4000``, the rate's beta table as ``CFG_BETA_n`` overrides and the halved timers written with ``+cfg``).
+
+The quiet time was kept at its reset value in these runs.
+With the quiet time halved to 2,048 the master retrained on loss of signal (cause 4) 2,049 symbols into its phase 2, while the slave entered its phase 2 only 2,822 symbols after the master fell silent, and the two ends then took turns timing out and reached no data mode in 300,000 symbols.
+The restart rule needs the master's stage to leave its wait within ``quiet_time`` (Sequencer specification, section Restarts), which a halved quiet time does not give, so the link harness now keeps the quiet time at its reset value for every ``+timers`` divisor.
+
+.. list-table::
+   :header-rows: 1
+
+   * - master's equalizer in the dither stage
+     - master's MSE in the stage
+     - master's 3B, symbols
+     - data mode, symbols
+     - step taps, dB of the coefficients' energy
+   * - frozen
+     - 1,242 at its lowest (symbol 74,250), 9,619 at symbol 110,250
+     - 9,234
+     - 123,616
+     - -33.7
+   * - adapting at gear 3
+     - 15,857 at the start, 8 to 26 from symbol 80,250 on
+     - 409
+     - 114,791
+     - -40.3
+
+In both runs the slave entered its 3B at symbol 64,859 and the master its 3B at 114,382, and the master's net phase steps stayed at 24 to 25 through the stage.
+
+The model link's cold start at the reset settings (``make model-link``) gave:
+
+.. list-table::
+   :header-rows: 1
+
+   * - master's equalizer in the dither stage
+     - master's slicer SNR, dB
+     - master's echo return loss enhancement, dB
+     - master's sampling phase, 1/128 UI
+     - data mode, symbols
+   * - frozen
+     - 33.58
+     - 50.8
+     - -1.39
+     - 176,465
+   * - adapting at gear 3
+     - 33.75
+     - 51.9
+     - -1.38
+     - 176,465
+
+On the RTL of this design (``make test-link_rate5_pam4``, ``make test-link_cold_start``, ``make test-link_ppm_plus``, ``make test-link_ppm_minus``):
+
+.. list-table::
+   :header-rows: 1
+
+   * - test
+     - verdict
+     - master's slicer SNR, dB
+     - master's echo return loss enhancement, dB
+     - slave's echo return loss enhancement, dB
+     - master's link-up, symbols
+   * - ``link_rate5_pam4``
+     - pass
+     - 44.81
+     - 50.1
+     - 50.7
+     - 114,883
+   * - ``link_cold_start``
+     - pass
+     - 33.75
+     - 51.9
+     - 51.5
+     - 176,465
+   * - ``link_ppm_plus``
+     - fail
+     - 33.67
+     - 51.1
+     - 49.9
+     - 176,674
+   * - ``link_ppm_minus``
+     - pass
+     - 33.71
+     - 50.1
+     - 51.6
+     - 176,778
+
+The cold start gave the model link's figures, with the master's sampling phase at -1.38/128 UI.
+``link_ppm_minus`` passes, with the master's sampling phase at -1.46/128 UI and 0.87/128 UI of jitter, where the design with the frozen equalizer failed on the master's slicer SNR and echo return loss enhancement.
+``link_ppm_plus`` now fails on the slave's echo return loss enhancement, which was 51.4 dB on the design with the frozen equalizer.
+The master's equalizer does not act on what the slave receives, so the change reaches the slave only through the timing of the activation, and the cause of the 1.5 dB was not traced.

@@ -176,7 +176,7 @@ module gdf_seq_harness
   end
 
   // Each timed phase ends at the tick that finds its count at the limit. A master's 3A runs
-  // p3a_time + 1 symbols and then a dither stage of at most p3a_time + 1.
+  // p3a_time + 1 symbols and then a dither stage of at most p3b_limit + 1.
   logic [TIMER_W:0] limit;
   logic [TIMER_W:0] quiet_hold;  // longest quiet state of a master that hears the slave
   logic timed;
@@ -193,7 +193,9 @@ module gdf_seq_harness
       PHASE_QUIET: limit = quiet_hold;
       PHASE_1:     limit = (TIMER_W + 1)'(mode.master ? i_cfg.seq.p1_time : i_cfg.seq.p1_limit);
       PHASE_2:     limit = (TIMER_W + 1)'(i_cfg.seq.p2_limit);
-      PHASE_3A:    limit = mode.tloop_dither ? {i_cfg.seq.p3a_time, 1'b1} : (TIMER_W + 1)'(i_cfg.seq.p3a_time);
+      PHASE_3A:
+      limit = u_seq.dither_r ? (TIMER_W + 1)'(i_cfg.seq.p3a_time) + (TIMER_W + 1)'(i_cfg.seq.p3b_limit) + 1'b1 :
+          (TIMER_W + 1)'(i_cfg.seq.p3a_time);
       PHASE_3B:    limit = (TIMER_W + 1)'(i_cfg.seq.p3b_limit);
       default: begin
         limit = '1;
@@ -264,14 +266,20 @@ module gdf_seq_harness
       // Phase count bounded by the phase timer
       assert (count == u_seq.u_timers.cnt_r);
       assert (!(cfg_held && timed) || ((TIMER_W + 1)'(count) <= limit));
-      assert (!(cfg_held && mode.tloop_dither) || (u_seq.u_timers.ra_cnt_r <= i_cfg.seq.p3a_time));
-      assert (!(cfg_held && mode.tloop_dither) || (count == '1) ||
+      assert (!(cfg_held && u_seq.dither_r) || (u_seq.u_timers.ra_cnt_r <= i_cfg.seq.p3b_limit));
+      assert (!(cfg_held && u_seq.dither_r) || (count == '1) ||
               ((TIMER_W + 1)'(count) == dither_phase_count));
       assert (!mode.tloop_dither || (mode.master && (mode.phase == PHASE_3A)));
-      assert (mode.tloop_dither == u_seq.dither_r);
+      assert (!mode.tloop_dither || u_seq.dither_r);
+      assert (!u_seq.dither_r || (mode.master && (mode.phase == PHASE_3A) && mode.ec_step_en));
       assert ((mode.phase != PHASE_3A) || (2'(u_seq.u_stages.ra_r) == 2'd0));
       assert (mode.master == u_seq.role_r);
       assert (!mode.ec_step_en || mode.master);
+
+      // Master's equalizer in 3A adapts exactly in the dither stage, with the loop off
+      assert (!(mode.master && (mode.phase == PHASE_3A)) ||
+              ((mode.ffe_adapt == mode.ec_step_en) && (mode.fbf_adapt == mode.ec_step_en) &&
+               (mode.g_adapt == mode.ec_step_en) && !mode.tloop_enable));
 
       // Handover on a steady estimate or at its limit, integrator held from then on
       assert (!(u_seq.u_stages.handed_r && !handed_past_r) || (tick_past_r && steady_past_r));
