@@ -453,6 +453,8 @@ void Replay::record_coefficients() {
   for (uint32_t n = 0; n < kSnapWords; ++n) {
     if (n < kSnapEcWords)
       snap_expected_[n] = static_cast<uint32_t>(static_cast<int32_t>(twin_.ec().coef(static_cast<int>(n))));
+    else if (n >= GDF_SNAP_STEP_BASE)
+      snap_expected_[n] = twin_.ec().snap_word(static_cast<int>(gdf_tlm::kEcTaps + n - GDF_SNAP_STEP_BASE));
     else
       snap_expected_[n] = twin_.dfe().snap_word(static_cast<int>(n - kSnapEcWords));
   }
@@ -470,9 +472,10 @@ void Replay::schedule_snapshot() {
     if (!snap_expected_valid_) fail("snapshot: the model never held its coefficients for the capture");
     for (uint32_t n = 0; n < kSnapWords; ++n) {
       apb_.push_back({false, GDF_SNAP_OFFSET(n), 0, [this, n](uint32_t data) {
-                        static const char* names[] = {"EC tap", "FFE/FBF/g word"};
+                        static const char* names[] = {"EC tap", "FFE/FBF/g word", "EC step tap"};
                         std::ostringstream what;
-                        what << "snapshot " << names[n < kSnapEcWords ? 0 : 1] << " (word " << n << ")";
+                        what << "snapshot " << names[n < kSnapEcWords ? 0 : n < GDF_SNAP_STEP_BASE ? 1 : 2] << " (word " << n
+                             << ")";
                         expect(what.str().c_str(), data, snap_expected_[n]);
                         if (n + 1 == kSnapWords) {
                           snap_ = Snap::kIdle;
