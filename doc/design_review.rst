@@ -4,8 +4,8 @@ Design review
 The plan was reviewed before design work by reading it against the requirements and working concrete cases through it.
 Each row gives the failing case that the review found, its severity, the fix now in the design, and the test or run that covers it.
 A later review of the plan added the cases marked L.
-The change that moved the handover into receive-alone acquisition and added the canceller's step taps was reviewed in the same way (R18 to R22), and so were the change that holds the loop integrator during the receive-alone travel and in a master (R23 to R31), the handover on a steady frequency estimate (R32 to R35), the gain release in long bursts (R36 to R41), the canceller's data-mode settling and leakage (R42 to R48), the idle AGC's overload descent, the finer FBF coefficients and the dither stage on the equalizer's error (R49 to R56), the decision-free gain steering (R57 to R63), the equalizer's rounding and FBF settling (R64 to R66), the master's loop gear and the slave's margin age (R67 to R74), the step taps' learning hold (R75 to R83), the monitor's silence detector (R84 to R87), the entry margin of the larger constellations and the retrain on a missed marker (R88 to R92), the canceller's fraction bits and the dither stage learned at the gear of data mode, neither of which is in the design (R94 to R99), the FFE's data-mode settling (R100 to R103), reference training in the receive-alone stages, which was withdrawn after its review (R104 to R112), and the relative step of g at gear 2 (R113 to R118).
-R93 was found by replaying one end against the bit-exact model.
+The change that moved the handover into receive-alone acquisition and added the canceller's step taps was reviewed in the same way (R18 to R22), and so were the change that holds the loop integrator during the receive-alone travel and in a master (R23 to R31), the handover on a steady frequency estimate (R32 to R35), the gain release in long bursts (R36 to R41), the canceller's data-mode settling and leakage (R42 to R48), the idle AGC's overload descent, the finer FBF coefficients and the dither stage on the equalizer's error (R49 to R56), the decision-free gain steering (R57 to R63), the equalizer's rounding and FBF settling (R64 to R66), the master's loop gear and the slave's margin age (R67 to R74), the step taps' learning hold (R75 to R83), the monitor's silence detector (R84 to R87), the entry margin of the larger constellations and the retrain on a missed marker (R88 to R92), the canceller's fraction bits and the dither stage learned at the gear of data mode, neither of which is in the design (R94 to R99), the FFE's data-mode settling (R100 to R103), reference training in the receive-alone stages, which was withdrawn after its review (R104 to R112), the relative step of g at gear 2 (R113 to R118), the monitor's gain watch and the level steering in a burst (R119 to R121), the relative step of g at gear 3 (R122, R123 and R125), the start-phase retry of the master's phase 2, which was not built (R129 to R134), gear 2 of the equalizer at the start of full duplex, which was withdrawn (R135 to R138), the canceller's fraction bits and the dither stage after the learning hold (R141 to R144), the master's equalizer adapting through the dither stage (R145 to R149) and the ADC overload hold of the suspect mark (R151 to R156).
+R93 was found by replaying one end against the bit-exact model, R124 by making the model link run the link test's order of events, R126 to R128 by a reset in the master's phase 1 on the model link, R139 and R140 by the whole-block layout and the register file's APB proof, and R150 by the shortened-timer cover run.
 A fix that reads "not built" belongs to a change, or part of one, that did not go into the design, and the row stays as a record of the case.
 "Open" in the last column means that no test covers the case yet, and the known-issues list names it.
 
@@ -202,7 +202,7 @@ A fix that reads "not built" belongs to a change, or part of one, that did not g
      - A decision-error burst during a beta ramp freezes c[-1] while beta keeps ramping, so the proportional path moves the phase without feedback, about 1.3 steps over 2,000 symbols.
      - low
      - Not built.
-     - open: not built, and no test places a burst inside a beta ramp (known issues)
+     - ``link_beta_ramp_burst`` (an impulse 100 symbols into a ramp of the slave's beta in data mode, with ``link_beta_ramp`` as the control): the phase moved one step during the burst and 33 in all, as in the control, and the test fails on its single SNR read after the burst (known issues). A burst inside the ramp of the handover cannot occur, because ``burst_arm`` is low in that stage
    * - R30
      - The beta index comes from log2 of g, which changes with the sampling phase during the travel, so the index can move and restart the ramp.
      - low
@@ -266,8 +266,8 @@ A fix that reads "not built" belongs to a change, or part of one, that did not g
    * - R42
      - At a settled canceller shift of 12 and above most updates round to zero, because the coefficients carry no bits below the LSB that the product uses, so the settling cannot reach its stated time constant.
      - high
-     - Not built. Twelve bits below the product's LSB were built and passed the canceller's unit tests and replay, but merged with this round's equalizer changes the crystal-offset run on loop 1 let the slave's g jump after a PGA step inside the test window and retrain the link (known issues), so they were taken back. The same jump of g appears later without them, so they are not its only trigger. On loop 1 the equalizer error keeps the updates moving (50.8 dB on the canceller's own testbench), but on long loops the error is far below the dead zone.
-     - ``ec_data_mode``, model link on loop 4 (known issues). No unit case on a long loop, because the canceller's testbench carries the loop 1 echo alone
+     - Built. The coefficients and step taps carry 12 bits below the product's LSB, sized in the canceller specification from the settled shift and the residual that 50 dB leaves.
+     - ``ec_*`` unit tests, the replays, ``link_cold_start`` (master 51.9 dB), model link over 500,000 symbols (master 53.2 dB). No long-loop run on the RTL
    * - R43
      - The step taps learn from increments of the canceller adapting on its own residual in the dither stage, which carries the slave's signal above the echo, so they hold mostly gradient noise.
      - high
@@ -307,7 +307,7 @@ A fix that reads "not built" belongs to a change, or part of one, that did not g
      - The descent's budget was checked against the slave's phase-1 timer, but the master leaves phase 1 on its own timer, which must cover the descent, the clear, the acquisition, the handover, the ramp and the settle.
      - low
      - Not changed.
-     - open: no link run at 0.5 MBd with the slave started early
+     - model link ``+loop=loop4 +rate=7 +late_master=20000``: the slave descends from PGA code 63 to 33 within 2,000 symbols and data mode comes 139,844 symbols after the master's reset. No RTL link run at 0.5 MBd
    * - R51
      - With the finer FBF the equalizer alone still stays 0.88 dB below the double-precision model, so the SNR target is still missed.
      - medium
@@ -331,8 +331,8 @@ A fix that reads "not built" belongs to a change, or part of one, that did not g
    * - R55
      - The master's equalizer and loop stay frozen through 3A while the slave pulls back its flywheel drift and restarts its integrator, so the equalizer error that the step taps learn from carries the slave's phase movement.
      - medium
-     - Not built.
-     - open: not built, and no test isolates the slave's pull-back from the rest of 3A (known issues)
+     - The master's equalizer adapts at gear 3 through the dither stage (R145). The loop stays off but for the dither steps.
+     - ``link_rate5_pam4``, model link ``+slave_flywheel_3a=1`` (no effect at the reset values on loop 1)
    * - R56
      - A decision-error burst inside a learning window of the dither stage, where ``burst_arm`` is low, passes clipped errors into the step taps, whose leak is off by reset.
      - medium
@@ -347,7 +347,7 @@ A fix that reads "not built" belongs to a change, or part of one, that did not g
      - Past PAM-4 the steer stops inside windows wider than the PAM-16 and PAM-32 margins (g left 0.25 to 0.37 dB off after a 3 dB step), and the decision-directed release, which would finish the job, runs in PAM-4 alone.
      - high
      - Not built. After a steer g returns to its sign-error update, and no run past PAM-4 was made with steering.
-     - ``link_agc_step_master_pam16`` and ``link_agc_drop_master_pam16`` (``make link-extended``, 3 dB up and down in PAM-16 on loop5; each step retrains the link on the master's margin, known issues)
+     - ``link_agc_step_master_pam16`` and ``link_agc_drop_master_pam16`` (``make link-extended``): no wrong beat without the mark since R151, but both still fail (known issues)
    * - R59
      - The steer windows sit inside the noise of the power measure, so a link without a level change can start steers, and the reference is taken before the canceller has settled.
      - medium
@@ -357,7 +357,7 @@ A fix that reads "not built" belongs to a change, or part of one, that did not g
      - Residual echo after an uncompensated master step raises the residual power on a loop with the far end far below the echo, so the steer lowers g although the level did not change.
      - medium
      - Not built. The step taps now learn by reset, which lowers the residual a step leaves.
-     - open: not built, and no link case separates residual echo after a step from a level change (known issues)
+     - model link ``+settle=0 +traffic=100000 +steer_free=1`` on loop 1 and on loop4 at 0.5 MBd: no steering request with 2 and 1 master steps. The level steering now acts only in a burst (R121)
    * - R61
      - The precision of log2 in the measure was unstated, and a coarse table makes the measure jump by more than the stop band.
      - medium
@@ -397,12 +397,12 @@ A fix that reads "not built" belongs to a change, or part of one, that did not g
      - The margin-age rule still passes a margin that rose on the silent line within the fall time of the averaged residual power (about 1,180 symbols for a far end 20 dB above the level), or one followed by an impulse that restarts the loss-of-signal count.
      - medium
      - The sequencer specification states both windows. An in-band end-of-phase-1 pattern is not built, and the cause of the margin rising on the silent line is not traced.
-     - ``tlm_seq``, ``seq_tb`` (margin just before the master goes silent); the fall-time and impulse cases are open (known issues)
+     - ``tlm_seq``, ``seq_tb``, model link ``+late_slave=N`` for N from 10,000 to 38,000 (the stage's settle bound decides every run). The fall-time and impulse cases are open (known issues)
    * - R69
      - A master reset or retrain while the slave is in phase 1 looks to the slave like the end of phase 1, so the slave enters phase 2 and sends while the master starts again, which can cost 140,000 symbols of the 300,000 budget.
      - medium
-     - Not changed. The case predates the margin-age rule.
-     - ``link_reset_phase1_master`` (``make link-extended``, the master reset 40,000 symbols into its phase 1, fails with no data mode within 300,000 symbols, known issues)
+     - Fixed by the restart rules (R126 to R128).
+     - ``link_reset_phase1_master``, ``link_retrain_phase1_master``
    * - R70
      - ``CFG_SEQ.MASTER_LOOP_GEAR`` values 0 and 3 were undefined, and 3 would start the loop after the handover.
      - medium
@@ -446,8 +446,8 @@ A fix that reads "not built" belongs to a change, or part of one, that did not g
    * - R78
      - The learning hold of 16,384 passes after the change of error source covers the whole dither stage (four steps 4,160 symbols apart), so no dither step learns and the master's first step in data mode goes uncompensated.
      - high
-     - Confirmed. Eight dither steps with phase 3A's limit at 34,000 symbols learned before data mode but gave a lower master figure on the merged model link (45.8 against 46.6 dB) and a cold start 30,600 symbols longer, so the reset values stay and the case is listed.
-     - ``ec_step_truth`` (fails on its targets, known issues)
+     - Fixed. The dither stage waits the learning hold before its first step, so every step learns at the gear and error source of data mode.
+     - ``ec_step_truth`` (-14.8 dB at seed 1), ``link_cold_start``
    * - R79
      - Learning from a bad error: during gain steering after a level step the equalizer error is far above its settled level, and one window can add noise as large as a step's change.
      - medium
@@ -526,13 +526,13 @@ A fix that reads "not built" belongs to a change, or part of one, that did not g
    * - R94
      - A bound of -12 dB on the step taps against the true change allows at most 49 dB after a step, and four learning windows at shift 0 reach only -10.4 dB.
      - high
-     - Not built. Eight dither steps at learning shift 1 after a lead on the equalizer's error passed ``ec_step_truth`` (-15.0 dB) but stopped ``link_rate5_pam4`` in phase 3B, so the dither stage keeps its reset values.
-     - ``ec_step_truth`` (outside CI, fails), open (known issues)
+     - Built, with the dither fields kept at their reset values in the shortened-timer runs (R141) and the master's equalizer adapting in the stage (R145), which let ``link_rate5_pam4`` pass again.
+     - ``ec_step_truth``, ``link_rate5_pam4``, ``link_cold_start``
    * - R95
      - Rounding a coefficient with fraction bits to the product's width wraps at positive saturation, so a saturated tap enters the product as full-scale negative.
      - medium
-     - Not built (the fraction bits were taken back, R42).
-     - none
+     - No fault: P has 25 bits, so a saturated positive tap enters the product as +2^23.
+     - ``ec_bounds``
    * - R96
      - Step taps left from an earlier activation would start the dither at a wrong value.
      - medium
@@ -541,18 +541,18 @@ A fix that reads "not built" belongs to a change, or part of one, that did not g
    * - R97
      - With the dither on the equalizer's error from its first step, five steps go out uncompensated in full duplex, and on a loop of 44 dB or more each can start a decision-error burst.
      - medium
-     - Not built (the lead of phase 3A on the equalizer's error belongs to the change of R94).
-     - open
+     - No step is sent during the lead, so none goes out uncompensated.
+     - ``ec_step_truth`` (no learning in the lead)
    * - R98
      - A longer dither stage lengthens the slave's wait in phase 3B past its limit.
      - medium
-     - Not built with R94. The phase limits are unchanged.
-     - none needed while the dither is unchanged
+     - ``CFG_P3B_LIMIT`` is 120,000 by reset and the dither stage is bounded by it, so the slave's 3B limit covers the stage. The worst cold start is 284,101 symbols.
+     - model link tables in the replay notes
    * - R99
      - The canceller's coefficient and step-tap banks grow from 11,520 to 16,320 flops, past the plan's estimate.
      - low
-     - Not built (the fraction bits were taken back, R42).
-     - none
+     - Built. The lane rings hold 16,320 flops.
+     - ``make synth``
    * - R100
      - After a master step c[-1] first reaches its optimum with the slower taps held, and if that is a small share of its full move the master's loop overshoots.
      - high
@@ -648,3 +648,193 @@ A fix that reads "not built" belongs to a change, or part of one, that did not g
      - low
      - Not fixed. The beta index has its hysteresis and is read after the stage.
      - open
+   * - R119
+     - Gain watch: a clipped impulse gives sign(e) sign(x) of -1 at every decision, so the watch releases g about 45 decisions into a strong impulse instead of 500.
+     - low
+     - Accepted and stated in the monitor specification (Gain watch). The released update skips decisions beyond the grid, so g holds through the impulse.
+     - ``tlm_mon`` (forced-agreement segments against the model), ``link_impulse_burst``, ``link_impulse_long``
+   * - R120
+     - A 1,000-symbol impulse 2 to 3 dB above the far end keeps the watch off and the burst on, so the level steering gated by the burst lowers g by 2 to 2.5 dB, and in PAM-32 a symbol-level model retrained on the margin at 3 of 3 seeds.
+     - medium
+     - Not fixed for PAM-8 and larger. Leaving PAM-4 without steering was tried, but with the watch alone the 3 dB drop on loop 1 retrained, because FBF error propagation made the watch read the wrong sign. The gate is the burst alone.
+     - ``link_impulse_long`` (PAM-4), open for PAM-32 (known issues)
+   * - R121
+     - A 3 dB drop of the far-end level on loop 1 retrained on the burst limit with a coarse level average of 1,024 symbols, because the average lagged and the steer fired late or with the wrong sign.
+     - medium
+     - The coarse average is 32 times faster than the fine one (64 symbols by reset) and the steering acts only in a burst.
+     - ``link_agc_step_master``, ``link_agc_step_slave``, ``link_agc_step_small``, model link ``+level_step=master`` at six settling lengths
+   * - R122
+     - Relative gear-3 step of g: while the gain steering's timers run (12,288 residuals after a trigger) the steer holds g within one or two bins, so a false coarse trigger is not undone by the new step.
+     - medium
+     - Accepted. The equalizer specification says that a steer overrides the step, and the level steering now acts only in a burst (R121), which removes the false trigger on a quiet line.
+     - model link ``+ppm_master=50 +ppm_slave=-50 +traffic=500000`` at seeds 1 and 2
+   * - R123
+     - In PAM-16 and PAM-32 a level step of 0.2 to 0.7 dB starts a burst within 9 to 613 decisions, the freeze holds g, neither steer nor release acts, and the burst limit retrains the link.
+     - medium
+     - Not built. Letting the gear-3 step of g run through the freeze above PAM-4 is a new rule that was not checked.
+     - open (known issues)
+   * - R124
+     - A model link run of the long impulse gave 2,088 suspect beats against the RTL's 2,695, so it could not show a fix.
+     - medium
+     - The model link's burst started before the link test's register accesses and drew other noise. With the link test's order of events (``+burst=slave``) the two give the same figures to the digit.
+     - ``replay_impulse_long``, model link ``+burst=slave +traffic=5000``, ``link_impulse_long``
+   * - R125
+     - ``CFG_G_MU.MU_SHIFT_3`` changes meaning, and a value of 13 at g = 1.3 gives a zero step, so g never moves at gear 3.
+     - low
+     - The field is the relative step 2^-(9 + ``MU_SHIFT_3``) of g with a useful range of 0 to 8, in the interface and the equalizer specification.
+     - ``dfe_gain_release`` (follow at shift 5, stop at shift 13)
+   * - R126
+     - A master that resets or retrains while the slave is settled in phase 1 falls silent as at the end of phase 1, the slave enters phase 2, and the two ends time out in turn with no data mode.
+     - high
+     - A master leaves its quiet state only with loss of signal, or at ``quiet_time`` + ``p2_limit``. The return to data mode is bounded in the sequencer specification (section Restarts).
+     - ``link_reset_phase1_master``, ``link_retrain_phase1_master``, ``tlm_seq`` restart checks, model link ``+reset_end=master``
+   * - R127
+     - The slave's ``p1_limit`` counts from its own phase-1 entry, so it cuts short a master phase 1 that starts late.
+     - high
+     - A slave's phase-1 count restarts at every tick that leaves its stage in WAIT.
+     - ``tlm_seq`` (phase 1 times out exactly ``p1_limit`` ticks after WAIT), ``formal-seq``
+   * - R128
+     - A master whose slave missed phase 1 or timed out waits out ``p2_limit`` in phase 2.
+     - medium
+     - A master whose phase-2 stage is in WAIT after ``quiet_time`` ticks with loss of signal retrains with ``CAUSE_LOS``.
+     - ``tlm_seq``, model link ``+reset_end=slave +reset_into=30000``
+   * - R129
+     - Start-phase retry in phase 2: ``p2_limit`` of 100,000 does not cover a second attempt at the slowest stage (100,072 symbols, 112,065 at the specification's longest phase 2, and the scaled timers need more).
+     - high
+     - Not built. A retry on 2,048 low-margin ticks that re-enters LATCH with ``p2_limit`` at 95,000 was planned.
+     - open (known issues)
+   * - R130
+     - The half-UI move of the retry is measured from where the failed attempt ended, so it can start the second attempt at the first one's sampling phase.
+     - high
+     - Not built. The move was to start from the phase at the first ACQUIRE.
+     - open
+   * - R131
+     - The retry does not clear the equalizer, so the wrong solution and the old g carry into gear 0.
+     - medium
+     - Not built.
+     - open
+   * - R132
+     - 64 steps in about 770 cycles break the rule of one phase step a symbol.
+     - medium
+     - Not built. One step a receive tick, as the dither does, was planned.
+     - open
+   * - R133
+     - A failed retry pushes the next activation past 300,000 symbols (about 303,851 on loop4 at seed 3).
+     - medium
+     - Not built.
+     - open
+   * - R134
+     - A longer phase 2 lets the slave's flywheel drift 19.2 steps instead of 15.4, which the master's frozen loop must absorb later.
+     - medium
+     - Not built.
+     - open
+   * - R135
+     - Gear 2 of the equalizer at the start of full duplex: the converged equalizer moves the detector's zero away from beta, the master's loop walks 2 to 3 steps a block and its echo return loss enhancement falls from 50 to 43 dB on loop2.
+     - high
+     - Withdrawn. The long loops' loss is listed with its three parts (tracking point, unconverged equalizer, master's own steps).
+     - model link on loops 2 to 4, seeds 1 to 3 (channel notes, section Data-mode loss on the long loops)
+   * - R136
+     - Gear 2 in the slave's 3A lets its integrator learn the detector's moving zero as 2.2 to 5.9 ppm.
+     - medium
+     - Withdrawn with R135.
+     - none
+   * - R137
+     - The gear-2 update of g ignores the burst freeze in full duplex, and one level of RMS impulse noise moved g by 3.8 dB.
+     - low
+     - Withdrawn with R135. A burst retrain in loop3's 3A seen with gear 2 through the receive-alone stage may share the cause.
+     - model link on loop3 with ``CFG_GEAR_TIME3=48000``
+   * - R138
+     - The two sequencer changes together (the retry and gear 2 in full duplex) put up to 28 master steps into data mode and a failed retry at about 313,700 symbols.
+     - medium
+     - Neither is built.
+     - none
+   * - R139
+     - The whole block misses setup at the slow corner by 0.255 ns on ``i_paddr[4]`` to ``u_regs.read_word_r[5]``, the read decode behind the 30% input delay.
+     - high
+     - The decode and the read mux work from an address flop that follows the bus outside access phases. No wait state is added.
+     - ``make pnr UNIT=gdf_top``, ``make synth``, the register tests and replays
+   * - R140
+     - An address flop with a reset, loaded in setup phases only, serves a transfer whose access phase runs through a reset at address 0.
+     - medium
+     - The flop has no reset and follows the bus in every cycle outside an access phase.
+     - ``formal-regs_apb``
+   * - R141
+     - Canceller fraction bits with the dither stage: at a third of the timers the unscaled lead leaves the slave about 5,746 symbols of 3B after a 27,488-symbol dither stage, less than the setting that already failed.
+     - medium
+     - The shortened-timer link runs keep the dither interval, ``p3b_limit`` and the quiet time at their reset values, so the learning windows keep their length and the slave can wait out the stage.
+     - ``link_rate5_pam4``, ``link_rate2_third_pam8``, model link at rate step 2 on a third of the timers (data mode at 94,348 symbols)
+   * - R142
+     - A dither interval scaled to 2,082 or 1,388 symbols at learning shift 1 leaves the step taps at -10.0 or -7.2 dB of the true change.
+     - medium
+     - The same: the shortened-timer runs keep the dither interval at its reset value.
+     - ``ec_step_truth`` (-14.8, -14.8 and -14.7 dB at seeds 1 to 3)
+   * - R143
+     - The lead counts sequencer ticks and the learning hold counts adapting passes, so a snapshot in the lead (about 27 held passes) leaves the first dither step outside a learning window.
+     - low
+     - Not built. Seven windows still reach about -13.9 dB in the review's model.
+     - open (known issues)
+   * - R144
+     - A 36-bit coefficient does not fit the 32-bit snapshot word, and the plan gave no widths, rounding or leak meaning for the wider words.
+     - medium
+     - The canceller specification gives C 36 bits, P 25, the step 29, S 32, M 34 and q 29, the leak on the 36-bit word, and a snapshot of C >> 12 and S >> 8.
+     - ``ec_*`` unit tests against the model, the replays (which now compare the step taps of the snapshot too)
+   * - R145
+     - The master's equalizer and loop frozen through a 49,680-symbol dither stage: at rate step 5 on halved timers the master's MSE rose from 1,242 to 9,619 and ``link_rate5_pam4`` retrained on a burst in 3B.
+     - high
+     - The master's FFE, FBF and g adapt at gear 3 through the dither stage, with its loop still off but for the dither steps (R55).
+     - ``link_rate5_pam4``, ``link_cold_start``, ``link_ppm_minus``, ``formal-seq``, model link at rate step 5
+   * - R146
+     - With the master's equalizer adapting, c[-1] follows 60 to 99% of each dither step within one interval.
+     - low
+     - Accepted. The last step leaves at most 0.4 step on the detector's zero at 3B entry, and the step taps take about 1% of the change.
+     - ``link_cold_start`` (51.9 dB), ``link_rate5_pam4`` (step taps -40.3 dB on the model link)
+   * - R147
+     - The lead starts at about 9 dB of echo return loss enhancement, not at the residual echo level of the slave's 3A.
+     - low
+     - The plan's reason was dropped. A start of the adaptation half-way through the lead was not taken, because the adapting equalizer's MSE fell at least as fast as the frozen one's over the lead.
+     - model link at rate step 5, trace every 2,000 symbols
+   * - R148
+     - With ``burst_arm`` low in the dither stage an impulse reaches the adapting equalizer with no freeze.
+     - medium
+     - Not built.
+     - open (known issues)
+   * - R149
+     - The master's proportional path could run ahead of the rate-limited step after 3B entry.
+     - medium
+     - No change. The master's net steps after 3B entry match the frozen design's, and its 3B took 409 symbols.
+     - model link at rate step 5, ``link_rate5_pam4``
+   * - R150
+     - A quiet time halved with the other timers makes the master retrain on loss of signal 2,049 symbols into phase 2, before the slave, which enters phase 2 about 2,822 symbols after the master goes silent, starts to send.
+     - high
+     - The shortened-timer link runs keep the quiet time at its reset value. The master's wait for the slave still uses ``quiet_time``, which is listed as a weakness.
+     - ``link_rate5_pam4``, model link at rate step 5
+   * - R151
+     - ADC overload: a clipped sample on an outer level's cursor compresses it by one level with an ordinary slicer error, so neither the MSE nor the burst detector marks the wrong beat (``link_agc_step_master_pam16``: 26 to 29 wrong beats without the mark).
+     - high
+     - A full-scale ADC word reloads a hold of 40 decisions in the monitor, and the suspect output is high while it runs.
+     - ``link_agc_step_master_pam16`` (no wrong beat unmarked), model link per-beat check, ``tlm_mon``
+   * - R152
+     - Steady clipping marks most beats (one clip marks up to 105), and no register tells software why.
+     - high
+     - Not built. No saturation count or hold field was added. The cost was measured: 7,607 of 40,000 beats in the PAM-16 level step, none in the loop 1 and loop5 cold starts.
+     - model link PAM-16 step, ``link_cold_start``, ``link_pam16``; open for a count (known issues)
+   * - R153
+     - The feedback filter can carry a clip-driven wrong decision beyond the hold, which ends 9 to 11 decisions after the last decision that used the sample.
+     - medium
+     - Kept at 40 on measurement: holds of 40 and 128 both left none of 242 wrong beats unmarked, and 128 marks 11,244 beats against 7,607. No directed single-clip test.
+     - model link PAM-16 step at both holds, ``link_agc_step_master_pam16``
+   * - R154
+     - A clip in the last samples before a receive opening marks its first beats, against the plan's statement that clips outside the opening cost nothing.
+     - low
+     - The monitor specification gives the window (a clip in the last 38 symbols before the opening).
+     - ``link_cold_start`` (no beat marked), ``make model-link``
+   * - R155
+     - A reload and a countdown of the hold in the same cycle were not ordered.
+     - low
+     - The reload wins and that decision is not counted.
+     - ``tlm_mon`` (63 reloads in a decision's cycle)
+   * - R156
+     - The interface did not list ADC overload as a cause of the suspect mark.
+     - low
+     - The stream rules list it, with the 40-decision and 64-beat bound.
+     - model link per-beat check
