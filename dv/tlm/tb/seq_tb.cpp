@@ -365,9 +365,13 @@ int main(int argc, char** argv) {
           }
         } else {
           if (phase <= kPhase1) {
+            // A master that hears no slave in its phase 2 retrains on loss of signal and starts its next
+            // phase 1 after the quiet state, so a slave back in WAIT hears it again.
             const int limit = static_cast<int>(cfg.seq.p1_limit);
+            const int restart = 80 + 2 * (static_cast<int>(cfg.seq.quiet_time) + 1);
             bool present = phase == kPhase1 && (listen == kBursts ? phase_ticks % 200 < 80
-                                                : phase_ticks < (listen == kLong ? limit + 100 : 80));
+                                                : listen == kLong ? phase_ticks < limit + 100
+                                                                  : phase_ticks % restart < 80);
             far.send(present ? 1 : 0);
             los = !present;
           } else if (phase == kPhase2) {
