@@ -7,8 +7,36 @@ Each routed netlist is then proved equal to its RTL.
 The commands behind each make target are described in the README of the tools folder.
 
 Each figure below names the commit of the RTL it was measured on.
-The latest runs are on commit 8c731f9, the merged RTL with the register read decode taken from an address flop.
-The layouts and equivalence proofs of ``gdf_ec`` and ``gdf_dfe`` are those of commit bf60001, and a later change of a unit's RTL, or of a package, needs its runs again.
+The release RTL is that of commit abc5968, and its sign-off runs come first.
+The sections after them keep the runs of earlier commits, and a later change of a unit's RTL, or of a package, needs its runs again.
+
+Release sign-off
+----------------
+
+The runs below were made on the release RTL (commit abc5968), with two threads each and on a machine shared with other runs at loads of 10 to 30.
+
+.. list-table::
+   :header-rows: 1
+
+   * - run
+     - result
+   * - ``make synth``
+     - 228,582 cells, 35,849 registers, 3,803,934 um2 with both SRAM macros; the estimate meets 96 MHz with 0.02 ns to spare on a path from ``u_dfe.u_ctrl.o_mu_fbf[4]`` into the FBF coefficients; worst slack with ideal clocks -3.008 ns, in the canceller's pass address and adder tree
+   * - ``make pnr UNIT=gdf_top`` (one attempt)
+     - pass: 313,950 cells, 4,486,210 um2, setup slack 0.578 ns (slow) and 2.766 ns (fast), hold slack 0.292 and 0.101 ns, no router DRC
+   * - ``make gate-reset``
+     - pass, 1,830 cycles checked, every control output known
+   * - ``make gate-replay``
+     - pass, equal to the bit-exact model at every cycle into data mode (symbol 175,189) and 3,065 received beats, 30,620,602 checks, 1,217 s
+   * - unit layouts and proofs on the release RTL
+     - ``gdf_ec`` 170,832 cells, setup 0.531 and 4.452 ns, hold 0.622 and 0.136 ns, proved equal; ``gdf_seq`` 5,147 cells, 1.834 and 4.868 ns, 0.219 and 0.176 ns, proved equal; ``gdf_regs`` 14,162 cells, 2.702 and 3.528 ns, 0.295 and 0.167 ns, proved equal; ``gdf_mon`` 18,046 cells, 1.033 and 2.732 ns, 0.350 and 0.159 ns, not proved equal: the checker used up its 1,800 s with 2 compare points undecided and 393 registers without a partner (exit 2), so it fails; no router DRC in any
+   * - unit layouts and proofs on commit 5210175
+     - ``gdf_agc`` 7,745 cells, setup 0.540 and 4.557 ns, hold 0.308 and 0.180 ns, proved equal; ``gdf_dfe`` 59,262 cells, 1.087 and 4.723 ns, 0.420 and 0.163 ns, proved equal. Their files are the same in the release, and the package differs only in the canceller's constants, which neither reads
+   * - ``gdf_tx``, ``gdf_rxfe``, ``gdf_ted``, ``gdf_tloop``, ``gdf_stream``
+     - the layouts and proofs of commit b7a3e32 in the unit table below; their files are the same in the release and the package differs only in the canceller's constants, which none of them reads, so they were not run again
+
+The canceller's twelve fraction bits add about 5,000 registers and 26,000 cells against the RTL of commit 8c731f9.
+The whole block's fast-corner hold slack of 0.101 ns is above zero but short of the 0.2 ns margin that ``syn/config.mk`` asks the repair for, as in the layouts below.
 
 Constraints
 -----------

@@ -77,6 +77,8 @@ tlm_mon_RTL     = $(RTL_DIR)/pkg/gdf_pkg.sv $(RTL_DIR)/common/gdf_ram_2p.sv $(so
 tlm_mon_FLAGS   = $(TLM_FLAGS) -GSILENT_LOS_TIME=64
 tlm_mon_ARGS    = +package=$(RTL_DIR)/pkg/gdf_pkg.sv
 tlm_mon_CYCLES := 1500000
+# 29 million checks take about 300 s of wall time on a loaded machine
+tlm_mon_TIMEOUT := 900
 $(eval $(call cpp_test,tlm_mon))
 
 tlm_stream_TOP   := gdf_stream
