@@ -235,15 +235,14 @@ Replay::Replay(const Options& options, int argc, char** argv) : options_(options
   far_shadow.write(GDF_CFG_COMMON_OFFSET, far_common);
   if (apply) far_shadow.write(GDF_CTRL_OFFSET, GDF_CTRL_APPLY_MASK);
 
-  // Test timers, each divided by the same number as in the link tests
+  // Test timers, divided as in the link tests: the quiet time, the dither interval and the 3B limit
+  // keep their reset values
   if (options.timers > 1) {
     const std::pair<uint32_t, uint32_t> timers[] = {
-        {GDF_CFG_QUIET_TIME_OFFSET, GDF_CFG_QUIET_TIME_RESET},
         {GDF_CFG_P1_TIME_OFFSET, GDF_CFG_P1_TIME_RESET},
         {GDF_CFG_P1_LIMIT_OFFSET, GDF_CFG_P1_LIMIT_RESET},
         {GDF_CFG_P2_LIMIT_OFFSET, GDF_CFG_P2_LIMIT_RESET},
         {GDF_CFG_P3A_TIME_OFFSET, GDF_CFG_P3A_TIME_RESET},
-        {GDF_CFG_P3B_LIMIT_OFFSET, GDF_CFG_P3B_LIMIT_RESET},
         {GDF_CFG_AGC_TIME_OFFSET, GDF_CFG_AGC_TIME_RESET},
         {GDF_CFG_GEAR_TIME1_OFFSET, GDF_CFG_GEAR_TIME1_RESET},
         {GDF_CFG_GEAR_TIME2_OFFSET, GDF_CFG_GEAR_TIME2_RESET},
@@ -257,8 +256,6 @@ Replay::Replay(const Options& options, int argc, char** argv) : options_(options
     auto divided = [&](uint32_t reset, uint32_t mask, uint32_t shift) {
       return (reset & ~mask) | (((((reset & mask) >> shift) / options.timers) << shift) & mask);
     };
-    writes.push_back({GDF_CFG_DITHER_OFFSET,
-                      divided(GDF_CFG_DITHER_RESET, GDF_CFG_DITHER_INTERVAL_MASK, GDF_CFG_DITHER_INTERVAL_SHIFT)});
     writes.push_back({GDF_CFG_FREQ_HOLD_OFFSET, divided(GDF_CFG_FREQ_HOLD_RESET, GDF_CFG_FREQ_HOLD_WINDOW_MASK,
                                                         GDF_CFG_FREQ_HOLD_WINDOW_SHIFT)});
     for (const auto& write : writes) {
