@@ -575,6 +575,9 @@ void RegsTest::shadow_and_apply() {
   const uint32_t const_mask = GDF_CFG_COMMON_DATA_CONST_MASK;
   const uint32_t reset_rate = field_get(active_reset, GDF_ACTIVE_RATE_MASK);
 
+  // A master leaves the quiet state only with loss of signal, which a silent line raises at once
+  // with no loss-of-signal time
+  write_ok(GDF_CFG_LOS_OFFSET, GDF_CFG_LOS_RESET & ~GDF_CFG_LOS_TIME_MASK, "CFG_LOS without a time");
   write_ok(GDF_CFG_QUIET_TIME_OFFSET, 64, "CFG_QUIET_TIME");
   write_ok(GDF_CFG_P1_TIME_OFFSET, GDF_CFG_P1_TIME_VALUE_MASK, "CFG_P1_TIME");
   write_ok(GDF_CFG_P1_LIMIT_OFFSET, GDF_CFG_P1_LIMIT_VALUE_MASK, "CFG_P1_LIMIT");
@@ -647,6 +650,7 @@ void RegsTest::shadow_and_apply() {
 void RegsTest::dac_saturation() {
   hard_reset("the DAC saturation");
   const uint32_t counter = sat_address(GDF_SAT_TX_DAC);
+  write_ok(GDF_CFG_LOS_OFFSET, GDF_CFG_LOS_RESET & ~GDF_CFG_LOS_TIME_MASK, "CFG_LOS without a time");
   write_ok(GDF_CFG_QUIET_TIME_OFFSET, 16, "CFG_QUIET_TIME");
   write_ok(GDF_CFG_P1_TIME_OFFSET, GDF_CFG_P1_TIME_VALUE_MASK, "CFG_P1_TIME");
   write_ok(GDF_CFG_P1_LIMIT_OFFSET, GDF_CFG_P1_LIMIT_VALUE_MASK, "CFG_P1_LIMIT");
