@@ -73,7 +73,13 @@ Wall time
 ---------
 
 The target is 1,800 s for ``make ci`` on an 8-core machine.
-The last run, on a fresh clone of this round's merged design, took 1,311 s (116 checks passed, 0 failed, 9 failing checks known), and an earlier run on the same RTL took 1,465 s, with the slave replay forked from the retrain replay, the shared unit model builds, the seven silent-line cases and the two new forked link cases, the canceller's burst cases and the loop5 master replay. Its checks ran 6.6 at once on average and used 9,158 processor seconds, and its longest chain was the link harness build and ``link_cold_start`` (1,142 s) followed by the rate change forked from it (1,073 s from the fork). Other work ran on the machine during that run.
+The last run, on a fresh clone of commit fb1e27a (the release RTL), had not finished when the session ended.
+It shared the machine with the sign-off runs (layouts, equivalence, the gate-level replay and the long link runs) at loads of 20 to 30, and after 3,833 s 96 checks had passed and 7 had failed.
+Two of the failures are known issues (``test-link_ppm_plus`` and ``test-ec_data_mode``).
+``tlm_mon`` hit its 300 s wall-time limit under that load. Its limit is now 900 s, and the test passes alone in 175 s.
+``replay_slave_rate2_third`` and ``replay_master_rate2_third`` ran out of time because the replay harness still divided the quiet time, which makes the master retrain in phase 2 under the restart rules. The harness now keeps the quiet time, the dither interval and the 3B limit at their reset values as the link tests do, and ``replay_slave_rate2_third`` then passes into data mode.
+``regs_apply`` and ``regs_sat`` waited for the master's phase 1 after its quiet time, which the master now enters only with loss of signal. Both raise loss of signal at once now and pass.
+The run that preceded it, on this round's earlier merged design, took 1,311 s (116 checks passed, 0 failed, 9 failing checks known).
 The run before it, on a fresh clone with the margin fork, the compiler cache, the unoptimized start-up code, the earlier replay tests and the four cover runs at rate steps 2 to 5, took 1,938 s with little other work on the machine, and 1,955 s in a second run.
 Its checks ran 6.2 at once on average and used 12,280 processor seconds.
 The longest chain was the link harness build, then ``link_cold_start`` (1,168 s from its start, 3,295 processor seconds with its forked cases) and the cases forked from it, of which the rate change ended last (1,015 s from the fork).
