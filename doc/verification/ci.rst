@@ -73,7 +73,7 @@ Wall time
 ---------
 
 The target is 1,800 s for ``make ci`` on an 8-core machine.
-The last run, on a fresh clone of commit fb1e27a (the release RTL), had not finished when the session ended.
+The last run, on a fresh clone of commit fb1e27a (the release RTL), had not finished when its results were recorded.
 It shared the machine with the sign-off runs (layouts, equivalence, the gate-level replay and the long link runs) at loads of 20 to 30, and after 3,833 s 96 checks had passed and 7 had failed.
 Two of the failures are known issues (``test-link_ppm_plus`` and ``test-ec_data_mode``).
 ``tlm_mon`` hit its 300 s wall-time limit under that load. Its limit is now 900 s, and the test passes alone in 175 s.
