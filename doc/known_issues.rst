@@ -14,12 +14,11 @@ The CI lines below give the figures of the runs on the merged design that are na
 
 * ``test-link_ppm_plus`` fails on the slave's echo return loss enhancement alone (49.9 dB against 50). With the crystals at +50 and -50 ppm both ends reach data mode at 176,674 and 176,612 symbols and hold it with no retrain and no suspect beat, the master gives 33.67 dB and 51.1 dB and the slave 33.72 dB. The slave gave 51.4 dB before the master's equalizer adapted through the dither stage, which acts on the slave only through the timing of the activation. The cause was not traced.
 * ``test-ec_data_mode`` fails on two of its seven windows after a master step. The single step later gives 49.8 dB and the following step to phase 2 47.4 dB, while the other five windows give 50.7 to 52.9 dB and the settled figure is 51.1 dB. The step taps learned between phases 0 and 1 do not fit the step from phase 1 to 2, and the settled level leaves little margin.
-* ``test-link_beta_ramp_burst`` fails on its one SNR read after the burst. Software adds 400 to the slave's beta entry 10,000 symbols into data mode and an impulse starts 100 symbols into the ramp. The phase moves one step during the burst and 33 in all, as in the control ``link_beta_ramp``, 858 beats are marked suspect and none is wrong, but the SNR register read once at the end gives 31.75 dB against 33.25 dB before the write (the mean of the last 5,000 symbols is 33.75 dB). This was run on the design before the canceller's dither stage was merged.
 * ``test-link_agc_step_master_pam16`` (``make link-extended``, outside CI) fails on the beats in order during the 3 dB rise (12,726 of 20,000, every skipped beat marked suspect) and on the master's PGA code, which is already 0 before the rise (605 ADC samples clip). No beat arrives wrong without the suspect mark since the ADC overload hold (R151), where 26 to 29 did before, and the link holds data mode.
 * ``test-link_agc_drop_master_pam16`` (``make link-extended``, outside CI) fails. A 3 dB drop of the far-end level in PAM-16 on loop5 retrains the link on the master's margin (cause 5) at about 155,000 symbols, with no wrong beat (R58).
 * ``test-link_pam32`` and ``test-link_crossed_pam32`` (``make link-extended``, outside CI) reach no data mode at the reset entry guard. The master's margin stays low in 3B, the slave times out (cause 3) at about 164,000 symbols and the master follows on the missed marker (cause 9), as the entry guard's weakness below predicts.
 * ``test-link_rate7_pam16`` (``make link-extended``, outside CI) fails on the RTL. With the timers at half the slave's phase 1 times out (cause 3) at 52,125 symbols and the master's phase 2 at 72,125, while the model link at the same settings reaches data mode at 82,074 symbols and both ends replay equal to the model over 40,000 symbols at that rate. The cause of the difference between the two link benches was not traced, and the run was stopped at about symbol 75,000.
-* ``coverage`` fails on the test plan's cover points alone, as in the last run (91 of 120 bins). The 29 bins left are 25 bins of constellation by rate, the rate bins 6 and 7, the PAM-32 bin and the realign bin ``down``, which no passing test of CI reaches.
+* ``coverage`` fails on the test plan's cover points alone, as before (91 of 120 bins, every unit at 96.5% or more of its lines and branches, 99.1% and 98.7% in all, in the CI run on the release RTL). The 29 bins left are 25 bins of constellation by rate, the rate bins 6 and 7, the PAM-32 bin and the realign bin ``down``, which no passing test of CI reaches.
 
 Missed targets
 

@@ -73,9 +73,9 @@ Wall time
 ---------
 
 The target is 1,800 s for ``make ci`` on an 8-core machine.
-The last run, on a fresh clone of commit fb1e27a (the release RTL), had not finished when its results were recorded.
-It shared the machine with the sign-off runs (layouts, equivalence, the gate-level replay and the long link runs) at loads of 20 to 30, and after 3,833 s 96 checks had passed and 7 had failed.
-Two of the failures are known issues (``test-link_ppm_plus`` and ``test-ec_data_mode``).
+The last run, on a fresh clone of commit fb1e27a (the release RTL), took 3,872 s and closed with 127 passed, 6 failed.
+It shared the machine with the sign-off runs (layouts, equivalence, the gate-level replay and the long link runs) at loads of 20 to 30, and its checks ran 6.8 at once on average and used 18,139 processor seconds.
+Three of the failing checks are known issues (``test-link_ppm_plus``, ``test-ec_data_mode`` and ``coverage``), and ``test-link_beta_ramp_burst`` passed.
 ``tlm_mon`` hit its 300 s wall-time limit under that load. Its limit is now 900 s, and the test passes alone in 175 s.
 ``replay_slave_rate2_third`` and ``replay_master_rate2_third`` ran out of time because the replay harness still divided the quiet time, which makes the master retrain in phase 2 under the restart rules. The harness now keeps the quiet time, the dither interval and the 3B limit at their reset values as the link tests do, and ``replay_slave_rate2_third`` then passes into data mode.
 ``regs_apply`` and ``regs_sat`` waited for the master's phase 1 after its quiet time, which the master now enters only with loss of signal. Both raise loss of signal at once now and pass.

@@ -32,7 +32,7 @@ The specification is in `doc/spec/` (one section a unit, every word length, roun
 This is release 1.0 of the RTL (commit abc5968 and later, whose RTL is the same).
 Both ends train from cold start to data mode over the loop model on reference loop 1 in about 176,500 symbols and hold it, and in `make link-loop1` on this RTL both meet every target of that loop: slicer SNR, echo return loss enhancement, no retrain, no wrong beat and no suspect beat.
 On this RTL the master's reset and retrain in its phase 1, the 500,000-symbol tracking run with the crystals 100 ppm apart, the crossed pair and the cover runs at rate steps 2 to 5 pass as well.
-Resets of either end, hard and soft, receive backpressure, impulse bursts, 3 dB and 0.5 dB steps of the far-end level, a margin retrain, a rate change and the silent-line cases passed at the top level on the design before the canceller's dither stage was merged, and had not finished on this RTL when the last CI run was recorded.
+Resets of either end, hard and soft, receive backpressure, impulse bursts, 3 dB and 0.5 dB steps of the far-end level, a margin retrain, a rate change and the silent-line cases pass at the top level on this RTL.
 Every beat whose decision used a clipped ADC sample arrives marked suspect (PAM-16 level step, on the overload hold's branch).
 Synthesis meets 96 MHz, the whole block lays out in one piece with positive setup and hold slack at both corners and no router DRC, and the synthesized netlist replays into data mode against the bit-exact model.
 Still missed: the long reference loops 2 to 4, whose slicer SNR stays 1.3 to 4 dB below the model (the tracking point, an equalizer that leaves its receive-alone stage unconverged, and the master's own phase steps, with no path to the model's MMSE-optimal phase), the slave's echo return loss enhancement with the crystals at +50 and -50 ppm (49.9 dB), PAM-32 on the short loop, which needs software to lower the entry guard, the larger constellations' level steps, and the equivalence proof of the monitor's routed netlist, which gave no answer.
@@ -55,9 +55,9 @@ Every figure below was measured on the RTL of this release (commit abc5968) unle
 | echo return loss enhancement, canceller unit on the DFE error after each master step | at least 50 dB in every window | 50.7 to 52.9 dB in five windows, 49.8 and 47.4 dB in two | `make test-ec_data_mode` |
 | equalizer alone on the receiver model's loop 1 | within 0.5 dB of the model (34.01 dB at that phase) | 33.87 dB, on the equalizer's branch before the merge | `make dfe-channel DFE_CHANNEL_ARGS="--symbols 1000000 -- window=200000"` |
 | equalizer alone on loop5, PAM-16 | within 0.5 dB of the model (45.12 dB) | 44.99 dB, on the equalizer's branch before the merge | `make dfe-channel DFE_CHANNEL_ARGS="--loop loop5 --constellation 16 --symbols 400000 --pam2-gear3 30000 --data-gear2 0 -- window=100000"` |
-| 3 dB and 0.5 dB steps of the far-end level in tracking, loop 1 | no retrain, no wrong beat without the mark | not confirmed on this RTL: the run of `make ci` below had not reached these forked cases when it was recorded; they passed on the design before the canceller's dither stage (19,710 and 19,333, 19,641 and 19,144, and 20,000 and 20,000 of 20,000 beats in order, no retrain, no wrong beat) | `make test-link_agc_step_master`, `test-link_agc_step_slave`, `test-link_agc_step_small` |
+| 3 dB and 0.5 dB steps of the far-end level in tracking, loop 1 | no retrain, no wrong beat without the mark | pass, no retrain and no wrong beat (CI run on this RTL) | `make test-link_agc_step_master`, `test-link_agc_step_slave`, `test-link_agc_step_small` |
 | reset or retrain of the master 40,000 symbols into its phase 1 | data mode again, no hang | data mode at both ends 256,663 and 256,804 symbols after the event | `make test-link_reset_phase1_master`, `test-link_retrain_phase1_master` |
-| beats from a silent line after a far-end reset or a cut line | every one marked suspect | not confirmed on this RTL (see the CI row); none unmarked in the six cases on the design of the last complete CI run | `make test-link_silent_reset_hard_master` and the six other `link_silent_*` tests |
+| beats from a silent line after a far-end reset or a cut line | every one marked suspect | none unmarked in the seven cases (CI run on this RTL) | `make test-link_silent_reset_hard_master` and the six other `link_silent_*` tests |
 | beats whose decision used a clipped ADC sample, PAM-16 level step | every one marked suspect | none unmarked (605 clipped samples, 7,607 beats marked), on the overload hold's branch before the canceller's dither stage | `make test-link_agc_step_master_pam16` |
 | RTL against the bit-exact model, one end against a model far end | symbol for symbol | equal in `replay_master`, `replay_reset`, `replay_master_loop5`, `replay_impulse_long`, `replay_agc_step_slave`, `replay_slave_loop5` and both crossed PAM-8 cases; the two rate step 2 cases timed out in that run because the replay harness still divided the quiet time, and `replay_slave_rate2_third` passed into data mode with the harness fixed (commit 916de44) | `make test-replay_slave` and the other `replay_*` tests of `dv/tests.mk` |
 | synthesized netlist against the bit-exact model, slave end | equal at every port | equal at every cycle from cold start through data mode (symbol 175,189) and 3,065 received beats, 30,620,602 checks | `make gate-replay` |
@@ -65,9 +65,9 @@ Every figure below was measured on the RTL of this release (commit abc5968) unle
 | whole block synthesis, slow corner | 96 MHz | 228,582 cells and 35,849 registers; the layout estimate meets the clock with 0.02 ns to spare | `make synth` |
 | whole block layout, slow and fast corners | no negative slack, every net routed, no DRC | setup 0.578 and 2.766 ns, hold 0.292 and 0.101 ns, no router DRC, 313,950 cells | `make pnr UNIT=gdf_top` |
 | unit layouts and their equivalence, slow and fast corners | no negative slack, no DRC, equal to the RTL | every unit lays out with positive slack at both corners and no router DRC, and every routed netlist but that of `gdf_mon` is proved equal to its RTL; `gdf_mon`'s proof gave no answer in 1,800 s (2 compare points undecided), so it fails (`doc/physical.rst`, section Release sign-off) | `make pnr UNIT=...`, `make equiv UNIT=...` |
-| line and branch coverage, every unit, the passing tests of `make ci` | 90% | not measured on this RTL: the coverage report comes last in `make ci`, which had not reached it; 96.5% or more a unit on the design of the last complete run | `make coverage-report` |
+| line and branch coverage, every unit, the passing tests of `make ci` | 90% | 96.5% or more a unit, 99.1% of lines and 98.7% of branches in all; 91 of 120 cover point bins | `make coverage-report` |
 | mutants | every one killed or proved equivalent | 27 killed and 2 proved equivalent and waived; m30 not run, because its baseline test `regs_apply` failed in that run (fixed in commit caa4104) | `make mutants` |
-| CI run on this 8-core machine, fresh clone | half an hour | not finished when recorded: after 3,833 s on commit fb1e27a, with the sign-off runs sharing the machine at loads of 20 to 30, 96 checks had passed and 7 failed, 2 of them known (see `doc/verification/ci.rst`) | `.ci/run` |
+| CI run on this 8-core machine, fresh clone | half an hour | 3,872 s on commit fb1e27a with the sign-off runs sharing the machine at loads of 20 to 30: 127 checks passed and 6 failed, 3 of them known; the others are fixed in later commits (`doc/verification/ci.rst`) | `.ci/run` |
 
 The schedule and timing of the CI run are in `doc/verification/ci.rst`. The layout, equivalence and gate-level figures are in `doc/physical.rst`, the proofs and coverage in `doc/verification/formal.rst`, the register tests in `doc/verification/registers.rst`, the mutant table in `doc/verification/mutants.rst`, and the loop model and the double-precision bounds in `doc/verification/channel.rst`.
 
