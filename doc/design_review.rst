@@ -202,7 +202,7 @@ A fix that reads "not built" belongs to a change, or part of one, that did not g
      - A decision-error burst during a beta ramp freezes c[-1] while beta keeps ramping, so the proportional path moves the phase without feedback, about 1.3 steps over 2,000 symbols.
      - low
      - Not built.
-     - ``link_beta_ramp_burst`` (an impulse 100 symbols into a ramp of the slave's beta in data mode, with ``link_beta_ramp`` as the control): the phase moved one step during the burst and 33 in all, as in the control, and the test fails on its single SNR read after the burst (known issues). A burst inside the ramp of the handover cannot occur, because ``burst_arm`` is low in that stage
+     - ``link_beta_ramp_burst`` (an impulse 100 symbols into a ramp of the slave's beta in data mode, with ``link_beta_ramp`` as the control): the phase moved one step during the burst and 33 in all, as in the control, and the test passes on the release RTL, where on the design before the canceller's dither stage it failed its single SNR read after the burst A burst inside the ramp of the handover cannot occur, because ``burst_arm`` is low in that stage
    * - R30
      - The beta index comes from log2 of g, which changes with the sampling phase during the travel, so the index can move and restart the ramp.
      - low
