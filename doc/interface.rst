@@ -673,12 +673,12 @@ The configuration path names the field of ``cfg_t`` that the register drives.
      - 15:0
      - G
      - hardware
-     - gain g, unsigned Q4.12
+     - g of the newest decision, 0 from a reset until the first decision, unsigned Q4.12
    * - GAIN
      - 31:16
      - CM1
      - hardware
-     - c[-1], Q2.14
+     - c[-1] of the newest decision, 0 from a reset until the first decision, Q2.14
    * - BETA_EFF
      - 15:0
      - VALUE

@@ -155,8 +155,8 @@ REGS = [
         f("ATTEN", 16, 8, 0, "loop attenuation estimate, 0.5 dB units"),
     ]),
     Reg("GAIN", 0x014, "RO", "equalizer gain and precursor tap", [
-        f("G", 0, 16, 0, "gain g, unsigned Q4.12"),
-        f("CM1", 16, 16, 0, "c[-1], Q2.14"),
+        f("G", 0, 16, 0, "g of the newest decision, 0 from a reset until the first decision, unsigned Q4.12"),
+        f("CM1", 16, 16, 0, "c[-1] of the newest decision, 0 from a reset until the first decision, Q2.14"),
     ]),
     Reg("BETA_EFF", 0x018, "RO", "effective beta", [
         f("VALUE", 0, 16, 0, "effective beta, Q2.14"),
