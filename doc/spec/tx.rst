@@ -65,10 +65,15 @@ Symbol framing
 We number the DAC strobes s = 0, 1, 2, ... from the end of reset, and a strobe's phase is s mod 4.
 After every strobe of phase 2 the transmitter maps one symbol.
 The j-th symbol mapped after reset (j from 0) carries transmit index j mod 256 on ``o_sym_idx``.
+The shape h is ``SHAPE_COEF``, a root raised cosine of roll-off 0.5 in 16 taps:
+
+.. code-block:: text
+
+   h[0..15] = 9, -6, -29, -36, 0, 83, 185, 255, 255, 185, 83, 0, -36, -29, -6, 9
 
 * ``o_sym_valid`` pulses four clocks after the phase-2 strobe (strobe in cycle t, pulse in cycle t + 4).
   Strobes are at least five clocks apart, so the pulse always comes before the next strobe.
-* Symbol j is carried by strobes 4j + 4 to 4j + 19, tap h[i] on strobe 4j + 4 + i (h is ``SHAPE_COEF``).
+* Symbol j is carried by strobes 4j + 4 to 4j + 19, tap h[i] on strobe 4j + 4 + i.
 * Counted from ``o_sym_valid``, the first strobe after the pulse is strobe 4j + 3.
   Tap h[i] therefore goes out on the (i + 2)-th strobe after ``o_sym_valid``: h[0] on the 2nd, the centre taps h[7] and h[8] on the 9th and 10th, and h[15] on the 17th.
   The pulse's centre lies between h[7] and h[8], 9.5 strobes (2.375 symbols) after ``o_sym_valid``.
@@ -129,7 +134,7 @@ The source of each symbol is chosen when it is mapped, from ``i_mode`` as it sta
 Patterns
 ~~~~~~~~
 
-The pattern words are ``PAT_WORD_NOT_READY``, ``PAT_WORD_READY`` and ``PAT_WORD_ECHO_CONV`` (16 bits), sent most significant bit first, one bit a 2-PAM symbol, as the scrambler's input.
+The pattern words are ``PAT_WORD_NOT_READY`` (0x52E6), ``PAT_WORD_READY`` (0x269E) and ``PAT_WORD_ECHO_CONV`` (0xA6A3), 16 bits each, sent most significant bit first, one bit a 2-PAM symbol, as the scrambler's input.
 A position counter p (0 to 15) picks bit 15 - p of the word.
 
 * The transmitter keeps the selection (``tx_src``, ``tx_pattern``) of the previous mapped symbol.
@@ -144,7 +149,7 @@ The switch runs only in the phases that can lead to data mode (``PHASE_3A``, ``P
 
 1. A symbol mapped with ``TXSRC_PATTERN`` and ``PAT_MARKER`` in a switch phase starts the sequence.
    Outside the switch phases that selection sends idle.
-2. The 32 symbols m to m + 31 send ``MARKER_WORD`` bits 31 down to 0, where m is the index of the first.
+2. The 32 symbols m to m + 31 send ``MARKER_WORD`` (0x20699FB5) bits 31 down to 0, where m is the index of the first.
 3. The next ``DATA_SWITCH_GAP`` (8) symbols, m + 32 to m + 39, send idle 2-PAM (input bit 1).
 4. From symbol m + 40 the transmitter is switched.
    It sends the data source in the data constellation, and ``o_data_active`` rises in the cycle of that symbol's ``o_sym_valid``.
