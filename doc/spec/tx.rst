@@ -250,7 +250,7 @@ The gain product uses ``cfg.tx.gain`` as it stood in cycle t + 1.
 The filter keeps its own copy of the last four levels.
 It shifts in the newest mapped symbol when it starts the word of phase 0, which is after a phase-3 strobe, so the history write and the filter read never meet.
 
-The word on strobes 0 to 3 after reset is 0, and so is ``o_dac_data`` during reset.
+The word on strobes 0 to 3 after reset is 0, and so is ``o_dac_data`` from the second reset cycle on.
 
 Settings
 --------
