@@ -157,7 +157,7 @@ So the beats that B gives from one ``tuser[1]`` mark to the next are, in order:
 
 The first marked beat is never later than the first beat decoded from the silent line, so no unmarked beat is decoded from it.
 B's silence detector rises within 64 symbols of the first symbol that A did not send, and the marks reach back 64 beats from the rise, so up to 64 of the last beats that A sent also arrive marked.
-The last 64 beats of every receive opening arrive marked in any case, because a close of B's receive direction marks the beats still in its delay line.
+The last 64 beats of every receive opening arrive marked, unless a reset of B ends the opening, because a close of B's receive direction marks the beats still in its delay line and a reset discards them.
 The detector compares the residual power over about 16 symbols with its level over about 1,000, and a drop by 12 dB marks the rest of the opening.
 A far-end level that falls by 12 dB or more within a few tens of symbols is taken as silence, and if B's receive port is still open 8,192 symbols after such a drop, B raises loss of signal and retrains.
 
