@@ -236,7 +236,7 @@ A write with ``SOFT_RESET`` set ignores the other bits, and every ``CTRL`` write
 Counters
 ~~~~~~~~
 
-``TX_UNDERRUN_COUNT``, ``RX_OVERFLOW_COUNT``, ``TX_FLUSH_COUNT`` and the 18 ``SAT_COUNT`` registers are 16-bit counters that count one a pulse of their event, stop at 65535 and clear when read.
+``TX_UNDERRUN_COUNT``, ``RX_OVERFLOW_COUNT``, ``TX_FLUSH_COUNT`` and the 19 ``SAT_COUNT`` registers are 16-bit counters that count one a pulse of their event, stop at 65535 and clear when read.
 Events in cycles with ``i_rst_n`` low are not counted.
 
 Interrupts

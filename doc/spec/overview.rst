@@ -252,6 +252,8 @@ gdf_regs counts each event in its own counter.
      - loop filter output
    * - SAT_MON
      - monitor averages
+   * - SAT_EC_STEP
+     - echo canceller step tap
 
 Resets
 ------
