@@ -47,6 +47,7 @@ Every A is a 32-bit unsigned word and never exceeds the largest square (2^30), s
 
 While ``o_g_release`` is high in the ``i_dec_valid`` cycle, the MSE average takes the shift min(``mse_shift``, MSE_RELEASE_SHIFT) with MSE_RELEASE_SHIFT = 5 (see Gain release below).
 A new A is visible from the ninth cycle after its valid (valid in cycle c, new A in cycle c + 9).
+The MSE average takes its shift in cycle c, and the power averages take ``power_shift`` from ``i_cfg`` in cycle c + 6, so a write of ``power_shift`` that reaches ``o_cfg`` in cycle W applies from the first valid in cycle W - 6 or later.
 Samples arrive at most once a receive symbol, so an update never meets the next one.
 
 The sample of P_err is the error that the echo canceller adapts on in full duplex, with the same power drop as the other two.

@@ -48,6 +48,8 @@ Units
    * - gdf_regs
      - APB4 register file, shadowed rate and constellation, counters, interrupts
 
+Every unit's ``i_cfg`` is wired to the ``o_cfg`` of gdf_regs, so a unit sees a register write in the cycle in which it reaches ``o_cfg``.
+
 Symbol rates
 ------------
 
