@@ -98,7 +98,8 @@ The block expects the following of them.
   The decimator frames receive symbols by counting strobes modulo four from reset.
 * DAC strobes come four a symbol, from the crystal in the master and from the rotated receive clock in the slave (``o_tx_loop_timed`` high).
   The block holds the next word on ``o_dac_data`` before each strobe.
-* Both strobe streams keep the spacing rule of the block specification: symbols are at least ceil(N(1 - 1e-4) - N/128 - 1) clocks apart, and strobes at least a quarter of that.
+* Both strobe streams keep the spacing rule of the block specification, so symbols are at least ceil(N(1 - 1e-4) - N/128 - 1) clocks apart.
+  Strobes are at least floor(N(1 - 1e-4)/4 - N/128) clocks apart (5 at N = 24), because one phase step can fall between two of them.
 * A new ``o_pga_code`` applies from the eighth ADC sample after the cycle in which it changed (PGA_LATENCY).
   The gain is 0.75 dB a code, from 0 dB at code 0 to 47.25 dB at code 63.
 * ``o_phase_req`` is held with a stable ``o_phase_dir`` until a one-cycle ``i_phase_ack``.
@@ -157,7 +158,7 @@ So the beats that B gives from one ``tuser[1]`` mark to the next are, in order:
 
 The first marked beat is never later than the first beat decoded from the silent line, so no unmarked beat is decoded from it.
 B's silence detector rises within 64 symbols of the first symbol that A did not send, and the marks reach back 64 beats from the rise, so up to 64 of the last beats that A sent also arrive marked.
-The last 64 beats of every receive opening arrive marked in any case, because a close of B's receive direction marks the beats still in its delay line.
+The last 64 beats of every receive opening arrive marked, unless a reset of B ends the opening, because a close of B's receive direction marks the beats still in its delay line and a reset discards them.
 The detector compares the residual power over about 16 symbols with its level over about 1,000, and a drop by 12 dB marks the rest of the opening.
 A far-end level that falls by 12 dB or more within a few tens of symbols is taken as silence, and if B's receive port is still open 8,192 symbols after such a drop, B raises loss of signal and retrains.
 
@@ -235,7 +236,7 @@ A write with ``SOFT_RESET`` set ignores the other bits, and every ``CTRL`` write
 Counters
 ~~~~~~~~
 
-``TX_UNDERRUN_COUNT``, ``RX_OVERFLOW_COUNT``, ``TX_FLUSH_COUNT`` and the 18 ``SAT_COUNT`` registers are 16-bit counters that count one a pulse of their event, stop at 65535 and clear when read.
+``TX_UNDERRUN_COUNT``, ``RX_OVERFLOW_COUNT``, ``TX_FLUSH_COUNT`` and the 19 ``SAT_COUNT`` registers are 16-bit counters that count one a pulse of their event, stop at 65535 and clear when read.
 Events in cycles with ``i_rst_n`` low are not counted.
 
 Interrupts
@@ -673,12 +674,12 @@ The configuration path names the field of ``cfg_t`` that the register drives.
      - 15:0
      - G
      - hardware
-     - gain g, unsigned Q4.12
+     - g of the newest decision, 0 from a reset until the first decision, unsigned Q4.12
    * - GAIN
      - 31:16
      - CM1
      - hardware
-     - c[-1], Q2.14
+     - c[-1] of the newest decision, 0 from a reset until the first decision, Q2.14
    * - BETA_EFF
      - 15:0
      - VALUE
