@@ -64,6 +64,7 @@ result-%:
 	  tail -n 20 $(TEST_BUILD)/results/$*.log | sed 's/^/  /'; \
 	fi
 	@cp $(TEST_BUILD)/results/$* $(CHECKS)/test-$*
+	@cp $(TEST_BUILD)/results/$*.log $(CHECKS)/test-$*.log
 
 # MUTANTS
 # mutant-ID runs one row of the table once its catching test has run.
