@@ -1630,7 +1630,8 @@ void ec_data_mode(EcBench& bench) {
   bench.checks.note("DFE error at the reference noise: ERLE " + fixed(settled) + " dB");
   // A missed target must not stop the run, so the targets are checked at the end.
   std::vector<std::pair<std::string, bool>> targets;
-  targets.push_back({"ERLE on the DFE error at the target", settled >= kErleTarget});
+  targets.push_back({"DFE error at the reference noise: ERLE " + fixed(settled) + " dB, at least 50 dB",
+                     settled >= kErleTarget});
 
   // Each window after a step against the window before it
   auto measure = [&](const std::string& what, size_t at) {
@@ -1642,7 +1643,9 @@ void ec_data_mode(EcBench& bench) {
     double erle = run.erle(at, end);
     bench.checks.note(what + ": residual echo " + fixed(rise) + " dB against the window before, ERLE " + fixed(erle) +
                       " dB, phase " + std::to_string(echo.phase()));
-    targets.push_back({what + ": ERLE at the target", erle >= kErleTarget});
+    targets.push_back({what + " to phase " + std::to_string(echo.phase()) + ": ERLE " + fixed(erle) +
+                           " dB, at least 50 dB",
+                       erle >= kErleTarget});
   };
   const bool singles[] = {true, true, false, false};
   for (bool later : singles) {
