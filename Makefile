@@ -95,7 +95,7 @@ CI_FIRST  := result-link_cold_start result-link_ppm_plus result-link_ppm_minus r
 CI_FIRST  += result-replay_retrain result-replay_master result-replay_master_loop5
 CI_FIRST  += formal-seq_pair formal-seq_cover_slave
 CI_CHECKS := lint elab $(addprefix test-,$(TESTS)) $(addprefix formal-,$(FORMAL_PROOFS))
-CI_CHECKS += $(addprefix mutant-,$(MUTANT_ALL)) coverage
+CI_CHECKS += $(addprefix mutant-,$(MUTANT_ALL)) coverage coverage-points
 
 ci:
 	@rm -rf $(CHECKS) $(TEST_BUILD)/results $(FORMAL_DIR)/results

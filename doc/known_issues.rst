@@ -18,7 +18,7 @@ The CI lines below give the figures of the runs on the merged design that are na
 * ``test-link_agc_drop_master_pam16`` (``make link-extended``, outside CI) fails. A 3 dB drop of the far-end level in PAM-16 on loop5 retrains the link on the master's margin (cause 5) at about 155,000 symbols, with no wrong beat (R58).
 * ``test-link_pam32`` and ``test-link_crossed_pam32`` (``make link-extended``, outside CI) reach no data mode at the reset entry guard. The master's margin stays low in 3B, the slave times out (cause 3) at about 164,000 symbols and the master follows on the missed marker (cause 9), as the entry guard's weakness below predicts.
 * ``test-link_rate7_pam16`` (``make link-extended``, outside CI) fails on the RTL. With the timers at half the slave's phase 1 times out (cause 3) at 52,125 symbols and the master's phase 2 at 72,125, while the model link at the same settings reaches data mode at 82,074 symbols and both ends replay equal to the model over 40,000 symbols at that rate. The cause of the difference between the two link benches was not traced, and the run was stopped at about symbol 75,000.
-* ``coverage`` fails on the test plan's cover points alone, as before (91 of 120 bins, every unit at 96.5% or more of its lines and branches, 99.1% and 98.7% in all, in the CI run on the release RTL). The 29 bins left are 25 bins of constellation by rate, the rate bins 6 and 7, the PAM-32 bin and the realign bin ``down``, which no passing test of CI reaches.
+* ``coverage-points`` fails on the test plan's cover points alone, as before (91 of 120 bins, every unit at 96.5% or more of its lines and branches, 99.1% and 98.7% in all, in the CI run on the release RTL). The 29 bins left are 25 bins of constellation by rate, the rate bins 6 and 7, the PAM-32 bin and the realign bin ``down``, which no passing test of CI reaches.
 
 Missed targets
 

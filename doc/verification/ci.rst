@@ -2,11 +2,16 @@ Continuous integration
 ======================
 
 ``make ci`` runs every check of the block as one goal of a single make, on as many job slots as the machine has cores (``.ci/run`` gives ``-j`` the core count).
-The checks are lint, elaboration, every test of ``dv/tests.mk``, the formal proofs, the mutants and the coverage report.
+The checks are lint, elaboration, every test of ``dv/tests.mk``, the formal proofs, the mutants and the two checks of the coverage report.
 Each check writes its verdict to ``build/checks/NAME`` and its start, end and processor seconds to ``build/checks/NAME.time``.
 ``dv/common/summary.sh`` counts the verdicts and lists the wall and processor time of every check, build and forked link case, longest first, with its start after the first check.
 It closes with the number of checks running at once on average, which is their summed wall time over the run's span, and their processor seconds in all.
 ``.ci/run`` installs what the checks need and closes with the line ``N passed, N failed``.
+
+The coverage report gives two verdicts.
+``coverage`` passes when the merge found passing tests, every unit and every covergroup has data, and every unit and the whole design reach 90% of their lines and of their branches.
+``coverage-points`` passes when every bin of the test plan's cover points that is not excluded was hit.
+Both fail when the report cannot run or stops early.
 
 Schedule
 --------

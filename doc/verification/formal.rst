@@ -433,8 +433,8 @@ The cover modules read the unit's ports and, for the FIFO levels, the stream's o
 
 Verilator runs covergroups with plain crosses, but its ``get_coverage()`` returns 0, so ``report.py`` reads the bins from the merged coverage file.
 It prints one row a cover point and writes every bin with its count, and the missed and waiting bins, to ``build/coverage/cover_points.txt``.
-The coverage target passes only when every bin that is not excluded was hit.
-A waiting bin counts as not hit, and a covergroup that no passing test reached fails the target by name.
+The cover point check (``coverage-points``) passes only when every bin that is not excluded was hit.
+A waiting bin counts as not hit, and a covergroup that no passing test reached fails both it and the line and branch check (``coverage``) by name.
 
 Cover point results
 ~~~~~~~~~~~~~~~~~~~

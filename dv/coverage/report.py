@@ -144,8 +144,8 @@ def declared_groups(files):
 
 
 def report_bins(bins, rows, out):
-    """Table of cover points with hit, missed, waiting and excluded bins. True when every
-    bin that is neither excluded nor waiting was hit and no bin waits."""
+    """Table of cover points with hit, missed, waiting and excluded bins. Returns the number
+    of cover points and a line for each that has a missed or waiting bin."""
     names = list(bins) + sorted(name for name in rows if name not in bins)
     points = collections.OrderedDict()
     for name in names:
@@ -171,10 +171,12 @@ def report_bins(bins, rows, out):
             entry["missed"].append(label)
 
     table = [("cover point", "bins hit", "waiting", "excluded", "result")]
-    ok = True
+    failing = []
     for point, entry in points.items():
         point_ok = not entry["missed"] and not entry["waiting"]
-        ok = ok and point_ok
+        if not point_ok:
+            waiting = f", {len(entry['waiting'])} waiting" if entry["waiting"] else ""
+            failing.append(f"{point}: {entry['hit']} of {entry['total']} bins hit{waiting}")
         result = "pass" if point_ok else ("waiting" if not entry["missed"] else "fail")
         table.append((point, f"{entry['hit']}/{entry['total']}", str(len(entry["waiting"])),
                       str(entry["excluded"]), result))
@@ -198,7 +200,7 @@ def report_bins(bins, rows, out):
     waiting = sum(len(entry["waiting"]) for entry in points.values())
     print(f"coverage: {hit} of {total} cover bins hit, {waiting} waiting, "
           f"missed and waiting bins in {os.path.join(out, 'cover_points.txt')}")
-    return ok
+    return len(points), failing
 
 
 def percent(hit, total):
@@ -215,13 +217,34 @@ def main():
     parser.add_argument("--cover-files", required=True, help="cover module sources, space separated")
     parser.add_argument("--out", required=True)
     parser.add_argument("--target", type=float, required=True)
-    parser.add_argument("--check", required=True, help="file that gets pass or fail")
+    parser.add_argument("--check", required=True, help="line and branch verdict, pass or fail")
+    parser.add_argument("--points-check", required=True, help="cover point verdict, with its log beside it")
     args = parser.parse_args()
 
-    def verdict(ok):
+    # The cover point check writes its log in the form of a test's, so that the CI summary can match
+    # the failing cover points against the known-issues list.
+    def write(ok, points, failing, problems):
+        name = os.path.basename(args.points_check)
+        points_ok = points > 0 and not failing and not problems
         with open(args.check, "w", encoding="utf-8") as handle:
             handle.write("pass\n" if ok else "fail\n")
-        return 0 if ok else 1
+        with open(args.points_check, "w", encoding="utf-8") as handle:
+            handle.write("pass\n" if points_ok else "fail\n")
+        with open(args.points_check + ".log", "w", encoding="utf-8") as handle:
+            handle.write(f"{name}: {'pass' if points_ok else 'fail'}\n")
+            handle.writelines(f"{name}: CHECK FAILED: {line}\n" for line in failing)
+            handle.writelines(f"{name}: FAIL: {line}\n" for line in problems)
+            if failing:
+                handle.write(f"{name}: FAIL: {len(failing)} of {points} checks failed\n")
+        return points_ok
+
+    def verdict(ok, points=0, failing=(), problems=("no cover point data",)):
+        points_ok = write(ok, points, failing, problems)
+        print(f"coverage: lines and branches {'pass' if ok else 'fail'}, cover points {'pass' if points_ok else 'fail'}")
+        return 0 if ok and points_ok else 1
+
+    # Both checks fail until the report has finished.
+    write(False, 0, (), ("the report did not finish",))
 
     # PASSING TESTS
     inputs = []
@@ -335,10 +358,11 @@ def main():
         handle.write("".join(point + "\n" for point in uncovered))
 
     print()
-    bins_ok = report_bins(cover_bins, bin_rows, args.out)
-    for group in absent:
-        print(f"coverage: covergroup {group} of {groups[group]} has no data in any passing test")
-    ok = ok and bins_ok and not absent
+    points, failing = report_bins(cover_bins, bin_rows, args.out)
+    problems = [f"covergroup {group} of {groups[group]} has no data in any passing test" for group in absent]
+    for problem in problems:
+        print(f"coverage: {problem}")
+    ok = ok and not absent
 
     for file in missing:
         print(f"coverage: no data for {file}")
@@ -346,8 +370,7 @@ def main():
         if row["used"] == 0:
             print(f"coverage: exclusion {row['file']}:{row['first']}-{row['last']} matches no point")
     print(f"coverage: {len(inputs)} tests merged, target {args.target:g}% of lines and branches a unit")
-    print(f"coverage: {'pass' if ok else 'fail'}")
-    return verdict(ok)
+    return verdict(ok, points, failing, problems)
 
 
 if __name__ == "__main__":

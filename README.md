@@ -88,7 +88,7 @@ It runs lint, elaboration, every unit and link test, the formal proofs, the cove
 | `make model-link` | both ends as bit-exact models through the loop model, about a minute a cold start, with register overrides, crystals, loop, rate and constellation as plusargs (see `doc/verification/replay.rst`) |
 | `make dfe-channel` | the bit-exact equalizer alone on the receiver model's sampled loop 1 against the MMSE solution at the same phase |
 | `make link-loops` | cold start and data on the four reference loops, each at its own rate with its beta table, outside CI (about an hour) |
-| `make coverage` | line and branch coverage of the passing tests, by unit, against 90%, and the bins of the test plan's cover points |
+| `make coverage` | line and branch coverage of the passing tests, by unit, against 90% (check `coverage`), and the bins of the test plan's cover points (check `coverage-points`) |
 | `make mutants` | the one-line fault table of `dv/mutants/`, each fault on a copy of the RTL against its catching test |
 | `make synth`, `make synth-unit UNIT=gdf_ec` | synthesis at the slow corner |
 | `make beta-table` | the beta table's reset values from the bit-exact front end, AGC and equalizer over a cable sweep, outside CI (about 15 minutes), and with `BETA_RATE=N` the table that software writes at rate step N |
