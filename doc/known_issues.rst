@@ -2,7 +2,8 @@ Known issues
 ============
 
 This is the one list of what fails, misses a target or is not built.
-A line that names a check in double back-quotes (for example ``test-link_cold_start``) lets that check fail without failing the run, and the run prints it as known.
+A failing check of CI fails the run unless its line below excuses each check line that failed in its log.
+Such a line begins with the check's name in double back-quotes and gives the excused check lines below it, word for word with their figures, one nested bullet each, and the run then prints the check as known (Continuous integration, section Known failures).
 Every other failure fails the run.
 The figures below name the make target that measured them.
 The model link (``make model-link``) runs the bit-exact models of both ends in the link testbench's order of events, and on loop 1 its figures agreed with the RTL link test to within 0.03 dB and 0.5 dB of echo return loss enhancement where both were run.
@@ -13,12 +14,24 @@ Failing checks
 The CI lines below give the figures of the runs on the merged design that are named in each line. Checks outside CI are run by the make target the line names.
 
 * ``test-link_ppm_plus`` fails on the slave's echo return loss enhancement alone (49.9 dB against 50). With the crystals at +50 and -50 ppm both ends reach data mode at 176,674 and 176,612 symbols and hold it with no retrain and no suspect beat, the master gives 33.67 dB and 51.1 dB and the slave 33.72 dB. The slave gave 51.4 dB before the master's equalizer adapted through the dither stage, which acts on the slave only through the timing of the activation. The cause was not traced.
+
+  - ``slave: echo return loss enhancement 49.9 dB, at least 50 dB``
+
 * ``test-ec_data_mode`` fails on two of its seven windows after a master step. The single step later gives 49.8 dB and the following step to phase 2 47.4 dB, while the other five windows give 50.7 to 52.9 dB and the settled figure is 51.1 dB. The step taps learned between phases 0 and 1 do not fit the step from phase 1 to 2, and the settled level leaves little margin.
+
+  - ``single step later to phase 1: ERLE 49.8 dB, at least 50 dB``
+  - ``single step later to phase 2: ERLE 47.4 dB, at least 50 dB``
+
 * ``test-link_agc_step_master_pam16`` (``make link-extended``, outside CI) fails on the beats in order during the 3 dB rise (12,726 of 20,000, every skipped beat marked suspect) and on the master's PGA code, which is already 0 before the rise (605 ADC samples clip). No beat arrives wrong without the suspect mark since the ADC overload hold (R151), where 26 to 29 did before, and the link holds data mode.
 * ``test-link_agc_drop_master_pam16`` (``make link-extended``, outside CI) fails. A 3 dB drop of the far-end level in PAM-16 on loop5 retrains the link on the master's margin (cause 5) at about 155,000 symbols, with no wrong beat (R58).
 * ``test-link_pam32`` and ``test-link_crossed_pam32`` (``make link-extended``, outside CI) reach no data mode at the reset entry guard. The master's margin stays low in 3B, the slave times out (cause 3) at about 164,000 symbols and the master follows on the missed marker (cause 9), as the entry guard's weakness below predicts.
 * ``test-link_rate7_pam16`` (``make link-extended``, outside CI) fails on the RTL. With the timers at half the slave's phase 1 times out (cause 3) at 52,125 symbols and the master's phase 2 at 72,125, while the model link at the same settings reaches data mode at 82,074 symbols and both ends replay equal to the model over 40,000 symbols at that rate. The cause of the difference between the two link benches was not traced, and the run was stopped at about symbol 75,000.
 * ``coverage-points`` fails on the test plan's cover points alone, as before (91 of 120 bins, every unit at 96.5% or more of its lines and branches, 99.1% and 98.7% in all, in the CI run on the release RTL). The 29 bins left are 25 bins of constellation by rate, the rate bins 6 and 7, the PAM-32 bin and the realign bin ``down``, which no passing test of CI reaches.
+
+  - ``cg_data_mode.rate: 6 of 8 bins hit``
+  - ``cg_data_mode.constellation: 3 of 4 bins hit``
+  - ``cg_data_mode.constellation_by_rate: 7 of 32 bins hit``
+  - ``cg_realign.direction: 1 of 2 bins hit``
 
 Missed targets
 

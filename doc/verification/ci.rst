@@ -13,6 +13,25 @@ The coverage report gives two verdicts.
 ``coverage-points`` passes when every bin of the test plan's cover points that is not excluded was hit.
 Both fail when the report cannot run or stops early.
 
+Known failures
+--------------
+
+A failing check counts as known, and not as failed, only when its line in the known-issues list excuses each check line that failed.
+The line begins with the check's name in double back-quotes, and each excused check line follows as a nested bullet, word for word in double back-quotes.
+
+.. code-block:: rst
+
+   * ``test-link_ppm_plus`` fails on the slave's echo return loss enhancement alone (49.9 dB against 50). ...
+
+     - ``slave: echo return loss enhancement 49.9 dB, at least 50 dB``
+
+A test that fails repeats its ``CHECK FAILED:`` and ``FAIL:`` lines after its status line, each behind the test's name (``dv/common/judge_test.sh``), and ``make ci`` keeps that output as ``build/checks/test-NAME.log``.
+The cover point check writes ``build/checks/coverage-points.log`` in the same form, with one check line a cover point that has a missed or waiting bin.
+``dv/common/summary.sh`` counts a listed check as known when its log holds ``NAME: fail``, one ``NAME: FAIL: N of M checks failed`` and exactly N lines ``NAME: CHECK FAILED: TEXT``, each TEXT one that the line excuses, where NAME is the check's name without ``test-``.
+Anything else fails the run, for example a check line that the list does not name, a time-out, a build error, a crash, a log that cannot be read, or fewer check lines than failed checks, as when a unit harness stops printing them after 30.
+The line and branch check writes no such log, so it cannot be excused.
+The summary also names each excused line that no longer fails, so that the list can be brought up to date.
+
 Schedule
 --------
 
