@@ -85,15 +85,16 @@ module gdf_stream_rx_harness
 
   // PROPERTIES
   always_ff @(posedge i_clk) begin
+    // Nothing offered in a hard reset or in the cycle after it. This one is checked in the
+    // first cycle too, whose state is arbitrary, so it covers a reset that finds a beat offered.
+    assert ((i_rst_n && live_r) || !rx_tvalid);
+
     if (started_r) begin
-      // An offered beat stays, unchanged, until it is taken, through a soft reset
-      assert (!offer_r || (rx_tvalid && (rx_tdata == data_r) && (rx_tuser == user_r)));
+      // An offered beat stays unchanged until it is taken or a hard reset drops it
+      assert (!offer_r || !i_rst_n || (rx_tvalid && (rx_tdata == data_r) && (rx_tuser == user_r)));
 
       // Nothing new is offered while the data path is in soft reset
       assert (!soft_r || !rx_tvalid || (valid_r && (rx_tdata == data_r) && (rx_tuser == user_r)));
-
-      // Nothing is offered right after a hard reset
-      assert (live_r || !rx_tvalid);
 
       // Bits above the symbol width are zero
       assert (!rx_tvalid || (rx_tdata[7:BITS_MAX] == '0));

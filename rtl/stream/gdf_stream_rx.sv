@@ -262,7 +262,8 @@ module gdf_stream_rx
     end
   end
 
-  assign o_rx_tvalid = out_valid_r;
+  // Gate valid with the hard reset, because the flop clears only at the end of the first reset cycle.
+  assign o_rx_tvalid = out_valid_r && i_rst_n;
   assign o_rx_tdata  = 8'(out_entry_r[BITS_MAX-1:0]);
   assign o_rx_tuser  = out_entry_r[ENTRY_W-1-:2];
 
@@ -278,8 +279,8 @@ module gdf_stream_rx
   else $error("receive beat withdrawn or changed before it was taken");
 
   a_rx_reset_quiet :
-  assert property (@(posedge i_clk) !i_rst_n |=> !o_rx_tvalid)
-  else $error("receive beat offered after a hard reset");
+  assert property (@(posedge i_clk) !i_rst_n |-> !o_rx_tvalid)
+  else $error("receive beat offered in a hard reset");
 
   a_rx_soft_hold :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !i_dp_rst_n |=> !$rose(
