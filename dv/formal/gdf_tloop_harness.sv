@@ -114,6 +114,9 @@ module gdf_tloop_harness
 
   // PROPERTIES
   always_ff @(posedge i_clk) begin
+    // No request in reset, checked from the arbitrary first cycle on
+    assert (i_rst_n || !phase_req);
+
     if (i_rst_n && live_r) begin
       // Request held until its ack, with the direction stable
       assert (!(req_r && !take_r) || phase_req);

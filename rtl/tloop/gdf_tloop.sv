@@ -339,7 +339,8 @@ module gdf_tloop
   end
 
   // OUTPUTS
-  assign o_phase_req   = req_r;
+  // Gate the request with the reset, because req_r clears only at the end of the first reset cycle.
+  assign o_phase_req   = req_r && i_rst_n;
   assign o_phase_dir   = dir_r;
   assign o_step_done   = step_done_r;
   assign o_dither_done = dither_done_r;
@@ -374,6 +375,10 @@ module gdf_tloop
 
   // Yosys proves only the one-expression forms below, so the concurrent forms are left out there.
 `ifndef FORMAL
+  // Request withdrawn in reset
+  assert property (@(posedge i_clk) !i_rst_n |-> !o_phase_req)
+  else $error("gdf_tloop: request high in reset");
+
   // Phase handshake
   assert property (@(posedge i_clk) disable iff (!i_rst_n) (o_phase_req && !i_phase_ack) |=> o_phase_req)
   else $error("gdf_tloop: request dropped before its ack");
@@ -412,6 +417,7 @@ module gdf_tloop
 
   // One-expression forms for the formal proof
   always_ff @(posedge i_clk) begin
+    assert (i_rst_n || !o_phase_req);
     if (i_rst_n) begin
       assert (!(req_past_r && !ack_past_r) || o_phase_req);
       assert (!(req_past_r && !ack_past_r) || (o_phase_dir == dir_past_r));
