@@ -129,10 +129,10 @@ module gdf_stream_tx_harness
 
   // PROPERTIES
   always_ff @(posedge i_clk) begin
-    if (started_r) begin
-      // No transfer while the data path is in reset
-      assert (i_dp_rst_n || (!tx_tready && !txd_valid && !tx_underrun_evt && !tx_flush_drop_evt));
+    // No transfer while the data path is in reset, checked from the arbitrary first cycle on
+    assert (i_dp_rst_n || (!tx_tready && !txd_valid && !tx_underrun_evt && !tx_flush_drop_evt));
 
+    if (started_r) begin
       // Beats accepted only while the direction is open, and never while a drain is reported
       assert (!tx_tready || i_tx_open);
       assert (!tx_tready || !tx_drained);

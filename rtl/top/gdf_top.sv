@@ -523,4 +523,15 @@ module gdf_top
   assign o_tx_loop_timed = mode.loop_timed;
   assign o_link_up       = data_mode;
 
+  // ASSERTIONS
+`ifndef SYNTHESIS
+  a_ports_quiet_in_reset :
+  assert property (@(posedge i_clk) !i_rst_n |-> !o_pready && !o_rx_tvalid)
+  else $error("bus ready or receive beat offered in a hard reset");
+
+  a_datapath_quiet_in_reset :
+  assert property (@(posedge i_clk) !dp_rst_n |-> !o_tx_tready && !o_phase_req)
+  else $error("transmit ready or phase request in a hard or soft reset");
+`endif
+
 endmodule
