@@ -279,8 +279,8 @@ module gdf_stream_rx
   else $error("receive beat withdrawn or changed before it was taken");
 
   a_rx_reset_quiet :
-  assert property (@(posedge i_clk) !i_rst_n |-> !o_rx_tvalid)
-  else $error("receive beat offered in a hard reset");
+  assert property (@(posedge i_clk) !i_rst_n |-> !o_rx_tvalid ##1 !o_rx_tvalid)
+  else $error("receive beat offered in a hard reset or in the cycle after it");
 
   a_rx_soft_hold :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !i_dp_rst_n |=> !$rose(
