@@ -49,7 +49,7 @@ The covers of data mode described below take about 6 minutes each on a loaded ma
    * - ``stream_tx``
      - ``gdf_stream`` as shipped, both directions
      - 8
-     - 67
+     - 69
      - proved by k-induction
    * - ``seq``
      - ``gdf_seq`` with its four sub-modules, 20-bit timers
@@ -64,7 +64,7 @@ The covers of data mode described below take about 6 minutes each on a loaded ma
    * - ``tloop``
      - ``gdf_tloop`` as shipped
      - 12
-     - 14
+     - 15
      - proved by k-induction
    * - ``regs_apb``
      - ``gdf_regs`` as shipped, every register of the map
@@ -73,6 +73,7 @@ The covers of data mode described below take about 6 minutes each on a loaded ma
      - proved by k-induction
 
 The assertion counts include the unit's own one-expression assertions.
+Yosys merges assertions of the same expression, so the unit's and the harness's check that the step request is low in reset count once in ``tloop``.
 
 Two cover runs (``seq_cover`` and ``tloop_cover``, mode cover, depth 24) show that the harness rules leave the interesting traffic reachable, and they fail if any cover statement is not reached.
 
@@ -135,6 +136,7 @@ Environment
 -----------
 
 Every harness holds reset in the first cycle, because the solver starts from any state.
+In ``stream_rx``, ``stream_tx`` and ``tloop`` the properties of outputs in reset are checked in that cycle too, so the base case already covers a reset that arrives in any state.
 Beyond that:
 
 * ``seq``: receive ticks (``i_rx_valid``) are at least two cycles apart, which every rate exceeds.
@@ -258,6 +260,8 @@ Phase-step handshake
 
    * - property
      - statement in the harness
+   * - request withdrawn in reset
+     - ``o_phase_req`` is low in every reset cycle, the first included
    * - request held
      - ``o_phase_req`` stays high, with ``o_phase_dir`` unchanged, until the cycle of ``i_phase_ack``
    * - one outstanding
@@ -282,15 +286,15 @@ Streams
    * - FIFO occupancy
      - push count minus pop count equals the occupancy, which never exceeds the depth, and the pointer distance matches it
    * - beat held
-     - an offered beat (``o_rx_tvalid`` high, ``i_rx_tready`` low) stays offered with ``o_rx_tdata`` and ``o_rx_tuser`` unchanged in the next cycle, through a soft reset
+     - an offered beat (``o_rx_tvalid`` high, ``i_rx_tready`` low) stays offered with ``o_rx_tdata`` and ``o_rx_tuser`` unchanged in the next cycle, through a soft reset, unless that cycle is in hard reset
    * - nothing new in soft reset
      - while the data path is in soft reset the output register takes no new beat, so it can only hold or hand over the beat it has
-   * - quiet after hard reset
-     - no beat is offered in the first cycle after a hard reset
+   * - quiet in hard reset
+     - no beat is offered in any cycle of a hard reset, the first included, or in the first cycle after it
    * - unused bits
      - bits above the symbol width of an offered beat are zero
    * - no transmit transfer in reset
-     - while the data path is in soft reset ``o_tx_tready`` and ``o_txd_valid`` are low and neither the underrun nor the flush event fires
+     - in every cycle of a hard or soft reset, the first included, ``o_tx_tready`` and ``o_txd_valid`` are low and neither the underrun nor the flush event fires
    * - transmit beats accounted for
      - beats accepted minus beats sent to the line minus beats dropped by a flush equals the transmit FIFO occupancy, and no cycle both sends and drops
    * - transmit ready
@@ -329,6 +333,8 @@ The others are proved only here so far.
      - ``gdf_seq``, missed-marker retrain outside 3B or after the far marker, and ``gdf_seq_ready``, word absence counted outside phase 3B
    * - two ready ends both switch
      - ``gdf_seq_pair``, both bounds, run by the test ``seq_pair`` with the real pattern detector
+   * - request withdrawn in reset
+     - ``gdf_tloop``, request high in reset
    * - request held, direction stable, request low after its ack
      - ``gdf_tloop``, the first three handshake assertions
    * - one step per receive symbol
@@ -343,7 +349,7 @@ The others are proved only here so far.
      - ``gdf_stream_rx``, ``a_rx_hold``
    * - nothing new in soft reset
      - none
-   * - quiet after hard reset
+   * - quiet in hard reset
      - ``gdf_stream_rx``, ``a_rx_reset_quiet``
    * - unused bits
      - ``gdf_stream_rx``, ``a_unused_bits_zero``
@@ -363,7 +369,7 @@ The others are proved only here so far.
 Checking the harnesses
 ~~~~~~~~~~~~~~~~~~~~~~
 
-Each harness was run against copies of its unit with one planted fault, and every fault was found: data mode entered without the flags, a phase 2 timeout removed, a retrain into phase 1, the mode written outside ticks, a phase 3A exit that waits for the margin, a request raised while one is outstanding, a request raised without a receive tick, a step of two counts, a request dropped or turned around before its ack, an ack taken without a request, an output register that drops an unaccepted beat, one that loads during a soft reset and one cleared by the soft reset, a transmit ready open in reset, a flush pop left out of the FIFO pop, a flush that goes unreported and a line that keeps sending during a flush.
+Each harness was run against copies of its unit with one planted fault, and every fault was found: data mode entered without the flags, a phase 2 timeout removed, a retrain into phase 1, the mode written outside ticks, a phase 3A exit that waits for the margin, a request raised while one is outstanding, a request raised without a receive tick, a step of two counts, a request dropped or turned around before its ack, an ack taken without a request, an output register that drops an unaccepted beat, one that loads during a soft reset, one cleared by the soft reset and one still offering its beat in the first cycle of a hard reset, a request still high in the first reset cycle, a transmit ready open in reset, a flush pop left out of the FIFO pop, a flush that goes unreported and a line that keeps sending during a flush.
 Several of these were found by the induction step alone, because the base case does not reach phase 4 or a first output beat within its depth, and the target fails on them as undecided.
 Phase 4 needs two 32-bit pattern runs and the marker, and the first received beat needs 64 decisions through the delay line, so the proof harnesses with their free configuration do not reach either within a depth that finishes.
 The cover harnesses above reach both.
