@@ -60,6 +60,45 @@ Inputs and outputs carry separate maximum and minimum delays, as a share of the 
 A unit's ports are the block's internal interfaces, so these budgets stand in for the neighbouring unit.
 In the layout of the whole block they apply to the block's own ports only, and the paths between units are timed end to end.
 
+Reset paths to outputs
+~~~~~~~~~~~~~~~~~~~~~~
+
+Four outputs are low from the first cycle of the reset that applies to them, so each is gated with that reset behind its flop.
+``o_pready`` and ``o_rx_tvalid`` are gated with ``i_rst_n``, and ``o_tx_tready`` and ``o_phase_req`` with the datapath reset, which combines ``i_rst_n`` with the soft reset flop of ``gdf_regs``.
+Each output therefore has a path from the ``i_rst_n`` port through gates alone, and in the whole block that path runs through the reset's buffer tree.
+It gets the period less both 30% budgets and the clock uncertainty, 3.867 ns.
+The figures below show that this leaves room, so we keep the budgets as they are.
+They are setup slacks in ns at the slow corner, on the RTL of commit aeffd29.
+The netlist of ``make synth`` was timed without wires, and the layouts with their extracted parasitics.
+
+.. list-table::
+   :header-rows: 1
+
+   * - path from ``i_rst_n``
+     - unit layout
+     - whole block, netlist of ``make synth``
+     - whole block, layout
+   * - to ``o_rx_tvalid``
+     - 3.419 (``gdf_stream``)
+     - 3.019
+     - 1.460
+   * - to ``o_phase_req``
+     - 2.534 (``gdf_tloop``)
+     - 2.824
+     - 1.950
+   * - to ``o_tx_tready``
+     - 3.255 (``gdf_stream``)
+     - 2.880
+     - 1.846
+   * - to ``o_pready``
+     - not run again
+     - 3.106
+     - 1.182
+
+From the soft reset flop the paths to ``o_tx_tready`` and ``o_phase_req`` keep 2.978 and 3.082 ns in the whole-block layout.
+At the fast corner the hold slack of these paths is 0.391 ns or more in the unit layouts and 0.967 ns or more in the whole block.
+The whole-block layout on that RTL passes, with setup slack of 0.461 and 2.747 ns and hold slack of 0.508 and 0.141 ns, and its worst path runs between registers of the FFE (``u_dfe.u_ffe.g_r[19]`` to ``u_dfe.u_ffe.g_r[15]``).
+
 Acceptance
 ----------
 
@@ -208,6 +247,7 @@ The rows of ``gdf_tx``, ``gdf_rxfe``, ``gdf_ted``, ``gdf_tloop`` and ``gdf_strea
 The files of those five units and the packages are the same at both commits.
 The rows of ``gdf_agc``, ``gdf_seq`` and ``gdf_mon`` were measured on the merged RTL of commit b7a3e32 too, while their RTL was still changing, and those of ``gdf_ec`` and ``gdf_dfe`` are still those of commit bf60001, before this round's merge.
 All five have to be run again on the final RTL.
+The rows of ``gdf_tloop`` and ``gdf_stream`` predate the gating of ``o_phase_req`` and ``o_rx_tvalid`` with their resets, and their runs on that RTL follow the table.
 Cells and area after synthesis come from ``make synth-unit`` and include both SRAM macros of ``gdf_mon``.
 Cells and area after layout count standard cells only, buffers and hold cells included, and come from ``make pnr``, as do the slacks of each corner, unrouted nets and router DRC.
 The KLayout DRC column is ``make pnr-drc``, and the equivalence column is ``make equiv`` on the routed netlist.
@@ -399,6 +439,12 @@ Slacks are in ns.
      - pass
 
 No unit has a slew, capacitance or fan-out violation, or an antenna violation after routing.
+
+On the RTL of commit aeffd29 ``gdf_tloop`` gave 2,298 cells and 263 registers in synthesis, 2,985 cells and 39,173 um2 after layout, setup slack of 0.313 and 3.318 ns and hold slack of 0.229 and 0.199 ns.
+``gdf_stream`` gave 4,270 cells and 939 registers, 6,577 cells and 105,110 um2, setup slack of 3.228 and 3.605 ns and hold slack of 0.214 and 0.190 ns.
+Both layouts pass with every net routed and no router DRC, and ``make equiv`` proves both routed netlists equal to their RTL.
+The worst path of ``gdf_tloop`` runs between registers of the loop filter (``s1_prop_r[0]`` to ``s2_out_r[29]``), which the gating does not change.
+The layout of commit b7a3e32 had 0.963 ns of setup slack at the slow corner.
 
 On the merged RTL the routed netlist of ``gdf_mon`` is no longer proved equal to its RTL.
 ``make equiv UNIT=gdf_mon`` ended after 928 s with exit status 2 (no answer), with 392 registers without a partner and the checker's advice to name the reset, so it fails.
