@@ -25,7 +25,7 @@ The runs below were made on the release RTL (commit abc5968), with two threads e
    * - ``make pnr UNIT=gdf_top`` (one attempt)
      - pass: 313,950 cells, 4,486,210 um2, setup slack 0.578 ns (slow) and 2.766 ns (fast), hold slack 0.292 and 0.101 ns, no router DRC
    * - ``make gate-reset``
-     - pass, 1,830 cycles checked, every control output known
+     - fail, ``o_phase_req`` high in the first cycle of a soft and a hard reset that start with a held step request (section Gate-level reset); every control output known in the 6,640 checked cycles
    * - ``make gate-replay``
      - pass, equal to the bit-exact model at every cycle into data mode (symbol 175,189) and 3,065 received beats, 30,620,602 checks, 1,217 s
    * - unit layouts and proofs on the release RTL
@@ -437,21 +437,28 @@ Gate-level reset
 
 ``make gate-reset`` runs ``dv/gate/gdf_gate_reset_tb.sv`` on the netlist of ``make synth`` in the project simulator, with the kit's cell models, timing checks and path delays off, and four-state values, so every register starts unknown.
 Every input is known from time zero.
-The testbench runs three resets:
+The testbench runs five resets:
 
 * a hard reset of 16 cycles from the unknown start,
 * a soft reset, written to CTRL in traffic,
-* a hard reset of three cycles in traffic.
+* a hard reset of three cycles in traffic,
+* a soft reset and then a hard reset of three cycles, each started while a phase step request is outstanding and the front end holds off its acknowledge.
 
 The front end strobes through every reset, and transmit data is offered whenever the hard reset is off.
-A read of the ID register starts in the first cycle after each hard reset ends, and right after the soft reset write.
+A read of the ID register starts in the first cycle after each hard reset ends, and right after the first soft reset write.
+For the last two resets the quiet time and the gain acquisition time are written to one symbol and the loop's proportional shift of gear 0 to zero, so the slave adapts with its loop on a few symbols after each reset and steps on the random ADC words.
+Each of these resets must start with ``o_phase_req`` high.
 
 From the first clock edge on, the testbench checks at every cycle that ``o_pready``, ``o_tx_tready``, ``o_rx_tvalid``, ``o_phase_req``, ``o_irq``, ``o_link_up``, ``o_pga_code``, ``o_afe_rate`` and ``o_tx_loop_timed`` are known.
-While the hard reset is on, it also checks that the first four are low, as the Resets section of the interface specification requires.
+In every cycle of a hard reset, the first included, it also checks that the first four are low, and in the four cycles of a soft reset that ``o_tx_tready`` and ``o_phase_req`` are low, as the Resets sections of the interface specification and the timing loop specification require.
+The soft reset starts in the cycle in which ``o_pready`` completes the ``CTRL`` write, because the register file acts in the first access cycle and drives its commands from the next.
 Every ID read must complete within eight cycles, without an error and with 0x47440100.
-All 1,830 checked cycles passed on the netlist of the RTL of commit 8c731f9 (202,291 cells), with every control output known from the first clock edge of reset, as on the netlists of commits c639326, 6a31068, bf60001 and 992c1c7 before.
-The run takes 2 s and 0.4 GB.
-A copy of the testbench with reset never asserted fails on 1,830 of 1,830 cycles on the same netlist, which shows that it sees unknown outputs.
+
+On the netlist of the release RTL (228,582 cells) the testbench fails.
+``o_phase_req`` is high in the first cycle of the soft reset and of the hard reset that start with a held request (cycles 3,637 and 6,035), and low from the second.
+Every control output is known in all 6,640 checked cycles.
+The run takes 5 s and 0.4 GB.
+A copy of the testbench with reset never asserted finds an unknown control output in each of its 43,064 checked cycles on the same netlist, which shows that it sees unknown outputs.
 
 Gate-level replay
 -----------------
@@ -598,7 +605,7 @@ Peak memory is that of the largest process of the step.
      - 19 min 33 s
      - 1.7 GB
    * - ``make gate-reset``
-     - 2 s
+     - 5 s
      - 0.4 GB
    * - ``make gate-replay``
      - 16 to 28 minutes, of which about 30 s build the harness

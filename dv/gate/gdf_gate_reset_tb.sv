@@ -10,10 +10,18 @@ module gdf_gate_reset_tb;
   localparam int STROBE_CYCLES = 24;  // four strobes a symbol at 96 clocks a symbol
   localparam int CONTROL_W = 7 + PGA_W + RATE_W;
   localparam int APB_TIMEOUT = 8;
-  localparam logic [11:0] ID_ADDR = 12'h000;
-  localparam logic [11:0] CTRL_ADDR = 12'h004;
+  localparam int REQUEST_TIMEOUT = 20000;
+  localparam int HELD_CYCLES = 5;
+  localparam int SOFT_RESET_CYCLES = 4;
+  localparam int TRANSFERS = 9;
+  localparam logic [12:0] ID_ADDR = 13'h000;
+  localparam logic [12:0] CTRL_ADDR = 13'h004;
+  localparam logic [12:0] KP_ADDR = 13'h138;
+  localparam logic [12:0] QUIET_TIME_ADDR = 13'h144;
+  localparam logic [12:0] AGC_TIME_ADDR = 13'h15C;
   localparam logic [31:0] ID_VALUE = 32'h4744_0100;  // BLOCK and VERSION of the register map
   localparam logic [31:0] SOFT_RESET = 32'h0000_0001;
+  localparam logic [31:0] KP_GEAR0_FULL = 32'h0906_0400;  // CFG_KP at reset but SHIFT_0 = 0
 
   // DUT PORTS
   logic              i_clk;
@@ -102,11 +110,16 @@ module gdf_gate_reset_tb;
     o_tx_loop_timed
   };
 
-  int cycle;
-  int checks;
-  int unknown_cycles;
-  int reset_edges;
-  int transfers;
+  int   cycle;
+  int   checks;
+  int   unknown_cycles;
+  int   reset_errors;
+  int   transfers;
+  int   soft_left;
+  int   held_resets;
+  logic ack_hold;
+  logic setup_prev;
+  logic request_prev;
 
   // STIMULUS
   // Every input is driven to a known value from time zero, so any unknown
@@ -126,6 +139,7 @@ module gdf_gate_reset_tb;
     i_adc_data   = '0;
     i_dac_strobe = 1'b0;
     i_phase_ack  = 1'b0;
+    ack_hold     = 1'b0;
   end
 
   // Transmit data is offered whenever reset is off, and the front end keeps
@@ -134,12 +148,11 @@ module gdf_gate_reset_tb;
 
   always @(posedge i_clk) begin
     cycle        <= cycle + 1;
-    reset_edges  <= i_rst_n ? 0 : reset_edges + 1;
     i_adc_valid  <= (cycle % STROBE_CYCLES) == 0;
     i_dac_strobe <= (cycle % STROBE_CYCLES) == STROBE_CYCLES / 2;
     i_adc_data   <= ADC_W'($urandom_range(0, (1 << ADC_W) - 1));
     i_tx_tdata   <= 8'($urandom_range(0, 255));
-    i_phase_ack  <= o_phase_req === 1'b1 && !i_phase_ack && i_rst_n;
+    i_phase_ack  <= o_phase_req === 1'b1 && !i_phase_ack && i_rst_n && !ack_hold;
   end
 
   // APB TRANSFER
@@ -185,13 +198,31 @@ module gdf_gate_reset_tb;
     i_rst_n <= 1'b1;
   endtask
 
+  // The front end holds off its acknowledge until a step request has stood for a few cycles
+  task automatic hold_request();
+    int waited;
+    ack_hold <= 1'b1;
+    repeat (3) @(posedge i_clk);
+    waited = 0;
+    while (o_phase_req !== 1'b1 && waited < REQUEST_TIMEOUT) begin
+      @(posedge i_clk);
+      waited++;
+    end
+    if (o_phase_req !== 1'b1) begin
+      $error("no phase step request within %0d cycles", REQUEST_TIMEOUT);
+    end
+    repeat (HELD_CYCLES) @(posedge i_clk);
+  endtask
+
   // SEQUENCE
   initial begin
     cycle = 0;
     checks = 0;
     unknown_cycles = 0;
-    reset_edges = 0;
+    reset_errors = 0;
     transfers = 0;
+    soft_left = 0;
+    held_resets = 0;
 
     // Hard reset from unknown state
     repeat (RESET_CYCLES - 1) @(posedge i_clk);
@@ -211,15 +242,44 @@ module gdf_gate_reset_tb;
     apb_transfer(1'b0, ID_ADDR, '0, ID_VALUE);
     repeat (RUN_CYCLES) @(posedge i_clk);
 
+    // Timing loop stepping on the random samples
+    // A slave that leaves its quiet state and gain acquisition after one symbol each adapts with
+    // its loop on, and gear 0 at full gain turns the detector's noise into a step request a symbol.
+    apb_transfer(1'b1, QUIET_TIME_ADDR, 32'd1, '0);
+    apb_transfer(1'b1, AGC_TIME_ADDR, 32'd1, '0);
+    apb_transfer(1'b1, KP_ADDR, KP_GEAR0_FULL, '0);
+
+    // Step request held into a soft reset
+    hold_request();
+    apb_transfer(1'b1, CTRL_ADDR, SOFT_RESET, '0);
+    ack_hold <= 1'b0;
+    repeat (RUN_CYCLES) @(posedge i_clk);
+
+    // Step request held into a hard reset
+    hold_request();
+    i_rst_n <= 1'b0;
+    @(posedge i_clk);
+    ack_hold <= 1'b0;
+    repeat (MID_RESET_CYCLES - 2) @(posedge i_clk);
+    end_reset();
+    apb_transfer(1'b0, ID_ADDR, '0, ID_VALUE);
+    repeat (RUN_CYCLES) @(posedge i_clk);
+
     @(negedge i_clk);
-    if (transfers != 4) begin
-      $error("%0d of 4 transfers completed", transfers);
+    if (transfers != TRANSFERS) begin
+      $error("%0d of %0d transfers completed", transfers, TRANSFERS);
     end
-    if (checks < RESET_CYCLES + 3 * RUN_CYCLES) begin
+    if (checks < RESET_CYCLES + 5 * RUN_CYCLES) begin
       $error("only %0d checks ran", checks);
+    end
+    if (held_resets != 2) begin
+      $error("%0d of 2 resets started with a step request held", held_resets);
     end
     if (unknown_cycles != 0) begin
       $error("%0d cycles with an unknown control output", unknown_cycles);
+    end else if (reset_errors != 0) begin
+      $error("%0d reset cycles with an output that the reset holds low, %0d cycles checked",
+             reset_errors, checks);
     end else begin
       $display("gate reset: %0d cycles checked, every control output known", checks);
     end
@@ -238,11 +298,39 @@ module gdf_gate_reset_tb;
         $error("cycle %0d: unknown control output %b", cycle, control);
       end
     end
-    if (reset_edges > 0 && !i_rst_n &&
+  end
+
+  // Every cycle of a hard reset holds the ready, valid and request outputs low, the first included
+  always @(negedge i_clk) begin
+    if (cycle > 0 && !i_rst_n &&
         (o_pready !== 1'b0 || o_tx_tready !== 1'b0 || o_rx_tvalid !== 1'b0 || o_phase_req !== 1'b0)) begin
-      $error("cycle %0d in reset: pready %b tx_tready %b rx_tvalid %b phase_req %b", cycle,
+      reset_errors++;
+      $error("cycle %0d in hard reset: pready %b tx_tready %b rx_tvalid %b phase_req %b", cycle,
              o_pready, o_tx_tready, o_rx_tvalid, o_phase_req);
     end
+  end
+
+  // SOFT RESET AND HELD REQUESTS
+  // The register file acts in the first access cycle of the CTRL write and drives its commands from
+  // the next, the cycle in which o_pready completes the write, so the soft reset's four cycles start
+  // there. The offered receive beat survives a soft reset, so only the transmit ready and the step
+  // request are checked. The test counts the resets that start with a request held by the front end.
+  always @(negedge i_clk) begin
+    if (soft_left > 0) begin
+      soft_left--;
+      if (o_tx_tready !== 1'b0 || o_phase_req !== 1'b0) begin
+        reset_errors++;
+        $error("cycle %0d in soft reset: tx_tready %b phase_req %b", cycle, o_tx_tready,
+               o_phase_req);
+      end
+    end
+    if (!i_rst_n && request_prev && ack_hold) held_resets++;
+    if (i_psel && i_penable && setup_prev && i_pwrite && i_paddr == CTRL_ADDR && i_pwdata[0]) begin
+      soft_left = SOFT_RESET_CYCLES;
+      if (o_phase_req === 1'b1 && ack_hold) held_resets++;
+    end
+    setup_prev   = i_psel && !i_penable;
+    request_prev = i_rst_n && o_phase_req === 1'b1;
   end
 
 endmodule

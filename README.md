@@ -61,7 +61,7 @@ Every figure below was measured on the RTL of this release (commit abc5968) unle
 | beats whose decision used a clipped ADC sample, PAM-16 level step | every one marked suspect | none unmarked (605 clipped samples, 7,607 beats marked), on the overload hold's branch before the canceller's dither stage | `make test-link_agc_step_master_pam16` |
 | RTL against the bit-exact model, one end against a model far end | symbol for symbol | equal in `replay_master`, `replay_reset`, `replay_master_loop5`, `replay_impulse_long`, `replay_agc_step_slave`, `replay_slave_loop5` and both crossed PAM-8 cases; the two rate step 2 cases timed out in that run because the replay harness still divided the quiet time, and `replay_slave_rate2_third` passed into data mode with the harness fixed (commit 916de44) | `make test-replay_slave` and the other `replay_*` tests of `dv/tests.mk` |
 | synthesized netlist against the bit-exact model, slave end | equal at every port | equal at every cycle from cold start through data mode (symbol 175,189) and 3,065 received beats, 30,620,602 checks | `make gate-replay` |
-| netlist leaving reset from unknown values | every control output known | 1,830 cycles checked | `make gate-reset` |
+| netlist leaving reset from unknown values | every control output known, and the outputs that a reset holds low already low in its first cycle | every output known in 6,640 cycles, but `o_phase_req` high in the first cycle of a soft and a hard reset that start with a held step request (fails) | `make gate-reset` |
 | whole block synthesis, slow corner | 96 MHz | 228,582 cells and 35,849 registers; the layout estimate meets the clock with 0.02 ns to spare | `make synth` |
 | whole block layout, slow and fast corners | no negative slack, every net routed, no DRC | setup 0.578 and 2.766 ns, hold 0.292 and 0.101 ns, no router DRC, 313,950 cells | `make pnr UNIT=gdf_top` |
 | unit layouts and their equivalence, slow and fast corners | no negative slack, no DRC, equal to the RTL | every unit lays out with positive slack at both corners and no router DRC, and every routed netlist but that of `gdf_mon` is proved equal to its RTL; `gdf_mon`'s proof gave no answer in 1,800 s (2 compare points undecided), so it fails (`doc/physical.rst`, section Release sign-off) | `make pnr UNIT=...`, `make equiv UNIT=...` |
