@@ -58,7 +58,7 @@ The front end follows the front end section of the interface document.
    * - PGA
      - 0.75 dB a code, from the eighth ADC sample after the cycle in which ``o_pga_code`` changed
    * - rotator
-     - ``i_phase_ack`` 4 to 12 cycles after the request is first seen (uniform, fixed seed), and the step applies to every later strobe
+     - ``i_phase_ack`` 4 to 12 cycles after the request is first seen (uniform, fixed seed), and the step applies to every later strobe. A test can hold the acknowledge off, and it then comes in the first cycle after the hold
    * - rate
      - a change of ``o_afe_rate`` restarts both strobe grids one strobe period later and loads the responses of the new rate
    * - clock switch
@@ -80,6 +80,7 @@ Drivers
 
 The APB master runs one transfer at a time, a setup cycle and then an access phase until ``o_pready``.
 Tests use blocking reads and writes, and a status poll reads ``STATUS`` at both ends every 1,000 symbols and logs each change of phase or data mode.
+A test that resets an end in the middle of a transfer drops that transfer and the queued ones, as a bus master reset with the block would.
 
 The transmit source offers a new beat with probability 0.7 in each cycle after its last beat was taken, with all eight bits of ``tdata`` random.
 The receive sink raises ``i_rx_tready`` with probability 0.8 in each cycle, or never while a test stalls it.
@@ -164,7 +165,8 @@ Protocol checks
 
 These run on every cycle of every test.
 
-* From the second cycle of a hard reset, ``o_pready``, ``o_tx_tready``, ``o_rx_tvalid`` and ``o_phase_req`` are low, and nothing transfers at an edge that samples ``i_rst_n`` low.
+* From the first cycle of a hard reset, ``o_pready``, ``o_tx_tready``, ``o_rx_tvalid`` and ``o_phase_req`` are low, and nothing transfers at an edge that samples ``i_rst_n`` low.
+* In the first cycle of a soft reset, which is the cycle in which ``o_pready`` completes the ``CTRL.SOFT_RESET`` write, ``o_tx_tready`` and ``o_phase_req`` are low.
 * A beat offered on the receive port stays valid and unchanged until it is taken, through soft resets and retrains.
 * ``o_phase_req`` is held with a stable ``o_phase_dir`` until the acknowledge, and two requests start at least the shortest symbol spacing apart, ceil(N(1 - 1e-4) - N/128 - 1) clocks.
 * ``o_afe_rate`` changes only after at least 8 zero DAC words in a row, which a transmitting end never gives.

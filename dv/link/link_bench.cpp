@@ -21,6 +21,12 @@ void ApbMaster::sample(const Vgdf_top& top) {
   if (op.done) op.done(top.o_prdata, top.o_pslverr != 0);
 }
 
+// A bus master that is reset with the block abandons its transfers, and their callbacks never run.
+void ApbMaster::drop() {
+  queue_.clear();
+  state_ = State::kIdle;
+}
+
 void ApbMaster::drive(Vgdf_top& top) {
   if (state_ == State::kSetup) {
     state_ = State::kAccess;
@@ -531,14 +537,13 @@ void Bench::edge(int index) {
   if (on_edge) on_edge(index);
 }
 
-// Outputs settled for the cycle that ends at this edge.
-// Outputs settled for the cycle that ends at this edge. The reset is synchronous, so outputs
-// follow it from the second reset cycle, and nothing transfers at an edge that samples it low.
+// Outputs settled for the cycle that ends at this edge. The outputs that a hard reset holds low
+// are low from its first cycle, and nothing transfers at an edge that samples it low.
 void Bench::before_edge(End& end, int index) {
   Vgdf_top& top = *end.top;
   if (end.cycle == 0) return;
   bool transfers = !end.rst_cycle_;
-  bool held = end.rst_cycle_ && end.rst_prev_;
+  bool held = end.rst_cycle_;
   const std::string& who = end.settings.name;
 
   // DAC word taken in its strobe cycle
@@ -726,7 +731,7 @@ void Bench::after_edge(End& end, int index) {
   // phase acknowledge
   end.ack_now_ = false;
   top.i_phase_ack = 0;
-  if (end.req_pending_ && --end.ack_countdown_ <= 0) {
+  if (end.req_pending_ && --end.ack_countdown_ <= 0 && !end.ack_hold) {
     end.ack_now_ = true;
     top.i_phase_ack = 1;
   }
@@ -885,11 +890,23 @@ void Bench::read_async(int end, uint32_t addr, std::function<void(uint32_t, bool
 
 void Bench::hard_reset(int end, int cycles) { ends[end]->hard_reset_cycles = cycles; }
 
-// The datapath reset lasts a few cycles from the write, and it may withdraw a phase request.
+// The datapath reset starts in the cycle in which o_pready completes the write and lasts four
+// cycles. It withdraws a phase request, and the transmit port accepts nothing in it.
 void Bench::soft_reset(int end) {
   End& target = *ends[end];
+  bool complete = false;
+  ApbOp op;
+  op.write = true;
+  op.addr = GDF_CTRL_OFFSET;
+  op.data = GDF_CTRL_SOFT_RESET_MASK;
+  op.done = [&](uint32_t, bool) {
+    complete = true;
+    if (target.top->o_tx_tready) fail(target.settings.name + ": o_tx_tready high in the first cycle of a soft reset");
+    if (target.top->o_phase_req) fail(target.settings.name + ": o_phase_req high in the first cycle of a soft reset");
+  };
   target.soft_reset_until = ~0ull;
-  write(end, GDF_CTRL_OFFSET, GDF_CTRL_SOFT_RESET_MASK);
+  target.apb.push(op);
+  run_until([&] { return complete; }, end, 10000, "soft reset write");
   target.soft_reset_until = target.cycle + 8;
 }
 

@@ -40,6 +40,7 @@ class ApbMaster {
  public:
   void push(const ApbOp& op) { queue_.push_back(op); }
   bool idle() const { return queue_.empty() && state_ == State::kIdle; }
+  void drop();
   void sample(const Vgdf_top& top);
   void drive(Vgdf_top& top);
 
@@ -236,6 +237,9 @@ class End {
 
   // stream drivers
   bool rx_stall = false;
+
+  // rotator
+  bool ack_hold = false;  // no acknowledge while set, then one in the next cycle
 
   // measurements
   Measure measure;
