@@ -215,6 +215,8 @@ Every test starts with an ID read whose access phase falls in the first cycle af
      - as link_impulse_burst with a burst of ten reference lengths (1,000 symbols), past the monitor's gain release at 500 decisions and short of its burst limit, 10,000 symbols into data mode so that the gain steering has its reference, and the link must recover without a retrain
    * - link_beta_ramp, link_beta_ramp_burst
      - 10,000 symbols into data mode software adds 400 to the slave's active beta table entry, so its beta ramps to the new target at ``CFG_TED.BETA_SLEW``. In link_beta_ramp_burst one impulse burst of the noise model's length hits the slave's input 100 symbols into the ramp and must end before it, so the burst holds c[-1] while beta moves. Beta must reach the new entry, no more beats may be lost than were marked suspect, and the slave's SNR 5,000 symbols after the ramp must be within 1 dB of its value before the write. The burst case must set ``IRQ_STATUS.BURST_START`` and mark beats, and the ramp alone must set neither flag nor retrain. Both print the slave's net phase steps before, during and after the burst and over the ramp
+   * - link_const_apply_drain, link_const_apply_drain_rate
+     - the master's transmit source offers a beat in every cycle, so its FIFO holds 15 or 16 beats, and software writes PAM-8 to the master's shadow constellation, with 3 MBd as the shadow rate in the second case, and applies it. The master must stay in data mode for at least 14 symbols after the apply pulse and leave it within 18, so at the first receive tick after its FIFO has emptied. ``o_tx_tready`` must stay low from the cycle after the pulse to the retrain, the last 16 beats accepted before the pulse must arrive at the slave in order and at PAM-4, ``TX_FLUSH_COUNT`` must read 0, ``STATUS.CAUSE`` the apply cause (2) and ``ACTIVE`` the applied fields. The cases end before the link trains again
    * - link_silent_reset_hard_master, link_silent_reset_hard_slave, link_silent_reset_soft_master, link_silent_reset_soft_slave
      - after 3,000 symbols of data the named end is reset, hard or soft, and the run goes on until both ends have left data mode and 1,000 more symbols have passed, and in both directions every unmarked beat is the next beat sent
    * - link_silent_cut_master, link_silent_cut_slave

@@ -1448,6 +1448,146 @@ bool beta_ramp(LinkTest& test, bool burst) {
 bool link_beta_ramp(LinkTest& test) { return beta_ramp(test, false); }
 bool link_beta_ramp_burst(LinkTest& test) { return beta_ramp(test, true); }
 
+// CONSTELLATION APPLY IN DATA MODE
+// The master's transmit source offers a beat in every cycle, so its FIFO stays full, and software
+// applies PAM-8 there, in the second case with a rate step as well. The master must send every
+// queued beat at PAM-4, one a symbol with o_tx_tready low, and retrain with the apply cause at the
+// first receive tick after its FIFO has emptied. The case ends before the link trains again.
+constexpr uint32_t kCauseApply = 2;
+constexpr uint32_t kAppliedConst = 2;      // PAM-8
+constexpr uint32_t kAppliedRate = 1;       // 3 MBd
+constexpr uint64_t kFifoBeats = 16;        // transmit FIFO of the stream
+constexpr uint64_t kDrainLimitTicks = 65;  // the sequencer retrains at this tick, drained or not
+constexpr uint64_t kFarSymbols = 1000;     // the far end's line, delay line and receive FIFO
+
+bool const_apply_drain(LinkTest& test, bool rate_step) {
+  Bench& bench = test.bench;
+  if (!test.bring_up() || !test.traffic(2000)) return false;
+  const int sender = 0;
+  const int receiver = 1;
+  End& end = *bench.ends[sender];
+  const uint64_t clocks = static_cast<uint64_t>(test.clocks(sender));
+  const uint32_t mask = bench.board[sender].mask;
+
+  // Beats at both ports, and the sender's ready and link state after the apply
+  std::vector<uint8_t> accepted;
+  std::vector<std::pair<uint8_t, uint8_t>> delivered;
+  size_t accepted_at_apply = 0;
+  uint64_t apply_cycle = 0;
+  uint64_t fall_cycle = 0;
+  uint64_t ready_cycles = 0;
+  auto watch = bench.on_edge;
+  bench.on_edge = [&, watch](int index) {
+    watch(index);
+    const Vgdf_top& top = *bench.ends[index]->top;
+    if (!top.i_rst_n) return;
+    if (index == sender) {
+      if (top.i_tx_tvalid && top.o_tx_tready) accepted.push_back(static_cast<uint8_t>(top.i_tx_tdata & mask));
+      if (apply_cycle == 0 || fall_cycle > 0) return;
+      if (!top.o_link_up)
+        fall_cycle = end.cycle;
+      else if (top.o_tx_tready)
+        ++ready_cycles;
+    } else if (apply_cycle > 0 && top.o_rx_tvalid && top.i_rx_tready) {
+      delivered.push_back({top.o_rx_tdata, top.o_rx_tuser});
+    }
+  };
+
+  // Full transmit FIFO and cleared counters
+  end.settings.tx_valid_prob = 1.0;
+  bench.run_cycles(sender, 100 * clocks);
+  bench.read(sender, GDF_TX_FLUSH_COUNT_OFFSET);
+  bench.read(sender, GDF_TX_UNDERRUN_COUNT_OFFSET);
+
+  // Shadow write, then the apply, whose pulse comes in the cycle in which o_pready completes the write
+  uint32_t word = bench.read(sender, regs::kDataConst.addr);
+  word = regs::kDataConst.put(word, kAppliedConst);
+  if (rate_step) word = regs::kRate.put(word, kAppliedRate);
+  bench.write(sender, regs::kDataConst.addr, word);
+  bool applied = false;
+  ApbOp apply;
+  apply.write = true;
+  apply.addr = regs::kCtrlAddr;
+  apply.data = regs::kApply;
+  apply.done = [&](uint32_t, bool) {
+    applied = true;
+    apply_cycle = end.cycle;
+    accepted_at_apply = accepted.size();
+  };
+  end.apb.push(apply);
+  bench.run_until([&] { return applied; }, sender, 1000, "apply write");
+  test.checks.expect(bench.link_up(sender) && bench.link_up(receiver), "both ends in data mode at the apply");
+
+  // Drain, then the retrain
+  bench.run_until([&] { return fall_cycle > 0; }, sender, (kDrainLimitTicks + 2) * clocks,
+                  test.name(sender) + " leaving data mode after the apply");
+  if (bench.failed()) {
+    bench.on_edge = watch;
+    return false;
+  }
+  uint64_t drain = fall_cycle - apply_cycle;
+  std::printf("result: %s left data mode %llu cycles (%.1f symbols) after the apply pulse, %llu beats accepted "
+              "before it\n",
+              test.name(sender).c_str(), static_cast<unsigned long long>(drain),
+              static_cast<double>(drain) / static_cast<double>(clocks),
+              static_cast<unsigned long long>(accepted_at_apply));
+  test.checks.expect(drain >= (kFifoBeats - 2) * clocks,
+                     test.name(sender) + ": stays in data mode while its queued beats go out, at least " +
+                         std::to_string(kFifoBeats - 2) + " symbols");
+  test.checks.expect(drain <= (kFifoBeats + 2) * clocks,
+                     test.name(sender) + ": retrains at the first receive tick after its FIFO has emptied, within " +
+                         std::to_string(kFifoBeats + 2) + " symbols");
+  test.checks.expect(ready_cycles == 0, test.name(sender) + ": o_tx_tready low from the cycle after the apply to "
+                                                            "the retrain, high in " +
+                                            std::to_string(ready_cycles) + " cycles");
+  test.checks.expect(accepted.size() == accepted_at_apply,
+                     test.name(sender) + ": no beat accepted after the apply pulse");
+
+  // Counters and status after the retrain
+  bench.run_cycles(sender, 10 * clocks);
+  uint32_t flushed = bench.read(sender, GDF_TX_FLUSH_COUNT_OFFSET) & GDF_TX_FLUSH_COUNT_COUNT_MASK;
+  uint32_t underruns = bench.read(sender, GDF_TX_UNDERRUN_COUNT_OFFSET) & GDF_TX_UNDERRUN_COUNT_COUNT_MASK;
+  uint32_t status = bench.read(sender, regs::kCause.addr);
+  uint32_t active = bench.read(sender, regs::kActiveConst.addr);
+  std::printf("result: TX_FLUSH_COUNT %u, TX_UNDERRUN_COUNT %u, cause %u, phase %s\n", flushed, underruns,
+              regs::kCause.get(status), regs::phase_name(regs::kPhase.get(status)));
+  test.checks.expect(flushed == 0,
+                     test.name(sender) + ": TX_FLUSH_COUNT reads " + std::to_string(flushed) + ", no beat flushed");
+  test.checks.expect(regs::kCause.get(status) == kCauseApply && regs::kPhase.get(status) == regs::kPhaseQuiet,
+                     test.name(sender) + ": quiet state with STATUS.CAUSE the apply cause (2)");
+  test.checks.expect(regs::kActiveConst.get(active) == kAppliedConst &&
+                         regs::kActiveRate.get(active) == (rate_step ? kAppliedRate : 0u),
+                     test.name(sender) + ": ACTIVE holds the applied constellation and rate");
+
+  // The queued beats at the far end, in order and at PAM-4. The line runs about 10 dB above the PAM-4
+  // margin, so a beat that the far end's silence detector marks is compared as well.
+  bench.run_cycles(receiver, kFarSymbols * clocks);
+  const size_t count = std::min<size_t>(kFifoBeats, accepted_at_apply);
+  const size_t first = accepted_at_apply - count;
+  size_t found = delivered.size();
+  uint64_t marked = 0;
+  for (size_t start = 0; start + count <= delivered.size() && found == delivered.size(); ++start) {
+    size_t k = 0;
+    while (k < count && delivered[start + k].first == accepted[first + k]) ++k;
+    if (k == count) found = start;
+  }
+  if (found < delivered.size())
+    for (size_t k = 0; k < count; ++k) marked += delivered[found + k].second & 1;
+  std::printf("result: %s: the last %zu beats accepted before the apply %s among %zu beats delivered after it, %llu "
+              "of them marked suspect\n",
+              bench.board[sender].name.c_str(), count, found < delivered.size() ? "found in order" : "not found",
+              delivered.size(), static_cast<unsigned long long>(marked));
+  test.checks.expect(found < delivered.size(), bench.board[sender].name + ": the last " + std::to_string(count) +
+                                                   " beats accepted before the apply arrive in order at PAM-4");
+
+  bench.on_edge = watch;
+  test.report_streams();
+  return true;
+}
+
+bool link_const_apply_drain(LinkTest& test) { return const_apply_drain(test, false); }
+bool link_const_apply_drain_rate(LinkTest& test) { return const_apply_drain(test, true); }
+
 // Crystals 100 ppm apart; the main program sets the signs.
 bool link_ppm(LinkTest& test) { return link_cold_start(test); }
 
@@ -1561,6 +1701,7 @@ const char* const kConvergedCases[] = {
     "link_silent_reset_hard_master", "link_silent_reset_hard_slave", "link_silent_reset_soft_master",
     "link_silent_reset_soft_slave",  "link_silent_cut_master",       "link_silent_cut_slave",
     "link_silent_marker_burst",      "link_beta_ramp",               "link_beta_ramp_burst",
+    "link_const_apply_drain",        "link_const_apply_drain_rate",
 };
 
 struct Branch {
@@ -1728,6 +1869,8 @@ int main(int argc, char** argv) {
       {"link_margin", link_margin},
       {"link_beta_ramp", link_beta_ramp},
       {"link_beta_ramp_burst", link_beta_ramp_burst},
+      {"link_const_apply_drain", link_const_apply_drain},
+      {"link_const_apply_drain_rate", link_const_apply_drain_rate},
       {"link_silent_reset_hard_master", link_silent_reset_hard_master},
       {"link_silent_reset_hard_slave", link_silent_reset_hard_slave},
       {"link_silent_reset_soft_master", link_silent_reset_soft_master},
