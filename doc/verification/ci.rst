@@ -36,10 +36,10 @@ Verilator's threads do not pay for the link harness (see the throughput section 
 Converged start
 ---------------
 
-Twenty-four of the thirty-two link tests of CI begin where both ends first reach data mode from cold start on reference loop 1, with the same crystals, seed and register settings.
+Twenty-six of the thirty-four link tests of CI begin where both ends first reach data mode from cold start on reference loop 1, with the same crystals, seed and register settings.
 Their state at that cycle is the same for all of them, so the run of ``link_cold_start`` forks one process a case at that cycle, and each case then runs from the state of both ends, the loop model and the harness that its own cold start would have reached.
 The activation (about 153,000 symbols, 7.3 million clock cycles of both ends) is thus simulated once instead of twelve times.
-The cases are the four reset tests, receive backpressure, rate change, impulse burst, PAM-4, the two AGC steps, the margin retrain, the seven silent-line cases, the small AGC step, the long impulse, the two beta ramps and the two constellation applies in data mode.
+The cases are the four reset tests, receive backpressure, rate change, impulse burst, PAM-4, the two AGC steps, the margin retrain, the seven silent-line cases, the small AGC step, the long impulse, the two beta ramps, the two constellation applies in data mode and the two cases of the first reset cycle.
 The six silent-line cases of a reset or a cut end once both ends have left data mode, and each took 7 to 14 processor seconds after the fork.
 The cold start, the crystal offset tests and the crossed pair run from reset as before, because their set-up differs or, for the cold start, because its activation is under test.
 

@@ -217,6 +217,8 @@ Every test starts with an ID read whose access phase falls in the first cycle af
      - 10,000 symbols into data mode software adds 400 to the slave's active beta table entry, so its beta ramps to the new target at ``CFG_TED.BETA_SLEW``. In link_beta_ramp_burst one impulse burst of the noise model's length hits the slave's input 100 symbols into the ramp and must end before it, so the burst holds c[-1] while beta moves. Beta must reach the new entry, no more beats may be lost than were marked suspect, and the slave's SNR 5,000 symbols after the ramp must be within 1 dB of its value before the write. The burst case must set ``IRQ_STATUS.BURST_START`` and mark beats, and the ramp alone must set neither flag nor retrain. Both print the slave's net phase steps before, during and after the burst and over the ramp
    * - link_const_apply_drain, link_const_apply_drain_rate
      - the master's transmit source offers a beat in every cycle, so its FIFO holds 15 or 16 beats, and software writes PAM-8 to the master's shadow constellation, with 3 MBd as the shadow rate in the second case, and applies it. The master must stay in data mode for at least 14 symbols after the apply pulse and leave it within 18, so at the first receive tick after its FIFO has emptied. ``o_tx_tready`` must stay low from the cycle after the pulse to the retrain, the last 16 beats accepted before the pulse must arrive at the slave in order and at PAM-4, ``TX_FLUSH_COUNT`` must read 0, ``STATUS.CAUSE`` the apply cause (2) and ``ACTIVE`` the applied fields. The cases end before the link trains again
+   * - link_reset_first_cycle_hard, link_reset_first_cycle_soft
+     - the slave's sink stalls so that a receive beat is offered, its transmit source stops so that ``o_tx_tready`` is high, and its front end holds off the acknowledge of a phase step. A hard reset of 24 cycles then starts in the second access cycle of a register read, or a soft reset by ``CTRL.SOFT_RESET``. In the first cycle of the hard reset ``o_pready``, ``o_tx_tready``, ``o_rx_tvalid`` and ``o_phase_req`` must be low, and in the first cycle of the soft reset ``o_tx_tready`` and ``o_phase_req`` must be low while the offered beat stays unchanged. An access in the first cycle after the reset must be served, and after the soft reset the kept beat must be taken as the next beat in order
    * - link_silent_reset_hard_master, link_silent_reset_hard_slave, link_silent_reset_soft_master, link_silent_reset_soft_slave
      - after 3,000 symbols of data the named end is reset, hard or soft, and the run goes on until both ends have left data mode and 1,000 more symbols have passed, and in both directions every unmarked beat is the next beat sent
    * - link_silent_cut_master, link_silent_cut_slave

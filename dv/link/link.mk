@@ -17,7 +17,7 @@ LINK_TESTS += link_rate2_third_pam8
 LINK_TESTS += link_agc_step_small link_impulse_long link_agc_step_master_pam16 link_agc_drop_master_pam16
 LINK_TESTS += link_reset_phase1_slave link_reset_phase1_master link_retrain_phase1_master
 LINK_TESTS += link_beta_ramp link_beta_ramp_burst
-LINK_TESTS += link_const_apply_drain link_const_apply_drain_rate
+LINK_TESTS += link_const_apply_drain link_const_apply_drain_rate link_reset_first_cycle_hard link_reset_first_cycle_soft
 
 LINK_DIR      = $(TEST_BUILD)/link
 LINK_MODEL    = $(LINK_DIR)/model
@@ -122,7 +122,7 @@ LINK_CONVERGED += link_agc_step_master link_agc_step_slave link_margin
 LINK_CONVERGED += link_silent_reset_hard_master link_silent_reset_hard_slave link_silent_reset_soft_master
 LINK_CONVERGED += link_silent_reset_soft_slave link_silent_cut_master link_silent_cut_slave link_silent_marker_burst
 LINK_CONVERGED += link_agc_step_small link_impulse_long link_beta_ramp link_beta_ramp_burst
-LINK_CONVERGED += link_const_apply_drain link_const_apply_drain_rate
+LINK_CONVERGED += link_const_apply_drain link_const_apply_drain_rate link_reset_first_cycle_hard link_reset_first_cycle_soft
 LINK_BRANCHES  ?=
 LINK_COMMA     := ,
 LINK_SPACE     := $(subst ,, )

@@ -1588,6 +1588,142 @@ bool const_apply_drain(LinkTest& test, bool rate_step) {
 bool link_const_apply_drain(LinkTest& test) { return const_apply_drain(test, false); }
 bool link_const_apply_drain_rate(LinkTest& test) { return const_apply_drain(test, true); }
 
+// FIRST CYCLE OF A RESET
+// The slave's sink stalls so that a receive beat is offered, its transmit source stops so that
+// o_tx_tready is high, and its front end holds off the acknowledge of a phase step. A hard reset then
+// starts in the second access cycle of a register read, in which o_pready would complete it, or a soft
+// reset by CTRL.SOFT_RESET. The outputs that the reset holds low must be low in its first cycle, and a
+// soft reset must keep the offered beat.
+constexpr uint64_t kRequestSymbols = 20000;  // longest wait for a step request of the slave
+constexpr int kHardResetCycles = 24;
+
+struct PortCycle {
+  bool rst_n = true;
+  bool setup = false;        // psel without penable
+  bool soft_write = false;   // first access cycle of a CTRL write with SOFT_RESET
+  bool read_access = false;  // first access cycle of a read
+  bool pready = false;
+  bool phase_req = false;
+  bool tx_tready = false;
+  bool rx_tvalid = false;
+  uint8_t rx_tdata = 0;
+  uint8_t rx_tuser = 0;
+};
+
+PortCycle sample_ports(const Vgdf_top& top, const PortCycle& before) {
+  PortCycle now;
+  bool access = top.i_psel && top.i_penable && before.setup;
+  now.rst_n = top.i_rst_n;
+  now.setup = top.i_psel && !top.i_penable;
+  now.soft_write = access && top.i_pwrite && (top.i_paddr & ~3u) == GDF_CTRL_OFFSET &&
+                   (top.i_pwdata & GDF_CTRL_SOFT_RESET_MASK) != 0;
+  now.read_access = access && !top.i_pwrite;
+  now.pready = top.o_pready;
+  now.phase_req = top.o_phase_req;
+  now.tx_tready = top.o_tx_tready;
+  now.rx_tvalid = top.o_rx_tvalid;
+  now.rx_tdata = top.o_rx_tdata;
+  now.rx_tuser = top.o_rx_tuser;
+  return now;
+}
+
+bool reset_first_cycle(LinkTest& test, bool hard) {
+  Bench& bench = test.bench;
+  if (!test.bring_up() || !test.traffic(2000)) return false;
+  const int index = 1;
+  End& end = *bench.ends[index];
+  const Vgdf_top& top = *end.top;
+  const uint64_t clocks = static_cast<uint64_t>(test.clocks(index));
+  const std::string who = test.name(index) + ": ";
+  const std::string kind = hard ? "hard" : "soft";
+
+  // Port values of the slave's last two cycles. The soft reset starts in the cycle after the first
+  // access cycle of its write, because the register file acts in that access cycle and drives its
+  // command outputs from the next.
+  PortCycle before;
+  PortCycle now;
+  bool armed = false;
+  bool seen = false;
+  auto watch = bench.on_edge;
+  bench.on_edge = [&, watch](int i) {
+    watch(i);
+    if (i != index) return;
+    before = now;
+    now = sample_ports(top, before);
+    if (armed && now.read_access) {
+      bench.hard_reset(index, kHardResetCycles);
+      armed = false;
+    }
+    bool first = hard ? !now.rst_n && before.rst_n : now.rst_n && before.soft_write;
+    if (!first || seen) return;
+    seen = true;
+    std::printf("result: first cycle of the %s reset, cycle before: o_phase_req %d o_tx_tready %d o_rx_tvalid %d; "
+                "first cycle: o_phase_req %d o_tx_tready %d o_rx_tvalid %d o_pready %d\n",
+                kind.c_str(), before.phase_req, before.tx_tready, before.rx_tvalid, now.phase_req, now.tx_tready,
+                now.rx_tvalid, now.pready);
+    test.checks.expect(before.phase_req && before.tx_tready && before.rx_tvalid,
+                       who + "step request held, o_tx_tready high and a receive beat offered before the reset");
+    test.checks.expect(!now.phase_req, who + "o_phase_req low in the first cycle of the " + kind + " reset");
+    test.checks.expect(!now.tx_tready, who + "o_tx_tready low in the first cycle of the " + kind + " reset");
+    if (hard) {
+      test.checks.expect(!now.rx_tvalid, who + "o_rx_tvalid low in the first cycle of the hard reset");
+      test.checks.expect(!now.pready, who + "o_pready low in the first cycle of the hard reset, which is the second "
+                                            "access cycle of a read");
+      end.apb.drop();
+      test.poll_busy[index] = false;
+    } else {
+      test.checks.expect(now.rx_tvalid && now.rx_tdata == before.rx_tdata && now.rx_tuser == before.rx_tuser,
+                         who + "the offered receive beat unchanged in the first cycle of the soft reset");
+      test.checks.expect(now.pready, who + "o_pready completes the soft reset write in that cycle");
+    }
+    end.ack_hold = false;
+  };
+
+  // Offered beat, open transmit port and a held step request
+  end.rx_stall = true;
+  end.settings.tx_valid_prob = 0.0;
+  end.ack_hold = true;
+  bench.run_until([&] { return top.o_rx_tvalid && top.o_tx_tready && top.o_phase_req; }, index,
+                  kRequestSymbols * clocks, "offered beat, transmit ready and a held step request at the slave");
+
+  if (hard) {
+    bench.run_until([&] { return end.apb.idle(); }, index, 1000, "idle register bus");
+    armed = true;
+    bench.read_async(index, regs::kIdAddr, [](uint32_t, bool) {});
+    bench.run_until([&] { return seen; }, index, 100, "first cycle of the hard reset");
+    if (!bench.failed() && bench.run_cycles(index, 1)) test.leave_reset({index});
+  } else {
+    bench.soft_reset(index);
+    if (bench.run_cycles(index, 1)) {
+      bool done = false;
+      uint32_t status = 0;
+      bench.read_async(index, regs::kPhase.addr, [&](uint32_t word, bool) {
+        status = word;
+        done = true;
+      });
+      bench.run_until([&] { return done; }, index, 100, "status read after the soft reset");
+      test.checks.expect(done && regs::kPhase.get(status) == regs::kPhaseQuiet && !regs::kDataMode.get(status),
+                         who + "quiet state read in the first cycle after the soft reset");
+
+      // The kept beat is the next one in order, which the scoreboard checks
+      uint64_t beats = end.stats.rx_beats;
+      end.rx_stall = false;
+      bench.run_until([&] { return end.stats.rx_beats > beats; }, index, 100, "the kept beat taken");
+      test.checks.expect(end.stats.rx_beats > beats, who + "the beat offered through the soft reset is taken");
+    }
+  }
+  test.checks.expect(seen, who + "first cycle of the " + kind + " reset observed");
+
+  bench.on_edge = watch;
+  if (bench.failed()) return false;
+  bench.run_cycles(0, 100 * clocks);
+  test.report_streams();
+  return true;
+}
+
+bool link_reset_first_cycle_hard(LinkTest& test) { return reset_first_cycle(test, true); }
+bool link_reset_first_cycle_soft(LinkTest& test) { return reset_first_cycle(test, false); }
+
 // Crystals 100 ppm apart; the main program sets the signs.
 bool link_ppm(LinkTest& test) { return link_cold_start(test); }
 
@@ -1701,7 +1837,8 @@ const char* const kConvergedCases[] = {
     "link_silent_reset_hard_master", "link_silent_reset_hard_slave", "link_silent_reset_soft_master",
     "link_silent_reset_soft_slave",  "link_silent_cut_master",       "link_silent_cut_slave",
     "link_silent_marker_burst",      "link_beta_ramp",               "link_beta_ramp_burst",
-    "link_const_apply_drain",        "link_const_apply_drain_rate",
+    "link_const_apply_drain",        "link_const_apply_drain_rate",  "link_reset_first_cycle_hard",
+    "link_reset_first_cycle_soft",
 };
 
 struct Branch {
@@ -1871,6 +2008,8 @@ int main(int argc, char** argv) {
       {"link_beta_ramp_burst", link_beta_ramp_burst},
       {"link_const_apply_drain", link_const_apply_drain},
       {"link_const_apply_drain_rate", link_const_apply_drain_rate},
+      {"link_reset_first_cycle_hard", link_reset_first_cycle_hard},
+      {"link_reset_first_cycle_soft", link_reset_first_cycle_soft},
       {"link_silent_reset_hard_master", link_silent_reset_hard_master},
       {"link_silent_reset_hard_slave", link_silent_reset_hard_slave},
       {"link_silent_reset_soft_master", link_silent_reset_soft_master},
