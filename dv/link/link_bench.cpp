@@ -501,7 +501,12 @@ double Bench::received(int index, double t, double& echo) {
   End& far = *ends[1 - index];
   double sign = settings.crossed ? -own.far_gain : own.far_gain;
   echo = own.dac.convolve(echo_pulse(own.rate), t, 1.0);
-  double signal = far.line_cut ? 0.0 : far.dac.convolve(far_pulse(far.rate), t, sign);
+  if (own.rate_before >= 0) echo += own.dac_before.convolve(echo_pulse(own.rate_before), t, 1.0);
+  double signal = 0.0;
+  if (!far.line_cut) {
+    signal = far.dac.convolve(far_pulse(far.rate), t, sign);
+    if (far.rate_before >= 0) signal += far.dac_before.convolve(far_pulse(far.rate_before), t, sign);
+  }
   return signal + echo + own.noise.next();
 }
 
@@ -667,6 +672,10 @@ void Bench::after_edge(End& end, int index) {
     if (end.dac_zero_run_ < kSilentStrobes)
       fail(end.settings.name + ": o_afe_rate changed after only " + std::to_string(end.dac_zero_run_) +
            " zero DAC words, so the block was not silent");
+    // The line still rings with the samples sent before, each through the response of its own rate
+    end.dac_before = std::move(end.dac);
+    end.dac.clear();
+    end.rate_before = end.rate;
     end.afe_rate_ = rate;
     end.rate = rate;
     end.rebase_rx(t);
@@ -755,6 +764,11 @@ void Bench::after_edge(End& end, int index) {
   if ((end.cycle & 0x3ff) == 0) {
     double reach = std::max(far_pulse(end.rate).span(), echo_pulse(end.rate).span());
     end.dac.prune(t - reach - 4.0 * end.ui());
+    if (end.rate_before >= 0) {
+      reach = std::max(far_pulse(end.rate_before).span(), echo_pulse(end.rate_before).span());
+      end.dac_before.prune(t - reach - 4.0 * kClocksPerSymbol[end.rate_before] * end.period);
+      if (end.dac_before.empty()) end.rate_before = -1;
+    }
   }
 }
 

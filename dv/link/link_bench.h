@@ -212,6 +212,8 @@ class End {
   ApbMaster apb;
   Noise noise;
   DacHistory dac;
+  DacHistory dac_before;  // samples sent at the rate before the last change
+  int rate_before = -1;
 
   // clock
   double period = 0.0;

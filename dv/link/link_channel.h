@@ -45,6 +45,7 @@ class DacHistory {
   void push(double time, double volts);
   double convolve(const Pulse& pulse, double t, double sign) const;
   void prune(double before);
+  bool empty() const { return start_ >= samples_.size(); }
   void clear() {
     samples_.clear();
     start_ = 0;
