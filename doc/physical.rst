@@ -457,6 +457,7 @@ Every ID read must complete within eight cycles, without an error and with 0x474
 On the netlist of the release RTL (228,582 cells) the testbench fails.
 ``o_phase_req`` is high in the first cycle of the soft reset and of the hard reset that start with a held request (cycles 3,637 and 6,035), and low from the second.
 Every control output is known in all 6,640 checked cycles.
+On the netlist of the release RTL with the reset output fixes (commits c8ac128 and 735cdae) and the sequencer's drain fix merged (228,648 cells) it passes, with the same 6,640 cycles checked.
 The run takes 5 s and 0.4 GB.
 A copy of the testbench with reset never asserted finds an unknown control output in each of its 43,064 checked cycles on the same netlist, which shows that it sees unknown outputs.
 

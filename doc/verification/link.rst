@@ -338,6 +338,28 @@ The link cases written for open rows of the design review gave these results at 
      - pass, data mode at both ends 223,631 symbols after the master's reset. The slave enters phase 2 on the master's silence as before, the master stays in its quiet state until the slave's phase 2 has timed out, and the two ends then train from the master's next phase 1. On the design before the restart rules of the sequencer (Sequencer specification, section Restarts) the two ends timed out in turn and reached no data mode
      - 567 s
 
+Constellation apply and first reset cycle
+-----------------------------------------
+
+These four cases were forked from the converged start at seed 1, on the release RTL and on the release RTL with the sequencer's drain fix (commit 4124c6e) and the reset output fixes (commits c8ac128 and 735cdae) merged.
+Each took 2 to 5 processor seconds after the fork.
+
+.. list-table::
+   :header-rows: 1
+
+   * - test
+     - release RTL
+     - with the fixes
+   * - link_const_apply_drain, link_const_apply_drain_rate
+     - fail, 3 of 25 checks. The master leaves data mode with the apply cause 5 cycles after the apply pulse, ``TX_FLUSH_COUNT`` reads 16, and none of the 16 queued beats reaches the slave
+     - pass, 25 checks each. The master leaves data mode 389 cycles (16.2 symbols) after the pulse, ``TX_FLUSH_COUNT`` reads 0, no underrun is counted, and the 16 queued beats reach the slave in order, every one marked suspect by the slave's silence detector
+   * - link_reset_first_cycle_hard
+     - fail. In the first reset cycle ``o_phase_req`` and ``o_rx_tvalid`` are high
+     - pass, 23 checks
+   * - link_reset_first_cycle_soft
+     - fail. In the first cycle of the soft reset ``o_phase_req`` is high
+     - pass, 24 checks, the offered beat kept through the soft reset and taken in order after it
+
 Extended runs
 -------------
 
