@@ -60,7 +60,7 @@ The front end follows the front end section of the interface document.
    * - rotator
      - ``i_phase_ack`` 4 to 12 cycles after the request is first seen (uniform, fixed seed), and the step applies to every later strobe. A test can hold the acknowledge off, and it then comes in the first cycle after the hold
    * - rate
-     - a change of ``o_afe_rate`` restarts both strobe grids one strobe period later and loads the responses of the new rate
+     - a change of ``o_afe_rate`` restarts both strobe grids one strobe period later and loads the responses of the new rate, and the samples already on the line keep the responses of the rate they were sent at
    * - clock switch
      - a change of ``o_tx_loop_timed`` moves the DAC to the other clock at its first strobe at least 31/32 of a strobe period after the last one
 
