@@ -58,9 +58,9 @@ The front end follows the front end section of the interface document.
    * - PGA
      - 0.75 dB a code, from the eighth ADC sample after the cycle in which ``o_pga_code`` changed
    * - rotator
-     - ``i_phase_ack`` 4 to 12 cycles after the request is first seen (uniform, fixed seed), and the step applies to every later strobe
+     - ``i_phase_ack`` 4 to 12 cycles after the request is first seen (uniform, fixed seed), and the step applies to every later strobe. A test can hold the acknowledge off, and it then comes in the first cycle after the hold
    * - rate
-     - a change of ``o_afe_rate`` restarts both strobe grids one strobe period later and loads the responses of the new rate
+     - a change of ``o_afe_rate`` restarts both strobe grids one strobe period later and loads the responses of the new rate, and the samples already on the line keep the responses of the rate they were sent at
    * - clock switch
      - a change of ``o_tx_loop_timed`` moves the DAC to the other clock at its first strobe at least 31/32 of a strobe period after the last one
 
@@ -80,6 +80,7 @@ Drivers
 
 The APB master runs one transfer at a time, a setup cycle and then an access phase until ``o_pready``.
 Tests use blocking reads and writes, and a status poll reads ``STATUS`` at both ends every 1,000 symbols and logs each change of phase or data mode.
+A test that resets an end in the middle of a transfer drops that transfer and the queued ones, as a bus master reset with the block would.
 
 The transmit source offers a new beat with probability 0.7 in each cycle after its last beat was taken, with all eight bits of ``tdata`` random.
 The receive sink raises ``i_rx_tready`` with probability 0.8 in each cycle, or never while a test stalls it.
@@ -164,7 +165,8 @@ Protocol checks
 
 These run on every cycle of every test.
 
-* From the second cycle of a hard reset, ``o_pready``, ``o_tx_tready``, ``o_rx_tvalid`` and ``o_phase_req`` are low, and nothing transfers at an edge that samples ``i_rst_n`` low.
+* From the first cycle of a hard reset, ``o_pready``, ``o_tx_tready``, ``o_rx_tvalid`` and ``o_phase_req`` are low, and nothing transfers at an edge that samples ``i_rst_n`` low.
+* In the first cycle of a soft reset, which is the cycle in which ``o_pready`` completes the ``CTRL.SOFT_RESET`` write, ``o_tx_tready`` and ``o_phase_req`` are low.
 * A beat offered on the receive port stays valid and unchanged until it is taken, through soft resets and retrains.
 * ``o_phase_req`` is held with a stable ``o_phase_dir`` until the acknowledge, and two requests start at least the shortest symbol spacing apart, ceil(N(1 - 1e-4) - N/128 - 1) clocks.
 * ``o_afe_rate`` changes only after at least 8 zero DAC words in a row, which a transmitting end never gives.
@@ -213,6 +215,10 @@ Every test starts with an ID read whose access phase falls in the first cycle af
      - as link_impulse_burst with a burst of ten reference lengths (1,000 symbols), past the monitor's gain release at 500 decisions and short of its burst limit, 10,000 symbols into data mode so that the gain steering has its reference, and the link must recover without a retrain
    * - link_beta_ramp, link_beta_ramp_burst
      - 10,000 symbols into data mode software adds 400 to the slave's active beta table entry, so its beta ramps to the new target at ``CFG_TED.BETA_SLEW``. In link_beta_ramp_burst one impulse burst of the noise model's length hits the slave's input 100 symbols into the ramp and must end before it, so the burst holds c[-1] while beta moves. Beta must reach the new entry, no more beats may be lost than were marked suspect, and the slave's SNR 5,000 symbols after the ramp must be within 1 dB of its value before the write. The burst case must set ``IRQ_STATUS.BURST_START`` and mark beats, and the ramp alone must set neither flag nor retrain. Both print the slave's net phase steps before, during and after the burst and over the ramp
+   * - link_const_apply_drain, link_const_apply_drain_rate
+     - the master's transmit source offers a beat in every cycle, so its FIFO holds 15 or 16 beats, and software writes PAM-8 to the master's shadow constellation, with 3 MBd as the shadow rate in the second case, and applies it. The master must stay in data mode for at least 14 symbols after the apply pulse and leave it within 18, so at the first receive tick after its FIFO has emptied. ``o_tx_tready`` must stay low from the cycle after the pulse to the retrain, the last 16 beats accepted before the pulse must arrive at the slave in order and at PAM-4, ``TX_FLUSH_COUNT`` must read 0, ``STATUS.CAUSE`` the apply cause (2) and ``ACTIVE`` the applied fields. The cases end before the link trains again
+   * - link_reset_first_cycle_hard, link_reset_first_cycle_soft
+     - the slave's sink stalls so that a receive beat is offered, its transmit source stops so that ``o_tx_tready`` is high, and its front end holds off the acknowledge of a phase step. A hard reset of 24 cycles then starts in the second access cycle of a register read, or a soft reset by ``CTRL.SOFT_RESET``. In the first cycle of the hard reset ``o_pready``, ``o_tx_tready``, ``o_rx_tvalid`` and ``o_phase_req`` must be low, and in the first cycle of the soft reset ``o_tx_tready`` and ``o_phase_req`` must be low while the offered beat stays unchanged. An access in the first cycle after the reset must be served, and after the soft reset the kept beat must be taken as the next beat in order
    * - link_silent_reset_hard_master, link_silent_reset_hard_slave, link_silent_reset_soft_master, link_silent_reset_soft_slave
      - after 3,000 symbols of data the named end is reset, hard or soft, and the run goes on until both ends have left data mode and 1,000 more symbols have passed, and in both directions every unmarked beat is the next beat sent
    * - link_silent_cut_master, link_silent_cut_slave
@@ -331,6 +337,28 @@ The link cases written for open rows of the design review gave these results at 
    * - link_reset_phase1_master
      - pass, data mode at both ends 223,631 symbols after the master's reset. The slave enters phase 2 on the master's silence as before, the master stays in its quiet state until the slave's phase 2 has timed out, and the two ends then train from the master's next phase 1. On the design before the restart rules of the sequencer (Sequencer specification, section Restarts) the two ends timed out in turn and reached no data mode
      - 567 s
+
+Constellation apply and first reset cycle
+-----------------------------------------
+
+These four cases were forked from the converged start at seed 1, on the release RTL and on the release RTL with the sequencer's drain fix (commit 4124c6e) and the reset output fixes (commits c8ac128 and 735cdae) merged.
+Each took 2 to 5 processor seconds after the fork.
+
+.. list-table::
+   :header-rows: 1
+
+   * - test
+     - release RTL
+     - with the fixes
+   * - link_const_apply_drain, link_const_apply_drain_rate
+     - fail, 3 of 25 checks. The master leaves data mode with the apply cause 5 cycles after the apply pulse, ``TX_FLUSH_COUNT`` reads 16, and none of the 16 queued beats reaches the slave
+     - pass, 25 checks each. The master leaves data mode 389 cycles (16.2 symbols) after the pulse, ``TX_FLUSH_COUNT`` reads 0, no underrun is counted, and the 16 queued beats reach the slave in order, every one marked suspect by the slave's silence detector
+   * - link_reset_first_cycle_hard
+     - fail. In the first reset cycle ``o_phase_req`` and ``o_rx_tvalid`` are high
+     - pass, 23 checks
+   * - link_reset_first_cycle_soft
+     - fail. In the first cycle of the soft reset ``o_phase_req`` is high
+     - pass, 24 checks, the offered beat kept through the soft reset and taken in order after it
 
 Extended runs
 -------------

@@ -40,6 +40,7 @@ class ApbMaster {
  public:
   void push(const ApbOp& op) { queue_.push_back(op); }
   bool idle() const { return queue_.empty() && state_ == State::kIdle; }
+  void drop();
   void sample(const Vgdf_top& top);
   void drive(Vgdf_top& top);
 
@@ -211,6 +212,8 @@ class End {
   ApbMaster apb;
   Noise noise;
   DacHistory dac;
+  DacHistory dac_before;  // samples sent at the rate before the last change
+  int rate_before = -1;
 
   // clock
   double period = 0.0;
@@ -236,6 +239,9 @@ class End {
 
   // stream drivers
   bool rx_stall = false;
+
+  // rotator
+  bool ack_hold = false;  // no acknowledge while set, then one in the next cycle
 
   // measurements
   Measure measure;

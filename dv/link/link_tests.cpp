@@ -1448,6 +1448,282 @@ bool beta_ramp(LinkTest& test, bool burst) {
 bool link_beta_ramp(LinkTest& test) { return beta_ramp(test, false); }
 bool link_beta_ramp_burst(LinkTest& test) { return beta_ramp(test, true); }
 
+// CONSTELLATION APPLY IN DATA MODE
+// The master's transmit source offers a beat in every cycle, so its FIFO stays full, and software
+// applies PAM-8 there, in the second case with a rate step as well. The master must send every
+// queued beat at PAM-4, one a symbol with o_tx_tready low, and retrain with the apply cause at the
+// first receive tick after its FIFO has emptied. The case ends before the link trains again.
+constexpr uint32_t kCauseApply = 2;
+constexpr uint32_t kAppliedConst = 2;      // PAM-8
+constexpr uint32_t kAppliedRate = 1;       // 3 MBd
+constexpr uint64_t kFifoBeats = 16;        // transmit FIFO of the stream
+constexpr uint64_t kDrainLimitTicks = 65;  // the sequencer retrains at this tick, drained or not
+constexpr uint64_t kFarSymbols = 1000;     // the far end's line, delay line and receive FIFO
+
+bool const_apply_drain(LinkTest& test, bool rate_step) {
+  Bench& bench = test.bench;
+  if (!test.bring_up() || !test.traffic(2000)) return false;
+  const int sender = 0;
+  const int receiver = 1;
+  End& end = *bench.ends[sender];
+  const uint64_t clocks = static_cast<uint64_t>(test.clocks(sender));
+  const uint32_t mask = bench.board[sender].mask;
+
+  // Beats at both ports, and the sender's ready and link state after the apply
+  std::vector<uint8_t> accepted;
+  std::vector<std::pair<uint8_t, uint8_t>> delivered;
+  size_t accepted_at_apply = 0;
+  uint64_t apply_cycle = 0;
+  uint64_t fall_cycle = 0;
+  uint64_t ready_cycles = 0;
+  auto watch = bench.on_edge;
+  bench.on_edge = [&, watch](int index) {
+    watch(index);
+    const Vgdf_top& top = *bench.ends[index]->top;
+    if (!top.i_rst_n) return;
+    if (index == sender) {
+      if (top.i_tx_tvalid && top.o_tx_tready) accepted.push_back(static_cast<uint8_t>(top.i_tx_tdata & mask));
+      if (apply_cycle == 0 || fall_cycle > 0) return;
+      if (!top.o_link_up)
+        fall_cycle = end.cycle;
+      else if (top.o_tx_tready)
+        ++ready_cycles;
+    } else if (apply_cycle > 0 && top.o_rx_tvalid && top.i_rx_tready) {
+      delivered.push_back({top.o_rx_tdata, top.o_rx_tuser});
+    }
+  };
+
+  // Full transmit FIFO and cleared counters
+  end.settings.tx_valid_prob = 1.0;
+  bench.run_cycles(sender, 100 * clocks);
+  bench.read(sender, GDF_TX_FLUSH_COUNT_OFFSET);
+  bench.read(sender, GDF_TX_UNDERRUN_COUNT_OFFSET);
+
+  // Shadow write, then the apply, whose pulse comes in the cycle in which o_pready completes the write
+  uint32_t word = bench.read(sender, regs::kDataConst.addr);
+  word = regs::kDataConst.put(word, kAppliedConst);
+  if (rate_step) word = regs::kRate.put(word, kAppliedRate);
+  bench.write(sender, regs::kDataConst.addr, word);
+  bool applied = false;
+  ApbOp apply;
+  apply.write = true;
+  apply.addr = regs::kCtrlAddr;
+  apply.data = regs::kApply;
+  apply.done = [&](uint32_t, bool) {
+    applied = true;
+    apply_cycle = end.cycle;
+    accepted_at_apply = accepted.size();
+  };
+  end.apb.push(apply);
+  bench.run_until([&] { return applied; }, sender, 1000, "apply write");
+  test.checks.expect(bench.link_up(sender) && bench.link_up(receiver), "both ends in data mode at the apply");
+
+  // Drain, then the retrain
+  bench.run_until([&] { return fall_cycle > 0; }, sender, (kDrainLimitTicks + 2) * clocks,
+                  test.name(sender) + " leaving data mode after the apply");
+  if (bench.failed()) {
+    bench.on_edge = watch;
+    return false;
+  }
+  uint64_t drain = fall_cycle - apply_cycle;
+  std::printf("result: %s left data mode %llu cycles (%.1f symbols) after the apply pulse, %llu beats accepted "
+              "before it\n",
+              test.name(sender).c_str(), static_cast<unsigned long long>(drain),
+              static_cast<double>(drain) / static_cast<double>(clocks),
+              static_cast<unsigned long long>(accepted_at_apply));
+  test.checks.expect(drain >= (kFifoBeats - 2) * clocks,
+                     test.name(sender) + ": stays in data mode while its queued beats go out, at least " +
+                         std::to_string(kFifoBeats - 2) + " symbols");
+  test.checks.expect(drain <= (kFifoBeats + 2) * clocks,
+                     test.name(sender) + ": retrains at the first receive tick after its FIFO has emptied, within " +
+                         std::to_string(kFifoBeats + 2) + " symbols");
+  test.checks.expect(ready_cycles == 0, test.name(sender) + ": o_tx_tready low from the cycle after the apply to "
+                                                            "the retrain, high in " +
+                                            std::to_string(ready_cycles) + " cycles");
+  test.checks.expect(accepted.size() == accepted_at_apply,
+                     test.name(sender) + ": no beat accepted after the apply pulse");
+
+  // Counters and status after the retrain
+  bench.run_cycles(sender, 10 * clocks);
+  uint32_t flushed = bench.read(sender, GDF_TX_FLUSH_COUNT_OFFSET) & GDF_TX_FLUSH_COUNT_COUNT_MASK;
+  uint32_t underruns = bench.read(sender, GDF_TX_UNDERRUN_COUNT_OFFSET) & GDF_TX_UNDERRUN_COUNT_COUNT_MASK;
+  uint32_t status = bench.read(sender, regs::kCause.addr);
+  uint32_t active = bench.read(sender, regs::kActiveConst.addr);
+  std::printf("result: TX_FLUSH_COUNT %u, TX_UNDERRUN_COUNT %u, cause %u, phase %s\n", flushed, underruns,
+              regs::kCause.get(status), regs::phase_name(regs::kPhase.get(status)));
+  test.checks.expect(flushed == 0,
+                     test.name(sender) + ": TX_FLUSH_COUNT reads " + std::to_string(flushed) + ", no beat flushed");
+  test.checks.expect(regs::kCause.get(status) == kCauseApply && regs::kPhase.get(status) == regs::kPhaseQuiet,
+                     test.name(sender) + ": quiet state with STATUS.CAUSE the apply cause (2)");
+  test.checks.expect(regs::kActiveConst.get(active) == kAppliedConst &&
+                         regs::kActiveRate.get(active) == (rate_step ? kAppliedRate : 0u),
+                     test.name(sender) + ": ACTIVE holds the applied constellation and rate");
+
+  // The queued beats at the far end, in order and at PAM-4. The line runs about 10 dB above the PAM-4
+  // margin, so a beat that the far end's silence detector marks is compared as well.
+  bench.run_cycles(receiver, kFarSymbols * clocks);
+  const size_t count = std::min<size_t>(kFifoBeats, accepted_at_apply);
+  const size_t first = accepted_at_apply - count;
+  size_t found = delivered.size();
+  uint64_t marked = 0;
+  for (size_t start = 0; start + count <= delivered.size() && found == delivered.size(); ++start) {
+    size_t k = 0;
+    while (k < count && delivered[start + k].first == accepted[first + k]) ++k;
+    if (k == count) found = start;
+  }
+  if (found < delivered.size())
+    for (size_t k = 0; k < count; ++k) marked += delivered[found + k].second & 1;
+  std::printf("result: %s: the last %zu beats accepted before the apply %s among %zu beats delivered after it, %llu "
+              "of them marked suspect\n",
+              bench.board[sender].name.c_str(), count, found < delivered.size() ? "found in order" : "not found",
+              delivered.size(), static_cast<unsigned long long>(marked));
+  test.checks.expect(found < delivered.size(), bench.board[sender].name + ": the last " + std::to_string(count) +
+                                                   " beats accepted before the apply arrive in order at PAM-4");
+
+  bench.on_edge = watch;
+  test.report_streams();
+  return true;
+}
+
+bool link_const_apply_drain(LinkTest& test) { return const_apply_drain(test, false); }
+bool link_const_apply_drain_rate(LinkTest& test) { return const_apply_drain(test, true); }
+
+// FIRST CYCLE OF A RESET
+// The slave's sink stalls so that a receive beat is offered, its transmit source stops so that
+// o_tx_tready is high, and its front end holds off the acknowledge of a phase step. A hard reset then
+// starts in the second access cycle of a register read, in which o_pready would complete it, or a soft
+// reset by CTRL.SOFT_RESET. The outputs that the reset holds low must be low in its first cycle, and a
+// soft reset must keep the offered beat.
+constexpr uint64_t kRequestSymbols = 20000;  // longest wait for a step request of the slave
+constexpr int kHardResetCycles = 24;
+
+struct PortCycle {
+  bool rst_n = true;
+  bool setup = false;        // psel without penable
+  bool soft_write = false;   // first access cycle of a CTRL write with SOFT_RESET
+  bool read_access = false;  // first access cycle of a read
+  bool pready = false;
+  bool phase_req = false;
+  bool tx_tready = false;
+  bool rx_tvalid = false;
+  uint8_t rx_tdata = 0;
+  uint8_t rx_tuser = 0;
+};
+
+PortCycle sample_ports(const Vgdf_top& top, const PortCycle& before) {
+  PortCycle now;
+  bool access = top.i_psel && top.i_penable && before.setup;
+  now.rst_n = top.i_rst_n;
+  now.setup = top.i_psel && !top.i_penable;
+  now.soft_write = access && top.i_pwrite && (top.i_paddr & ~3u) == GDF_CTRL_OFFSET &&
+                   (top.i_pwdata & GDF_CTRL_SOFT_RESET_MASK) != 0;
+  now.read_access = access && !top.i_pwrite;
+  now.pready = top.o_pready;
+  now.phase_req = top.o_phase_req;
+  now.tx_tready = top.o_tx_tready;
+  now.rx_tvalid = top.o_rx_tvalid;
+  now.rx_tdata = top.o_rx_tdata;
+  now.rx_tuser = top.o_rx_tuser;
+  return now;
+}
+
+bool reset_first_cycle(LinkTest& test, bool hard) {
+  Bench& bench = test.bench;
+  if (!test.bring_up() || !test.traffic(2000)) return false;
+  const int index = 1;
+  End& end = *bench.ends[index];
+  const Vgdf_top& top = *end.top;
+  const uint64_t clocks = static_cast<uint64_t>(test.clocks(index));
+  const std::string who = test.name(index) + ": ";
+  const std::string kind = hard ? "hard" : "soft";
+
+  // Port values of the slave's last two cycles. The soft reset starts in the cycle after the first
+  // access cycle of its write, because the register file acts in that access cycle and drives its
+  // command outputs from the next.
+  PortCycle before;
+  PortCycle now;
+  bool armed = false;
+  bool seen = false;
+  auto watch = bench.on_edge;
+  bench.on_edge = [&, watch](int i) {
+    watch(i);
+    if (i != index) return;
+    before = now;
+    now = sample_ports(top, before);
+    if (armed && now.read_access) {
+      bench.hard_reset(index, kHardResetCycles);
+      armed = false;
+    }
+    bool first = hard ? !now.rst_n && before.rst_n : now.rst_n && before.soft_write;
+    if (!first || seen) return;
+    seen = true;
+    std::printf("result: first cycle of the %s reset, cycle before: o_phase_req %d o_tx_tready %d o_rx_tvalid %d; "
+                "first cycle: o_phase_req %d o_tx_tready %d o_rx_tvalid %d o_pready %d\n",
+                kind.c_str(), before.phase_req, before.tx_tready, before.rx_tvalid, now.phase_req, now.tx_tready,
+                now.rx_tvalid, now.pready);
+    test.checks.expect(before.phase_req && before.tx_tready && before.rx_tvalid,
+                       who + "step request held, o_tx_tready high and a receive beat offered before the reset");
+    test.checks.expect(!now.phase_req, who + "o_phase_req low in the first cycle of the " + kind + " reset");
+    test.checks.expect(!now.tx_tready, who + "o_tx_tready low in the first cycle of the " + kind + " reset");
+    if (hard) {
+      test.checks.expect(!now.rx_tvalid, who + "o_rx_tvalid low in the first cycle of the hard reset");
+      test.checks.expect(!now.pready, who + "o_pready low in the first cycle of the hard reset, which is the second "
+                                            "access cycle of a read");
+      end.apb.drop();
+      test.poll_busy[index] = false;
+    } else {
+      test.checks.expect(now.rx_tvalid && now.rx_tdata == before.rx_tdata && now.rx_tuser == before.rx_tuser,
+                         who + "the offered receive beat unchanged in the first cycle of the soft reset");
+      test.checks.expect(now.pready, who + "o_pready completes the soft reset write in that cycle");
+    }
+    end.ack_hold = false;
+  };
+
+  // Offered beat, open transmit port and a held step request
+  end.rx_stall = true;
+  end.settings.tx_valid_prob = 0.0;
+  end.ack_hold = true;
+  bench.run_until([&] { return top.o_rx_tvalid && top.o_tx_tready && top.o_phase_req; }, index,
+                  kRequestSymbols * clocks, "offered beat, transmit ready and a held step request at the slave");
+
+  if (hard) {
+    bench.run_until([&] { return end.apb.idle(); }, index, 1000, "idle register bus");
+    armed = true;
+    bench.read_async(index, regs::kIdAddr, [](uint32_t, bool) {});
+    bench.run_until([&] { return seen; }, index, 100, "first cycle of the hard reset");
+    if (!bench.failed() && bench.run_cycles(index, 1)) test.leave_reset({index});
+  } else {
+    bench.soft_reset(index);
+    if (bench.run_cycles(index, 1)) {
+      bool done = false;
+      uint32_t status = 0;
+      bench.read_async(index, regs::kPhase.addr, [&](uint32_t word, bool) {
+        status = word;
+        done = true;
+      });
+      bench.run_until([&] { return done; }, index, 100, "status read after the soft reset");
+      test.checks.expect(done && regs::kPhase.get(status) == regs::kPhaseQuiet && !regs::kDataMode.get(status),
+                         who + "quiet state read in the first cycle after the soft reset");
+
+      // The kept beat is the next one in order, which the scoreboard checks
+      uint64_t beats = end.stats.rx_beats;
+      end.rx_stall = false;
+      bench.run_until([&] { return end.stats.rx_beats > beats; }, index, 100, "the kept beat taken");
+      test.checks.expect(end.stats.rx_beats > beats, who + "the beat offered through the soft reset is taken");
+    }
+  }
+  test.checks.expect(seen, who + "first cycle of the " + kind + " reset observed");
+
+  bench.on_edge = watch;
+  if (bench.failed()) return false;
+  bench.run_cycles(0, 100 * clocks);
+  test.report_streams();
+  return true;
+}
+
+bool link_reset_first_cycle_hard(LinkTest& test) { return reset_first_cycle(test, true); }
+bool link_reset_first_cycle_soft(LinkTest& test) { return reset_first_cycle(test, false); }
+
 // Crystals 100 ppm apart; the main program sets the signs.
 bool link_ppm(LinkTest& test) { return link_cold_start(test); }
 
@@ -1561,6 +1837,8 @@ const char* const kConvergedCases[] = {
     "link_silent_reset_hard_master", "link_silent_reset_hard_slave", "link_silent_reset_soft_master",
     "link_silent_reset_soft_slave",  "link_silent_cut_master",       "link_silent_cut_slave",
     "link_silent_marker_burst",      "link_beta_ramp",               "link_beta_ramp_burst",
+    "link_const_apply_drain",        "link_const_apply_drain_rate",  "link_reset_first_cycle_hard",
+    "link_reset_first_cycle_soft",
 };
 
 struct Branch {
@@ -1728,6 +2006,10 @@ int main(int argc, char** argv) {
       {"link_margin", link_margin},
       {"link_beta_ramp", link_beta_ramp},
       {"link_beta_ramp_burst", link_beta_ramp_burst},
+      {"link_const_apply_drain", link_const_apply_drain},
+      {"link_const_apply_drain_rate", link_const_apply_drain_rate},
+      {"link_reset_first_cycle_hard", link_reset_first_cycle_hard},
+      {"link_reset_first_cycle_soft", link_reset_first_cycle_soft},
       {"link_silent_reset_hard_master", link_silent_reset_hard_master},
       {"link_silent_reset_hard_slave", link_silent_reset_hard_slave},
       {"link_silent_reset_soft_master", link_silent_reset_soft_master},
