@@ -178,7 +178,7 @@ gate-reset:
 	if [ $$status -eq 0 ] && grep -q "every control output known" $(GATE_DIR)/reset.log; then \
 	  verdict=pass; else verdict=fail; fi; \
 	echo $$verdict > $(CHECKS)/gate-reset; \
-	grep -h -E "^gate reset|rror" $(GATE_DIR)/reset.log | head -n 20; \
+	grep -h -i -E "^gate reset|error" $(GATE_DIR)/reset.log | head -n 20; \
 	echo "gate-reset: $$verdict (exit $$status), log $(GATE_DIR)/reset.log"; \
 	test $$verdict = pass
 
