@@ -36,6 +36,7 @@ lint:
 	@status=pass; \
 	$(VERILATOR_LINT) -f $(RTL_LIST) $(SRAM_MODELS) || status=fail; \
 	$(SLANG_LINT) -f $(RTL_LIST) $(SRAM_MODELS) || status=fail; \
+	python3 sw/gen_regmap.py --check || status=fail; \
 	echo $$status > $(CHECKS)/lint; \
 	echo "lint: $$status"; \
 	test $$status = pass

@@ -78,7 +78,7 @@ It runs lint, elaboration, every unit and link test, the formal proofs, the cove
 
 | target | what it does |
 |---|---|
-| `make lint` | Verilator `-Wall` and slang on `rtl/gdf.f`, waivers with reasons in `rtl/lint/` and the Makefile |
+| `make lint` | Verilator `-Wall` and slang on `rtl/gdf.f`, waivers with reasons in `rtl/lint/` and the Makefile, and a check that the register map package, header and interface tables match their generator |
 | `make elab` | the synthesis tool's check for latches, loops, undriven and multiply driven nets |
 | `make test` | every test of `dv/tests.mk`, with assertions on, a cycle watchdog and a random initial state |
 | `make formal` | SymbiYosys proofs of the sequencer, the phase-step handshake and the streams |
