@@ -159,15 +159,17 @@ module gdf_dfe_ctrl
 
   // UPDATE ENABLES
   // A released g adapts through the burst on large errors as well. It skips a decision beyond the
-  // grid, because clipped impulse samples there would pull g down. Gear 2 acquires g by the same
-  // relative step, which reaches the loop's g at any input scale, and the floor in gdf_dfe_ffe keeps
-  // an FBF that has taken over the decisions from driving g to zero. Gear 3 takes the same regressor
-  // at its own shift, so g comes back from a steer or a release within a few thousand decisions.
+  // grid, because clipped impulse samples there would pull g down. Gear 2 acquires g on the
+  // released enable alone and by the same relative step, which reaches the loop's g at any input
+  // scale, and the floor in gdf_dfe_ffe keeps an FBF that has taken over the decisions from driving
+  // g to zero. Gear 3 takes the same regressor at its own shift, so g comes back from a steer or a
+  // release within a few thousand decisions.
   logic g_acquire;
   logic g_relative;
   logic g_fine;
   logic upd_release;
   logic upd_steer;
+  logic upd_g;
 
   always_comb begin
     g_acquire = i_mode.dfe_gear == 2'd2 && !i_g_release && !i_g_steer;
@@ -176,6 +178,7 @@ module gdf_dfe_ctrl
     upd_base    = i_err_valid && !quiet && !i_freeze && !i_snap_hold && !(i_mode.burst_arm && i_err_large);
     upd_release = i_err_valid && !quiet && !i_snap_hold && g_relative && !i_err_outside;
     upd_steer = i_err_valid && !quiet && !i_snap_hold && i_g_steer;
+    upd_g = (upd_base && !g_acquire) || upd_release || upd_steer;
   end
 
   // PASS REGISTERS
@@ -205,7 +208,7 @@ module gdf_dfe_ctrl
       o_clear      <= quiet;
       o_upd_ffe    <= upd_base && !i_g_steer && i_mode.ffe_adapt;
       o_upd_fbf    <= upd_base && !i_g_steer && i_mode.fbf_adapt;
-      o_upd_g      <= (upd_base || upd_release || upd_steer) && i_mode.g_adapt;
+      o_upd_g      <= upd_g && i_mode.g_adapt;
       o_g_relative <= g_relative || i_g_steer || g_fine;
       o_g_floor    <= g_acquire;
       o_g_steer    <= i_g_steer;
@@ -237,6 +240,11 @@ module gdf_dfe_ctrl
   // Only a data-mode pass at gear 3 keeps the settle shift
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       i_res_valid && (quiet || (upd_base && !settle_pass)) |=> settle_r == '0);
+
+  // An acquisition pass skips a decision beyond the grid
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_res_valid && i_mode.dfe_gear == 2'd2 && !i_g_release && !i_g_steer && i_err_outside
+      |=> !o_upd_g);
 `endif
 
 endmodule
