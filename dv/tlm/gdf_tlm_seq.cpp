@@ -165,7 +165,8 @@ void SeqModel::tick(const Sample& t, const Cfg& cfg) {
   bool start_drain = false;
   if (t.retrain_cmd) {
     cause = kCauseSoftware;
-  } else if (t.apply || (t.const_apply && phase != kPhase4)) {
+  } else if (t.const_apply ? phase != kPhase4 : t.apply) {
+    // Every apply pulses i_apply, so a constellation apply in phase 4 must reach the drain below.
     cause = kCauseApply;
   } else if (draining_ && (in.tx_drained || drain_ticks_ >= kDrainTicks)) {
     cause = kCauseApply;
