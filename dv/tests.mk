@@ -97,6 +97,7 @@ TESTS += tlm_stream
 TESTS += tlm_stream_session
 TESTS += tlm_seq
 TESTS += tlm_seq_ready
+TESTS += tlm_seq_apply
 TESTS += tlm_seq_missed
 TESTS += seq_pair
 include dv/tlm/tlm.mk

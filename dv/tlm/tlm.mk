@@ -112,6 +112,14 @@ tlm_seq_ready_BUILD := tlm_seq
 tlm_seq_ready_ARGS   = +package=$(RTL_DIR)/pkg/gdf_pkg.sv +late_marker=1 +far_apart=1
 $(eval $(call cpp_test,tlm_seq_ready))
 
+tlm_seq_apply_TOP   := gdf_seq
+tlm_seq_apply_FILES  = $(tlm_seq_FILES)
+tlm_seq_apply_RTL    = $(tlm_seq_RTL)
+tlm_seq_apply_FLAGS  = $(TLM_FLAGS)
+tlm_seq_apply_BUILD := tlm_seq
+tlm_seq_apply_ARGS   = +package=$(RTL_DIR)/pkg/gdf_pkg.sv +apply_drain=1 +mid_resets=0
+$(eval $(call cpp_test,tlm_seq_apply))
+
 tlm_seq_missed_TOP   := gdf_seq
 tlm_seq_missed_FILES  = $(tlm_seq_FILES)
 tlm_seq_missed_RTL    = $(tlm_seq_RTL)

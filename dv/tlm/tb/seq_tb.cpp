@@ -71,6 +71,8 @@ int main(int argc, char** argv) {
   // +missed_marker=1 runs 3B sessions of five kinds: as before, a far marker with one bit broken, the
   // far words lost for 440 or 520 symbols, and far words changing quickly while the own flag flickers.
   bool missed_marker = false;
+  // +apply_drain=1 replaces the random commands by applies in data mode, each checked against the drain rule.
+  bool apply_drain = false;
   for (int i = 1; i < argc; ++i) {
     if (plusarg(argv[i], "package", value)) package_file = value;
     if (plusarg(argv[i], "seed", value)) seed = std::stoull(value);
@@ -79,6 +81,7 @@ int main(int argc, char** argv) {
     if (plusarg(argv[i], "late_marker", value)) late_marker = value != "0";
     if (plusarg(argv[i], "far_apart", value)) far_apart = value != "0";
     if (plusarg(argv[i], "missed_marker", value)) missed_marker = value != "0";
+    if (plusarg(argv[i], "apply_drain", value)) apply_drain = value != "0";
   }
   VerilatedContext context;
   context.commandArgs(argc, argv);
@@ -162,6 +165,27 @@ int main(int argc, char** argv) {
     int talk_ticks = 0, listen = kOnce, since_wait = 0;
     bool p2_silent = false, last_master = false;
     uint64_t held_quiets = 0, quiet_exits = 0, p1_timeouts = 0, unheard = 0;
+    // Applies in data mode, pulsed between two ticks, with tick 0 the tick that takes the pulse
+    struct ApplyCase {
+      const char* name;
+      bool rate, constellation;
+      int drained_at;  // tick that first sees i_tx_drained high, -1 for never
+    };
+    const ApplyCase apply_cases[] = {
+        {"rate and constellation, drained at tick 1", true, true, 1},
+        {"rate and constellation, drained at tick 9", true, true, 9},
+        {"rate and constellation, drained at tick 64", true, true, 64},
+        {"rate and constellation, never drained", true, true, -1},
+        {"constellation alone, drained at tick 5", false, true, 5},
+        {"rate alone", true, false, -1},
+    };
+    constexpr int kApplyCases = sizeof(apply_cases) / sizeof(apply_cases[0]);
+    constexpr int kDrainTicks = 64;
+    constexpr int kApplyLead = 12;  // data-mode ticks before the apply
+    int apply_case = -1, next_case = 0;
+    int apply_tick = -1;
+    bool apply_due = false;  // the pulse goes out in this tick's interval
+    uint64_t apply_runs[kApplyCases] = {};
 
     const uint64_t cycles = missed_marker ? 2400000 : 900000;
     for (uint64_t cycle = 0; cycle < cycles; ++cycle) {
@@ -172,6 +196,21 @@ int main(int argc, char** argv) {
       std::string at = "cycle " + std::to_string(cycle);
 
       // OBSERVE
+      // A constellation apply in phase 4 retrains at the first later tick that sees the stream drained, or
+      // at the 65th, and a rate apply alone at once. A tick's result shows two cycles after its i_rx_valid.
+      if (started && apply_case >= 0 && apply_tick >= 0 && slot == 2) {
+        const ApplyCase& c = apply_cases[apply_case];
+        const int due = !c.constellation ? 0 : (c.drained_at >= 0 ? c.drained_at : kDrainTicks + 1);
+        const std::string what = std::string(c.name) + ", tick " + std::to_string(apply_tick) + ", " + at;
+        if (apply_tick < due) {
+          checks.expect(dut->o_data_mode && !dut->o_retrain_evt, "data mode held while the stream drains, " + what);
+        } else {
+          checks.expect(dut->o_retrain_evt && !dut->o_data_mode, "retrain when the drain ends, " + what);
+          checks.equal(dut->o_cause, SeqModel::kCauseApply, "apply cause, " + what);
+          ++apply_runs[apply_case];
+          apply_case = -1;
+        }
+      }
       if (started) {
         Bits mode_bits = pack(package, expected.mode);
         checks.equal(dut->o_mode, mode_bits.get(0, mode_bits.width()), "mode vector, " + at);
@@ -425,6 +464,16 @@ int main(int argc, char** argv) {
         if (phase == kPhase3b && phase_ticks <= marker_after && m.tx_src == kTxPattern && m.tx_pattern == kPatMarker)
           ++markers_on_count;
         if (phase >= kPhase3a) los = pick(0, 400) == 0;
+        if (apply_drain && phase >= kPhase3a) los = false;
+        if (apply_drain && apply_case >= 0) {
+          if (phase != kPhase4 && apply_tick < 0) apply_case = -1;
+          if (apply_tick >= -1 && apply_case >= 0) ++apply_tick;
+        } else if (apply_drain && phase == kPhase4 && phase_ticks == kApplyLead) {
+          apply_case = next_case;
+          next_case = (next_case + 1) % kApplyCases;
+          apply_tick = -2;
+          apply_due = true;
+        }
         if (missed_marker && phase == kPhase3b) los = false;
         echo_conv = phase_ticks > 15 ? pick(0, 30) != 0 : pick(0, 3) == 0;
         margin_ok = phase_ticks > 10 ? pick(0, 40) != 0 : pick(0, 2) == 0;
@@ -472,6 +521,10 @@ int main(int argc, char** argv) {
       in.los = los;
       in.tx_data_active = tx_active;
       in.tx_drained = pick(0, 20) == 0;
+      if (apply_drain && apply_case >= 0) {
+        const int drained_at = apply_cases[apply_case].drained_at;
+        in.tx_drained = drained_at >= 0 && apply_tick >= drained_at;
+      }
       in.beta_settled = beta_settled;
       in.dither_done = dither_done;
       in.freq = freq;
@@ -483,10 +536,21 @@ int main(int argc, char** argv) {
         in.const_apply = pick(0, 30000 * rare) == 0;
         in.realign_overrun = pick(0, 60000 * rare) == 0;
         in.burst_limit = pick(0, 30000 * rare) == 0;
+        if (apply_drain) {
+          in.retrain_cmd = in.apply = in.const_apply = in.realign_overrun = in.burst_limit = false;
+          if (apply_due && slot == spacing / 2) {
+            in.apply = apply_cases[apply_case].rate;
+            in.const_apply = apply_cases[apply_case].constellation;
+            apply_due = false;
+            apply_tick = -1;
+          }
+        }
       }
       slot = (slot + 1) % spacing;
 
       if (reset) {
+        apply_case = -1;
+        apply_due = false;
         model.reset();
         expected = SeqOut();
         slot = 1;
@@ -573,6 +637,13 @@ int main(int argc, char** argv) {
       checks.expect(kind_retrains[kBroken] > 0 && kind_retrains[kLossLong] > 0, "retrains on a missed marker and on lost words");
       checks.expect(kind_sessions[kLossShort] > 0 && kind_sessions[kQuickWords] > 0, "short losses and quick words run");
       checks.expect(ready_ends_flag > 0, "ready words held against a low entry flag");
+    }
+    if (apply_drain) {
+      std::printf("result: applies in data mode checked against the drain rule:");
+      for (int k = 0; k < kApplyCases; ++k) std::printf(" %llu", (unsigned long long)apply_runs[k]);
+      std::printf("\n");
+      for (int k = 0; k < kApplyCases; ++k)
+        checks.expect(apply_runs[k] > 0, std::string("apply case run: ") + apply_cases[k].name);
     }
     if (late_marker) {
       std::printf("result: %llu ticks of own marker before the far marker\n", (unsigned long long)markers_on_count);
