@@ -78,6 +78,7 @@ TESTS += dfe_spacing_unit
 TESTS += dfe_reset
 TESTS += dfe_random
 TESTS += dfe_gain_release
+TESTS += dfe_gear2_outside
 include dv/dfe/dfe.mk
 
 TESTS += dfe_parts_reset

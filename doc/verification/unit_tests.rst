@@ -220,6 +220,8 @@ The slicer moves to the data constellation the way the sequencer moves it: the p
      - reset at clocks 1 to 21 of a pass with a residual in the first cycle after it
    * - ``dfe_random``
      - 40 blocks of random spacing, phase, gear, adapt bits, data constellation code (including the unused codes), large-error bound, leakage, settling, g_init, shift, freeze, hold, impulses, switch pulses at random indices and resets
+   * - ``dfe_gear2_outside``
+     - 2-PAM training on the reference channel, then gear 2 in phase 1 with the release and the steer low, the FFE and FBF at their gear-0 shifts, and twelve impulses of one residual (30,000 x LSB, alternating in sign) that put z beyond the outer boundary, then the same with a freeze and with every nonzero error large under ``burst_arm``, one impulse each. Checked from the unit's outputs against the specification's rule, besides the model: the pass after a decision beyond the outer boundary leaves g unchanged, every other pass with a nonzero error moves g by the released step, and c[-1] and b[1] (read between passes) take their sign-error steps on x[n] and a[n-2], or hold under the freeze and the large errors
 
 Model checks of the other units
 -------------------------------

@@ -3,7 +3,7 @@
 # Every test runs the same binary, built once a build folder under a lock.
 
 DFE_TESTS := dfe_converge dfe_channels dfe_controls dfe_norm dfe_spacing
-DFE_TESTS += dfe_spacing_unit dfe_reset dfe_random dfe_gain_release
+DFE_TESTS += dfe_spacing_unit dfe_reset dfe_random dfe_gain_release dfe_gear2_outside
 
 DFE_DIR      = $(TEST_BUILD)/dfe
 DFE_FILES   := dv/dfe/dfe_tb.cpp dv/tlm/gdf_tlm_dfe.cpp dv/tlm/gdf_tlm_pkg.cpp dv/tlm/gdf_tlm_types.cpp

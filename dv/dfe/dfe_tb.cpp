@@ -96,6 +96,7 @@ class DfeBench {
   int constant_level = 0;  // nonzero sends this level on every symbol
   bool snap_reads = false;
   bool snap_any_time = false;
+  int snap_only = -1;  // unit-local address of every read, -1 for each address in turn
   std::mt19937_64& rng() { return rng_; }
 
   void default_cfg() {
@@ -146,9 +147,13 @@ class DfeBench {
     int snap_addr = 0;
     if (snap_reads && started_ && !in.reset && !in_reset_ && snap_window(in)) {
       snap_rd = true;
-      snap_addr = snap_next_;
-      snap_next_ = (snap_next_ + 1) % 128;
-      snap_queue_.push_back({cycle_ + kSnapReadLatency, model_.snap_word(snap_addr), snap_addr});
+      if (snap_only >= 0) {
+        snap_addr = snap_only;
+      } else {
+        snap_addr = snap_next_;
+        snap_next_ = (snap_next_ + 1) % 128;
+      }
+      snap_queue_.push_back({cycle_ + kSnapReadLatency, model_.snap_word(snap_addr), snap_addr, cycle_});
     }
 
     // MODEL
@@ -157,6 +162,7 @@ class DfeBench {
       decision_queue_.clear();
       satx_queue_.clear();
       snap_queue_.clear();
+      snap_valid_ = false;
       residuals_ = 0;
       have_decision_ = false;
     } else {
@@ -214,6 +220,7 @@ class DfeBench {
     for (int i = 0; i < low; ++i) tick(p);
     symbols_.clear();
     decisions.clear();
+    outputs.clear();
     first_symbol_ = 0;
   }
 
@@ -297,6 +304,16 @@ class DfeBench {
 
   std::vector<DfeDecision> decisions;  // since the last reset
 
+  // The unit's own outputs at each decision since the last reset, with the last snapshot word read
+  // after that decision's pass had updated.
+  struct Seen {
+    int64_t level = 0, z = 0, err = 0, x_cursor = 0, cm1 = 0, g = 0;
+    bool snapped = false;
+    int snap_addr = 0;
+    int64_t snap_word = 0;
+  };
+  std::vector<Seen> outputs;
+
  private:
   struct DueFlag {
     uint64_t due;
@@ -306,6 +323,7 @@ class DfeBench {
     uint64_t due;
     uint32_t value;
     int addr;
+    uint64_t issued;
   };
 
   // Decision i since reset cursors on residual i of the same count.
@@ -383,6 +401,20 @@ class DfeBench {
         }
         last_ = d;
         have_decision_ = true;
+        Seen unit;
+        unit.level = sign_extend(dut_->o_dec_level, 6);
+        unit.z = sign_extend(dut_->o_z, 16);
+        unit.err = sign_extend(dut_->o_err, 16);
+        unit.x_cursor = sign_extend(dut_->o_x_cursor, 16);
+        unit.cm1 = sign_extend(dut_->o_cm1, 16);
+        unit.g = dut_->o_g;
+        // Passes write their coefficients up to T + 13.
+        if (snap_valid_ && last_snap_.issued >= last_res_ + 13) {
+          unit.snapped = true;
+          unit.snap_addr = last_snap_.addr;
+          unit.snap_word = static_cast<int32_t>(last_snap_.value);
+        }
+        outputs.push_back(unit);
       }
     } else {
       checks.expect(!valid, "no unexpected decision, " + at);
@@ -400,6 +432,8 @@ class DfeBench {
       snap_queue_.pop_front();
       ++snaps_;
       checks.equal(dut_->o_snap_data, s.value, "snapshot word " + std::to_string(s.addr) + ", " + at);
+      last_snap_ = {s.due, static_cast<uint32_t>(dut_->o_snap_data), s.addr, s.issued};
+      snap_valid_ = true;
     }
   }
 
@@ -426,6 +460,8 @@ class DfeBench {
   DfeDecision last_;
   bool have_decision_ = false;
   int snap_next_ = 0;
+  DueSnap last_snap_{};
+  bool snap_valid_ = false;
   uint64_t compared_ = 0, snaps_ = 0;
   int sat_counts_[6] = {0, 0, 0, 0, 0, 0};
 };
@@ -853,6 +889,134 @@ void dfe_gain_release(DfeBench& bench) {
     bench.checks.expect(bench.model().g_visible() != g_fixed, "gear 3 step of g moves g at shift 13 from g = 2.0");
 }
 
+int64_t floor_div(int64_t a, int64_t b) { return a >= 0 ? a / b : -((-a + b - 1) / b); }
+
+// A step of d stored LSB moves the visible value, the stored one shifted right by 8, by exactly d / 256
+// when d is a multiple of 256, and otherwise by floor(d / 256) or one more, as the low bits carry.
+bool visible_step(int64_t seen, int64_t d) {
+  const int64_t low = floor_div(d, 256);
+  return seen == low || (d % 256 != 0 && seen == low + 1);
+}
+
+// R(v, mu), rounded half away from zero
+int64_t rounded_step(int64_t v, int mu) {
+  if (mu == 0) return v;
+  const int64_t magnitude = ((v < 0 ? -v : v) + (int64_t{1} << (mu - 1))) >> mu;
+  return v < 0 ? -magnitude : magnitude;
+}
+
+struct Gear2Counts {
+  int outside = 0;        // passes after a decision beyond the outer boundary
+  int outside_moved = 0;  // of them, passes that moved g
+  int inside = 0;         // passes that took the released step
+  int b_checked = 0;
+};
+
+// Pass n of the unit's outputs against the update rule of gear 2 with the release and the steer low.
+void check_gear2_passes(DfeBench& bench, size_t first, size_t end, bool filters_held, Gear2Counts& counts) {
+  const std::vector<DfeBench::Seen>& seen = bench.outputs;
+  end = std::min(end, seen.size());
+  for (size_t n = std::max<size_t>(first, 2); n < end; ++n) {
+    const DfeBench::Seen& before = seen[n - 1];
+    const DfeBench::Seen& now = seen[n];
+    const std::string at = "pass " + std::to_string(n);
+    const int s = before.err > 0 ? 1 : (before.err < 0 ? -1 : 0);
+
+    // g: held after a clamped decision, otherwise sign(e) sign(u) (G >> 9), which is the visible g halved
+    const int64_t q = before.z >> 14;
+    const int64_t dg = now.g - before.g;
+    if (q < -1 || q > 0) {
+      bench.checks.equal(dg, 0, "g after z " + std::to_string(before.z) + " beyond the outer boundary, " + at);
+      ++counts.outside;
+      counts.outside_moved += dg != 0;
+    } else if (s != 0) {
+      const int64_t step = before.g / 2;
+      const bool taken = visible_step(dg, step) || visible_step(dg, -step);
+      bench.checks.expect(taken && dg != 0, "g moved by its released step, " + std::to_string(dg) + " from " +
+                                                std::to_string(before.g) + ", " + at);
+      ++counts.inside;
+    }
+
+    // c[-1] on x[n] and b[1] on a[n - 2]
+    const int64_t dc = now.cm1 - before.cm1;
+    const int64_t dc_rule = s * rounded_step(now.x_cursor, bench.cfg.dfe.ffe_mu_shift[2]);
+    if (filters_held) {
+      bench.checks.equal(dc, 0, "c[-1] held, " + at);
+    } else {
+      bench.checks.expect(visible_step(dc, dc_rule), "c[-1] stepped by x[n], " + std::to_string(dc) + " for x " +
+                                                        std::to_string(now.x_cursor) + ", " + at);
+    }
+    if (now.snapped && before.snapped) {
+      const int64_t db = now.snap_word - before.snap_word;
+      const int64_t db_rule = -s * rounded_step(seen[n - 2].level * 4096, bench.cfg.dfe.fbf_mu_shift[2]);
+      bench.checks.expect(filters_held ? db == 0 : visible_step(db, db_rule),
+                          "b[1] step " + std::to_string(db) + ", " + at);
+      ++counts.b_checked;
+    }
+  }
+}
+
+// Gear 2 of a receive-alone stage: the pass after a decision beyond the outer boundary keeps g while c
+// and b update, and inside the boundary g steps through a freeze and through large errors under burst_arm.
+void dfe_gear2_outside(DfeBench& bench) {
+  constexpr int kSnapB1 = kFfeTaps - 1;
+  bench.channel.noise = 8.0;
+  train(bench, 9000);
+  bench.mode.dfe_gear = 2;
+  // The gear-0 shifts of the training, so that the steps of c[-1] and b[1] show in their visible bits
+  bench.cfg.dfe.ffe_mu_shift[2] = bench.cfg.dfe.ffe_mu_shift[0];
+  bench.cfg.dfe.fbf_mu_shift[2] = bench.cfg.dfe.fbf_mu_shift[0];
+  bench.stage();
+  bench.snap_reads = true;
+  bench.snap_only = kSnapB1;
+  bench.run(30);
+  bench.checks.expect(bench.model().g_visible() > bench.cfg.dfe.g_init,
+                      "g above g_init, so the floor of half g_init stays out of reach");
+
+  // Impulses that clamp the slicer, free filters
+  Gear2Counts free;
+  size_t first = bench.outputs.size() + 1;
+  for (int k = 0; k < 12; ++k) {
+    bench.impulse = k % 2 ? -30000 : 30000;
+    bench.impulse_left = 1;
+    bench.run(30);
+  }
+  bench.idle(kDfeDecLatency + 1);
+  check_gear2_passes(bench, first, bench.outputs.size(), false, free);
+  std::printf("result: %d passes after a decision beyond the outer boundary, %d of them moved g, %d released steps of g, "
+              "%d b[1] steps\n", free.outside, free.outside_moved, free.inside, free.b_checked);
+  bench.checks.expect(free.outside >= 12 && free.inside > 200 && free.b_checked > 200,
+                      "clamped decisions and released steps of g at gear 2");
+
+  // Freeze, then large errors under burst_arm, with one impulse each
+  for (int kind = 0; kind < 2; ++kind) {
+    Gear2Counts held;
+    bench.freeze = kind == 0;
+    bench.mode.burst_arm = kind == 1;
+    bench.cfg.dfe.err_large = kind == 1 ? 0 : 0x7fff;  // every nonzero error is large
+    bench.stage();
+    bench.run(1);
+    first = bench.outputs.size() + 1;
+    bench.run(40);
+    bench.impulse = 30000;
+    bench.impulse_left = 1;
+    bench.run(40);
+    bench.idle(kDfeDecLatency + 1);
+    check_gear2_passes(bench, first, bench.outputs.size(), true, held);
+    std::printf("result: %s, %d passes after a clamped decision, %d of them moved g, %d released steps of g\n",
+                kind == 0 ? "freeze" : "large errors under burst_arm", held.outside, held.outside_moved, held.inside);
+    bench.checks.expect(held.outside >= 1 && held.inside > 50,
+                        std::string("released steps of g through ") + (kind == 0 ? "the freeze" : "large errors"));
+  }
+  bench.freeze = false;
+  bench.mode.burst_arm = 0;
+  bench.cfg.dfe.err_large = 0x7fff;
+  bench.stage();
+  bench.snap_reads = false;
+  bench.snap_only = -1;
+  bench.run(20);
+}
+
 }  // namespace
 
 int main(int argc, char** argv) {
@@ -871,6 +1035,7 @@ int main(int argc, char** argv) {
       {"dfe_spacing_unit", dfe_spacing_unit},
       {"dfe_random", dfe_random},
       {"dfe_gain_release", dfe_gain_release},
+      {"dfe_gear2_outside", dfe_gear2_outside},
   };
   auto found = tests.find(options.test);
   if (found == tests.end()) {
