@@ -78,6 +78,7 @@ TESTS += dfe_spacing_unit
 TESTS += dfe_reset
 TESTS += dfe_random
 TESTS += dfe_gain_release
+TESTS += dfe_gear2_outside
 include dv/dfe/dfe.mk
 
 TESTS += dfe_parts_reset
@@ -97,6 +98,7 @@ TESTS += tlm_stream
 TESTS += tlm_stream_session
 TESTS += tlm_seq
 TESTS += tlm_seq_ready
+TESTS += tlm_seq_apply
 TESTS += tlm_seq_missed
 TESTS += seq_pair
 include dv/tlm/tlm.mk
