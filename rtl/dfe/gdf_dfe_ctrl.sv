@@ -158,12 +158,12 @@ module gdf_dfe_ctrl
   end
 
   // UPDATE ENABLES
-  // A released g adapts through the burst on large errors as well. It skips a decision beyond the
-  // grid, because clipped impulse samples there would pull g down. Gear 2 acquires g on the
-  // released enable alone and by the same relative step, which reaches the loop's g at any input
-  // scale, and the floor in gdf_dfe_ffe keeps an FBF that has taken over the decisions from driving
-  // g to zero. Gear 3 takes the same regressor at its own shift, so g comes back from a steer or a
-  // release within a few thousand decisions.
+  // A released g adapts through the burst on large errors as well. It takes the released enable
+  // alone, which skips a decision beyond the grid, because clipped impulse samples there would pull
+  // g down. Gear 2 acquires g the same way and by the same relative step, which reaches the loop's g
+  // at any input scale, and the floor in gdf_dfe_ffe keeps an FBF that has taken over the decisions
+  // from driving g to zero. Gear 3 takes the same regressor at its own shift, so g comes back from a
+  // steer or a release within a few thousand decisions.
   logic g_acquire;
   logic g_relative;
   logic g_fine;
@@ -178,7 +178,7 @@ module gdf_dfe_ctrl
     upd_base    = i_err_valid && !quiet && !i_freeze && !i_snap_hold && !(i_mode.burst_arm && i_err_large);
     upd_release = i_err_valid && !quiet && !i_snap_hold && g_relative && !i_err_outside;
     upd_steer = i_err_valid && !quiet && !i_snap_hold && i_g_steer;
-    upd_g = (upd_base && !g_acquire) || upd_release || upd_steer;
+    upd_g = (upd_base && !g_relative) || upd_release || upd_steer;
   end
 
   // PASS REGISTERS
@@ -241,10 +241,9 @@ module gdf_dfe_ctrl
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       i_res_valid && (quiet || (upd_base && !settle_pass)) |=> settle_r == '0);
 
-  // An acquisition pass skips a decision beyond the grid
+  // A released or acquisition pass skips a decision beyond the grid
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      i_res_valid && i_mode.dfe_gear == 2'd2 && !i_g_release && !i_g_steer && i_err_outside
-      |=> !o_upd_g);
+      i_res_valid && g_relative && !i_g_steer && i_err_outside |=> !o_upd_g);
 `endif
 
 endmodule
