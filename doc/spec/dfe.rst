@@ -235,8 +235,8 @@ The update of a filter is enabled when all of these hold:
 - the filter's own adapt bit is set (mode.ffe_adapt, mode.fbf_adapt, mode.g_adapt),
 - for the FFE and the FBF, i_g_steer is low, so that they do not follow decisions taken at a wrong gain while the AGC steers g.
 
-The update of g is also enabled while i_g_release is high, when the previous pass made a decision, mode.phase is not PHASE_QUIET, i_snap_hold is low, mode.g_adapt is set and z[n-1] lay inside the outer decision boundaries (the slicer's clamp of q did not act).
-i_freeze and the large-error flag do not stop it then.
+While i_g_release is high, the update of g is enabled only when the previous pass made a decision, mode.phase is not PHASE_QUIET, i_snap_hold is low, mode.g_adapt is set and z[n-1] lay inside the outer decision boundaries (the slicer's clamp of q did not act).
+These conditions take the place of the ones above for g, so i_freeze and the large-error flag do not stop the update.
 A released update uses no gear shift: its step is d = sign(u[n-1]) * (G >> 9) in stored LSB, where G is the stored 24-bit g (sign(0) taken as +1), so g moves by 2^-9 of itself a decision toward sign(e) sign(u).
 Leakage applies as to any other update of g.
 
@@ -261,7 +261,7 @@ The relative step covers that range in a few hundred agreeing decisions at any i
 Without the floor, an equalizer that starts with most decisions wrong let the FBF take over the decisions and drove g toward 0 (the master of reference loop 3 in the model link, from g = 2.0 to 0.004).
 Gear 1 keeps R(u, mu), because the relative step there settled the equalizer one symbol late on loop 2 at its tracking phase.
 
-In a pass with mode.dfe_gear = 3 in which i_g_release and i_g_steer are low, the update of g is enabled as at any other gear, and its step is d = R(sign(u[n-1]) * (G >> 9), cfg.dfe.g_mu_shift_3).
+In a pass with mode.dfe_gear = 3 in which i_g_release and i_g_steer are low, the update of g is enabled as at gears 0 and 1, and its step is d = R(sign(u[n-1]) * (G >> 9), cfg.dfe.g_mu_shift_3).
 This is the released step made 2^g_mu_shift_3 times smaller, so at the reset shift of 5 g moves by 2^-14 of itself a decision toward sign(e) sign(u).
 No floor applies.
 A steer, a release or a burst can leave g a few tenths of a dB off when it ends, and on reference loop 1 an error of 0.1 dB in g already costs about 1 dB of slicer SNR.
