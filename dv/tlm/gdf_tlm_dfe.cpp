@@ -143,12 +143,13 @@ DfeModel::Start DfeModel::residual(int64_t cycle, int64_t r, int idx, int norm_s
     out.ffe_update = allowed && g_steer == 0 && mode.ffe_adapt;
     out.fbf_update = allowed && g_steer == 0 && mode.fbf_adapt;
     // Gear 2 acquires g by the release's relative step, with g held at or above half its start.
-    // It is enabled only as a release is, so a clipped impulse sample beyond the grid moves no g.
+    // A release or an acquisition takes the released enable alone, so a clipped impulse sample
+    // beyond the grid moves no g.
     const bool acquire = mode.dfe_gear == 2 && !g_release && g_steer == 0;
     const bool relative = g_release || acquire;
     const bool released = prev_decided_ && !snap_hold && relative && !prev_outside_;
     const bool steered = prev_decided_ && !snap_hold && g_steer != 0;
-    out.g_update = ((allowed && !acquire) || released || steered) && mode.g_adapt;
+    out.g_update = ((allowed && !relative) || released || steered) && mode.g_adapt;
     const int s = sign(prev_err_);
     const int gear = mode.dfe_gear;
     const int leak_shift = cfg.dfe.leak_shift;
