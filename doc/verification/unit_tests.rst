@@ -221,7 +221,7 @@ The slicer moves to the data constellation the way the sequencer moves it: the p
    * - ``dfe_random``
      - 40 blocks of random spacing, phase, gear, adapt bits, data constellation code (including the unused codes), large-error bound, leakage, settling, g_init, shift, freeze, hold, impulses, switch pulses at random indices and resets
    * - ``dfe_gear2_outside``
-     - 2-PAM training on the reference channel, then gear 2 in phase 1 with the release and the steer low, the FFE and FBF at their gear-0 shifts, and twelve impulses of one residual (30,000 x LSB, alternating in sign) that put z beyond the outer boundary, then the same with a freeze and with every nonzero error large under ``burst_arm``, one impulse each. Checked from the unit's outputs against the specification's rule, besides the model: the pass after a decision beyond the outer boundary leaves g unchanged, every other pass with a nonzero error moves g by the released step, and c[-1] and b[1] (read between passes) take their sign-error steps on x[n] and a[n-2], or hold under the freeze and the large errors
+     - 2-PAM training on the reference channel, then gear 2 in phase 1 with the release and the steer low, the FFE and FBF at their gear-0 shifts, and twelve impulses of one residual (30,000 x LSB, alternating in sign) that put z beyond the outer boundary, then the same with a freeze and with every nonzero error large under ``burst_arm``, one impulse each. At gears 2 and 3 the release is then raised, first with the freeze and ``burst_arm`` low and six such impulses, then with the freeze high and z inside the boundaries. Checked from the unit's outputs against the specification's rule, besides the model: the pass after a decision beyond the outer boundary leaves g unchanged, also while the release is high and the ordinary enable is on, every other pass with a nonzero error moves g by the released step, also under the freeze, and c[-1] and b[1] (read between passes) take their sign-error steps on x[n] and a[n-2], or hold under the freeze and the large errors
 
 Model checks of the other units
 -------------------------------

@@ -905,15 +905,17 @@ int64_t rounded_step(int64_t v, int mu) {
   return v < 0 ? -magnitude : magnitude;
 }
 
-struct Gear2Counts {
+struct ReleasedCounts {
   int outside = 0;        // passes after a decision beyond the outer boundary
   int outside_moved = 0;  // of them, passes that moved g
   int inside = 0;         // passes that took the released step
   int b_checked = 0;
 };
 
-// Pass n of the unit's outputs against the update rule of gear 2 with the release and the steer low.
-void check_gear2_passes(DfeBench& bench, size_t first, size_t end, bool filters_held, Gear2Counts& counts) {
+// Pass n of the unit's outputs against the released update of g, which gear 2 with the release and the
+// steer low also takes, and the sign-error steps of c[-1] and b[1] at the given gear.
+void check_released_passes(DfeBench& bench, size_t first, size_t end, int gear, bool filters_held,
+                           ReleasedCounts& counts) {
   const std::vector<DfeBench::Seen>& seen = bench.outputs;
   end = std::min(end, seen.size());
   for (size_t n = std::max<size_t>(first, 2); n < end; ++n) {
@@ -939,7 +941,7 @@ void check_gear2_passes(DfeBench& bench, size_t first, size_t end, bool filters_
 
     // c[-1] on x[n] and b[1] on a[n - 2]
     const int64_t dc = now.cm1 - before.cm1;
-    const int64_t dc_rule = s * rounded_step(now.x_cursor, bench.cfg.dfe.ffe_mu_shift[2]);
+    const int64_t dc_rule = s * rounded_step(now.x_cursor, bench.cfg.dfe.ffe_mu_shift[gear]);
     if (filters_held) {
       bench.checks.equal(dc, 0, "c[-1] held, " + at);
     } else {
@@ -948,7 +950,7 @@ void check_gear2_passes(DfeBench& bench, size_t first, size_t end, bool filters_
     }
     if (now.snapped && before.snapped) {
       const int64_t db = now.snap_word - before.snap_word;
-      const int64_t db_rule = -s * rounded_step(seen[n - 2].level * 4096, bench.cfg.dfe.fbf_mu_shift[2]);
+      const int64_t db_rule = -s * rounded_step(seen[n - 2].level * 4096, bench.cfg.dfe.fbf_mu_shift[gear]);
       bench.checks.expect(filters_held ? db == 0 : visible_step(db, db_rule),
                           "b[1] step " + std::to_string(db) + ", " + at);
       ++counts.b_checked;
@@ -956,16 +958,19 @@ void check_gear2_passes(DfeBench& bench, size_t first, size_t end, bool filters_
   }
 }
 
-// Gear 2 of a receive-alone stage: the pass after a decision beyond the outer boundary keeps g while c
-// and b update, and inside the boundary g steps through a freeze and through large errors under burst_arm.
+// Gear 2 of a receive-alone stage and a released g at gears 2 and 3: the pass after a decision beyond the
+// outer boundary keeps g while c and b update, and inside the boundary g steps through a freeze and
+// through large errors under burst_arm.
 void dfe_gear2_outside(DfeBench& bench) {
   constexpr int kSnapB1 = kFfeTaps - 1;
   bench.channel.noise = 8.0;
   train(bench, 9000);
   bench.mode.dfe_gear = 2;
   // The gear-0 shifts of the training, so that the steps of c[-1] and b[1] show in their visible bits
-  bench.cfg.dfe.ffe_mu_shift[2] = bench.cfg.dfe.ffe_mu_shift[0];
-  bench.cfg.dfe.fbf_mu_shift[2] = bench.cfg.dfe.fbf_mu_shift[0];
+  for (int gear = 2; gear <= 3; ++gear) {
+    bench.cfg.dfe.ffe_mu_shift[gear] = bench.cfg.dfe.ffe_mu_shift[0];
+    bench.cfg.dfe.fbf_mu_shift[gear] = bench.cfg.dfe.fbf_mu_shift[0];
+  }
   bench.stage();
   bench.snap_reads = true;
   bench.snap_only = kSnapB1;
@@ -974,7 +979,7 @@ void dfe_gear2_outside(DfeBench& bench) {
                       "g above g_init, so the floor of half g_init stays out of reach");
 
   // Impulses that clamp the slicer, free filters
-  Gear2Counts free;
+  ReleasedCounts free;
   size_t first = bench.outputs.size() + 1;
   for (int k = 0; k < 12; ++k) {
     bench.impulse = k % 2 ? -30000 : 30000;
@@ -982,7 +987,7 @@ void dfe_gear2_outside(DfeBench& bench) {
     bench.run(30);
   }
   bench.idle(kDfeDecLatency + 1);
-  check_gear2_passes(bench, first, bench.outputs.size(), false, free);
+  check_released_passes(bench, first, bench.outputs.size(), 2, false, free);
   std::printf("result: %d passes after a decision beyond the outer boundary, %d of them moved g, %d released steps of g, "
               "%d b[1] steps\n", free.outside, free.outside_moved, free.inside, free.b_checked);
   bench.checks.expect(free.outside >= 12 && free.inside > 200 && free.b_checked > 200,
@@ -990,7 +995,7 @@ void dfe_gear2_outside(DfeBench& bench) {
 
   // Freeze, then large errors under burst_arm, with one impulse each
   for (int kind = 0; kind < 2; ++kind) {
-    Gear2Counts held;
+    ReleasedCounts held;
     bench.freeze = kind == 0;
     bench.mode.burst_arm = kind == 1;
     bench.cfg.dfe.err_large = kind == 1 ? 0 : 0x7fff;  // every nonzero error is large
@@ -1002,7 +1007,7 @@ void dfe_gear2_outside(DfeBench& bench) {
     bench.impulse_left = 1;
     bench.run(40);
     bench.idle(kDfeDecLatency + 1);
-    check_gear2_passes(bench, first, bench.outputs.size(), true, held);
+    check_released_passes(bench, first, bench.outputs.size(), 2, true, held);
     std::printf("result: %s, %d passes after a clamped decision, %d of them moved g, %d released steps of g\n",
                 kind == 0 ? "freeze" : "large errors under burst_arm", held.outside, held.outside_moved, held.inside);
     bench.checks.expect(held.outside >= 1 && held.inside > 50,
@@ -1012,6 +1017,42 @@ void dfe_gear2_outside(DfeBench& bench) {
   bench.mode.burst_arm = 0;
   bench.cfg.dfe.err_large = 0x7fff;
   bench.stage();
+
+  // RELEASED G
+  // Freeze and burst_arm are low here, so the ordinary enable alone would move g after a clamped decision.
+  for (int gear = 2; gear <= 3; ++gear) {
+    ReleasedCounts free_released;
+    bench.mode.dfe_gear = gear;
+    bench.g_release = true;
+    bench.run(1);
+    first = bench.outputs.size() + 1;
+    for (int k = 0; k < 6; ++k) {
+      bench.impulse = k % 2 ? -30000 : 30000;
+      bench.impulse_left = 1;
+      bench.run(30);
+    }
+    bench.idle(kDfeDecLatency + 1);
+    check_released_passes(bench, first, bench.outputs.size(), gear, false, free_released);
+    std::printf("result: released at gear %d, %d passes after a clamped decision, %d of them moved g, "
+                "%d released steps of g, %d b[1] steps\n",
+                gear, free_released.outside, free_released.outside_moved, free_released.inside,
+                free_released.b_checked);
+    bench.checks.expect(free_released.outside >= 6 && free_released.inside > 100 && free_released.b_checked > 100,
+                        "clamped decisions and released steps of g with the release at gear " + std::to_string(gear));
+
+    ReleasedCounts frozen_released;
+    bench.freeze = true;
+    bench.run(1);
+    first = bench.outputs.size() + 1;
+    bench.run(60);
+    bench.idle(kDfeDecLatency + 1);
+    check_released_passes(bench, first, bench.outputs.size(), gear, true, frozen_released);
+    std::printf("result: released and frozen at gear %d, %d released steps of g\n", gear, frozen_released.inside);
+    bench.checks.expect(frozen_released.outside == 0 && frozen_released.inside > 40,
+                        "released steps of g through the freeze at gear " + std::to_string(gear));
+    bench.freeze = false;
+    bench.g_release = false;
+  }
   bench.snap_reads = false;
   bench.snap_only = -1;
   bench.run(20);
