@@ -246,6 +246,7 @@ module gdf_seq
   logic   master_unheard;
   logic   ra_wait;
   logic   ra_wait_nxt;
+  logic   const_drain;
   cause_e cause_sel;
 
   // The ready word and the marker read the entry flag, and phase 4 reads the margin flag.
@@ -258,12 +259,15 @@ module gdf_seq
   // The slave sends from the master's silence on, so a master that hears nothing in phase 2 for
   // a quiet time has lost it and starts again instead of waiting out p2_limit.
   assign master_unheard = role_r && (phase_r == PHASE_2) && ra_wait && wait_limit_r;
+  // The register file pulses i_apply with every constellation apply, so a pending apply must
+  // not retrain at once where the constellation apply drains the queued beats instead.
+  assign const_drain = const_now && (phase_r == PHASE_4);
 
   always_comb begin
     cause_sel = CAUSE_NONE;
     if (sw_now) begin
       cause_sel = CAUSE_SOFTWARE;
-    end else if (apply_now || (const_now && (phase_r != PHASE_4))) begin
+    end else if ((apply_now || const_now) && !const_drain) begin
       cause_sel = CAUSE_APPLY;
     end else if (drain_r && (tx_drained_r || drain_done_r)) begin
       cause_sel = CAUSE_APPLY;
@@ -379,7 +383,7 @@ module gdf_seq
   assign dither_nxt = !phase_entry && role_r && (phase_r == PHASE_3A) && (dither_r || p3a_done_r);
   assign det_clear = tick && (phase_entry || arm);
   assign margin_low = (phase_nxt == PHASE_4) && !phase_entry && !margin_ok_r;
-  assign drain_start = const_now && (phase_r == PHASE_4);
+  assign drain_start = const_drain;
 
   // MODE VECTOR
   logic [GEAR_W-1:0] master_gear;
