@@ -405,7 +405,7 @@ Causes are taken at a tick in this order, and the first that applies wins.
    * - software command (``i_retrain_cmd``)
      - ``CAUSE_SOFTWARE`` (1)
      - every phase, the quiet state included
-   * - rate apply (``i_apply``), or constellation apply (``i_const_apply``) outside phase 4
+   * - apply that leaves the constellation unchanged (``i_apply``), or constellation apply (``i_const_apply``) outside phase 4
      - ``CAUSE_APPLY`` (2)
      - every phase
    * - constellation apply in phase 4, once drained
@@ -430,7 +430,7 @@ Causes are taken at a tick in this order, and the first that applies wins.
      - ``CAUSE_TIMEOUT`` (3)
      - slave phase 1, phase 2, the master's dither stage and phase 3B, as the table
 
-A constellation apply in phase 4 (the end was in phase 4 before the tick that takes the apply) starts a drain instead.
+A constellation apply in phase 4 (the end was in phase 4 before the tick that takes the apply) starts a drain instead, also when the same apply changes the rate.
 gdf_stream sends the queued beats at the old constellation and raises ``i_tx_drained``.
 The first tick that sees ``i_tx_drained`` high retrains with ``CAUSE_APPLY``.
 If the stream has not drained after 64 ticks, the 65th retrains anyway.
