@@ -677,6 +677,7 @@ These are asserted in the RTL, each as concurrent SVA and again as a one-express
 * After ``o_retrain_evt`` the phase is the quiet state.
 * The transmitter is sent to data only after the marker, and phase 4 only with ``tx_src`` at data.
 * A retrain with ``CAUSE_MISSED_MARKER`` comes only from phase 3B without the far marker, and the absence count is zero outside phase 3B.
+* A constellation apply that drains retrains with ``CAUSE_APPLY`` only at a tick that sees ``i_tx_drained`` high or at the drain limit, and a drain runs only in phase 4.
 
 Reset
 -----

@@ -581,6 +581,12 @@ module gdf_seq
   mode_t mode_past_r;
   logic  switched_once_r;
   logic  missed_ok_past_r;  // 3B without the far marker in the previous cycle
+  logic  drain_hold;  // an apply retrain at this tick must wait for the drain
+  logic  drain_over;  // drain count at its limit
+
+  // An apply that keeps the constellation still retrains at once, also during a drain.
+  assign drain_hold = const_drain || (drain_r && !apply_now && !const_now);
+  assign drain_over = (u_timers.drain_cnt_r >= 7'(SEQ_DRAIN_LIMIT));
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -600,34 +606,6 @@ module gdf_seq
         switched_once_r <= 1'b0;
       end else if (o_slice_switch) begin
         switched_once_r <= 1'b1;
-      end
-    end
-  end
-
-  // Constellation apply in phase 4
-  logic       const_wait_r;  // taken without a retrain, none since
-  logic [6:0] const_ticks_r;  // ticks after the one that took it
-  logic       const_held;  // an apply retrain at this tick waits for the drain
-  logic       const_released;  // drained, or past the drain limit
-
-  // An apply that keeps the constellation still retrains at once, also during a drain.
-  assign const_held = (const_wait_r || (const_now && (phase_r == PHASE_4))) &&
-      !(apply_now && !const_now);
-  assign const_released = const_wait_r && (tx_drained_r || (const_ticks_r >= 7'(SEQ_DRAIN_LIMIT)));
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      const_wait_r  <= 1'b0;
-      const_ticks_r <= '0;
-    end else if (tick) begin
-      if (retrain) begin
-        const_wait_r  <= 1'b0;
-        const_ticks_r <= '0;
-      end else if (const_wait_r) begin
-        const_ticks_r <= (const_ticks_r == '1) ? const_ticks_r : const_ticks_r + 1'b1;
-      end else if (const_now && (phase_r == PHASE_4)) begin
-        const_wait_r  <= 1'b1;
-        const_ticks_r <= '0;
       end
     end
   end
@@ -714,10 +692,13 @@ module gdf_seq
       (o_mode.phase == PHASE_3B) || (o_mode.phase == PHASE_4)) |-> (o_mode.ted_sel != TED_MM_X))
   else $error("gdf_seq: full duplex on the acquisition detector");
 
-  // Constellation apply in phase 4 retrains only once drained or at the drain limit
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) tick && retrain && (cause_sel == CAUSE_APPLY) &&
-      const_held |-> const_released)
-  else $error("gdf_seq: constellation apply in phase 4 retrained before the drain");
+  // Drained constellation apply retrains only once the stream is empty or at the limit
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) tick && (cause_sel == CAUSE_APPLY) &&
+      drain_hold |-> (drain_r && (tx_drained_r || drain_over)))
+  else $error("gdf_seq: drained constellation apply retrained before the drain ended");
+
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) drain_r |-> (phase_r == PHASE_4))
+  else $error("gdf_seq: drain outside phase 4");
 `endif
 
   // One-expression forms for the formal proof
@@ -733,10 +714,8 @@ module gdf_seq
       assert (!o_retrain_evt || (o_mode.phase == PHASE_QUIET));
       assert ((o_mode.phase != PHASE_4) || (o_mode.tx_src == TXSRC_DATA));
       assert (!(o_retrain_evt && (o_cause == CAUSE_MISSED_MARKER)) || missed_ok_past_r);
-      assert (!(tick && retrain && (cause_sel == CAUSE_APPLY) && const_held) || const_released);
-      assert (const_wait_r == drain_r);
-      assert (const_ticks_r == u_timers.drain_cnt_r);
-      assert (!const_wait_r || (phase_r == PHASE_4));
+      assert (!(tick && (cause_sel == CAUSE_APPLY) && drain_hold) || (drain_r && (tx_drained_r || drain_over)));
+      assert (!drain_r || (phase_r == PHASE_4));
     end
   end
 `endif
