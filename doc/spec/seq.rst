@@ -405,10 +405,10 @@ Causes are taken at a tick in this order, and the first that applies wins.
    * - software command (``i_retrain_cmd``)
      - ``CAUSE_SOFTWARE`` (1)
      - every phase, the quiet state included
-   * - apply that leaves the constellation unchanged (``i_apply``), or constellation apply (``i_const_apply``) outside phase 4
+   * - apply that leaves the constellation unchanged (``i_apply``), or constellation apply (``i_const_apply``) made outside data mode or taken outside phase 4
      - ``CAUSE_APPLY`` (2)
      - every phase
-   * - constellation apply in phase 4, once drained
+   * - constellation apply made in data mode and taken in phase 4, once drained
      - ``CAUSE_APPLY`` (2)
      - see below
    * - realign overrun (``i_realign_overrun``)
@@ -430,10 +430,11 @@ Causes are taken at a tick in this order, and the first that applies wins.
      - ``CAUSE_TIMEOUT`` (3)
      - slave phase 1, phase 2, the master's dither stage and phase 3B, as the table
 
-A constellation apply in phase 4 (the end was in phase 4 before the tick that takes the apply) starts a drain instead, also when the same apply changes the rate.
+A constellation apply made in data mode (``o_data_mode`` high in the apply cycle, the same sample gdf_stream takes) and taken at a tick in phase 4 starts a drain instead, also when the same apply changes the rate.
 gdf_stream sends the queued beats at the old constellation and raises ``i_tx_drained``.
 The first tick that sees ``i_tx_drained`` high retrains with ``CAUSE_APPLY``.
 If the stream has not drained after 64 ticks, the 65th retrains anyway.
+An apply in the cycle of the tick that enters phase 4 is therefore flushed by the stream and retrains at the next tick.
 
 For the margin cause, the count of ticks with ``i_margin_ok`` low starts at 0 on entry to phase 4 and returns to 0 at every tick with the flag high.
 A tick with the flag low retrains when the count has already reached ``margin_time``, and adds one otherwise.

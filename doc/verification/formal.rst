@@ -196,6 +196,8 @@ Sequencer
      - the receive-alone stage hands over only at a tick whose steady or limit compare was set, and the loop integrator is held wherever the stage has handed over
    * - missed marker only in 3B
      - a retrain with ``CAUSE_MISSED_MARKER`` follows a cycle in phase 3B without the far marker, and the absence count is zero outside phase 3B (the sequencer's own assertions)
+   * - constellation apply drains in data mode
+     - a constellation apply made with ``o_data_mode`` high and taken at a tick in phase 4 retrains with ``CAUSE_APPLY`` no earlier than the first tick that sees ``i_tx_drained`` high or the 65th, the end has retrained by that tick, and any other apply retrains at the tick that takes it
 
 The bound is therefore T + 1 receive symbols in a phase with limit T, with T the setting in the table below, and it holds for every 20-bit setting.
 Phase 4 has no timer and is left by a retrain only.
@@ -327,6 +329,8 @@ The others are proved only here so far.
      - ``gdf_seq``, dither outside a master's phase 3A, and step taps enabled at a slave
    * - missed marker only in 3B
      - ``gdf_seq``, missed-marker retrain outside 3B or after the far marker, and ``gdf_seq_ready``, word absence counted outside phase 3B
+   * - constellation apply drains in data mode
+     - ``gdf_seq``, drained constellation apply retrained before the drain ended, and drain outside phase 4
    * - two ready ends both switch
      - ``gdf_seq_pair``, both bounds, run by the test ``seq_pair`` with the real pattern detector
    * - request held, direction stable, request low after its ack

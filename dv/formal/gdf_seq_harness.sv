@@ -238,10 +238,12 @@ module gdf_seq_harness
       (mode.master ? (mode.phase == PHASE_2) : (mode.phase <= PHASE_1));
 
   // CONSTELLATION APPLY
-  // Pulses are held until a tick takes them, and the tick's outcome shows one cycle later.
+  // Pulses are held until a tick takes them, and the tick's outcome shows one cycle later. Only
+  // a constellation apply made with o_data_mode high drains, as in the stream.
   logic       apply_held_r;
   logic       const_held_r;
-  logic       drain_apply;  // constellation apply held in phase 4
+  logic       const_data_held_r;  // constellation apply made in data mode
+  logic       drain_apply;  // such an apply taken in phase 4
   logic       drain_taken_r;  // the last tick took a constellation apply in phase 4
   logic       retrain_taken_r;  // the last tick took any other apply
   logic       drained_r;
@@ -250,25 +252,27 @@ module gdf_seq_harness
   logic [6:0] drain_ticks_r;  // ticks after the one that took it
   logic       drain_due;  // the last tick had to retrain on the drain
 
-  assign drain_apply = const_held_r && (mode.phase == PHASE_4);
+  assign drain_apply = const_data_held_r && (mode.phase == PHASE_4);
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      apply_held_r    <= 1'b0;
-      const_held_r    <= 1'b0;
-      drain_taken_r   <= 1'b0;
-      retrain_taken_r <= 1'b0;
-      drained_r       <= 1'b0;
-      drained_past_r  <= 1'b0;
-      drain_wait_r    <= 1'b0;
-      drain_ticks_r   <= '0;
+      apply_held_r      <= 1'b0;
+      const_held_r      <= 1'b0;
+      const_data_held_r <= 1'b0;
+      drain_taken_r     <= 1'b0;
+      retrain_taken_r   <= 1'b0;
+      drained_r         <= 1'b0;
+      drained_past_r    <= 1'b0;
+      drain_wait_r      <= 1'b0;
+      drain_ticks_r     <= '0;
     end else begin
-      apply_held_r    <= (apply_held_r && !tick_r) || i_apply;
-      const_held_r    <= (const_held_r && !tick_r) || i_const_apply;
-      drain_taken_r   <= tick_r && drain_apply;
-      retrain_taken_r <= tick_r && (apply_held_r || const_held_r) && !drain_apply;
-      drained_r       <= i_tx_drained;
-      drained_past_r  <= drained_r;
+      apply_held_r      <= (apply_held_r && !tick_r) || i_apply;
+      const_held_r      <= (const_held_r && !tick_r) || i_const_apply;
+      const_data_held_r <= (const_data_held_r && !tick_r) || (i_const_apply && data_mode);
+      drain_taken_r     <= tick_r && drain_apply;
+      retrain_taken_r   <= tick_r && (apply_held_r || const_held_r) && !drain_apply;
+      drained_r         <= i_tx_drained;
+      drained_past_r    <= drained_r;
 
       if (tick_past_r) begin
         if (retrain_evt) begin
@@ -331,15 +335,16 @@ module gdf_seq_harness
               ((mode.ffe_adapt == mode.ec_step_en) && (mode.fbf_adapt == mode.ec_step_en) &&
                (mode.g_adapt == mode.ec_step_en) && !mode.tloop_enable));
 
-      // Constellation apply in phase 4 drains first and retrains at the first drained tick or
-      // the 65th, any other apply retrains at once. The last four tie the model to the
-      // sequencer's own state, which the induction needs.
+      // Constellation apply in data mode taken in phase 4 drains first and retrains at the first
+      // drained tick or the 65th, and any other apply retrains at once. The last five tie the
+      // model to the sequencer's own state, which the induction needs.
       assert (!(retrain_evt && (cause == CAUSE_APPLY) && !retrain_taken_r &&
                 (drain_wait_r || drain_taken_r)) || drain_due);
       assert (!(tick_past_r && (retrain_taken_r || drain_due)) || retrain_evt);
       assert (!drain_wait_r || (mode.phase == PHASE_4) || retrain_evt);
       assert (apply_held_r == u_seq.apply_pend_r);
       assert (const_held_r == u_seq.const_pend_r);
+      assert (const_data_held_r == u_seq.const_data_pend_r);
       assert (tick_past_r || (drain_wait_r == u_seq.drain_r));
       assert (tick_past_r || (drain_ticks_r == u_seq.u_timers.drain_cnt_r));
 

@@ -99,35 +99,40 @@ module gdf_seq
   logic   sw_pend_r;
   logic   apply_pend_r;
   logic   const_pend_r;
+  logic   const_data_pend_r;  // constellation apply made in data mode
   logic   realign_pend_r;
   logic   burst_pend_r;
 
   logic   sw_now;
   logic   apply_now;
   logic   const_now;
+  logic   const_data_now;
   logic   realign_now;
   logic   burst_now;
 
-  assign sw_now      = sw_pend_r;
-  assign apply_now   = apply_pend_r;
-  assign const_now   = const_pend_r;
-  assign realign_now = realign_pend_r;
-  assign burst_now   = burst_pend_r;
+  assign sw_now         = sw_pend_r;
+  assign apply_now      = apply_pend_r;
+  assign const_now      = const_pend_r;
+  assign const_data_now = const_data_pend_r;
+  assign realign_now    = realign_pend_r;
+  assign burst_now      = burst_pend_r;
 
   // A pulse in the cycle of i_rx_valid is taken at that tick, and one in the tick cycle at the next.
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      sw_pend_r      <= 1'b0;
-      apply_pend_r   <= 1'b0;
-      const_pend_r   <= 1'b0;
-      realign_pend_r <= 1'b0;
-      burst_pend_r   <= 1'b0;
+      sw_pend_r         <= 1'b0;
+      apply_pend_r      <= 1'b0;
+      const_pend_r      <= 1'b0;
+      const_data_pend_r <= 1'b0;
+      realign_pend_r    <= 1'b0;
+      burst_pend_r      <= 1'b0;
     end else begin
-      sw_pend_r      <= (sw_pend_r && !tick) || i_retrain_cmd;
-      apply_pend_r   <= (apply_pend_r && !tick) || i_apply;
-      const_pend_r   <= (const_pend_r && !tick) || i_const_apply;
-      realign_pend_r <= (realign_pend_r && !tick) || i_realign_overrun;
-      burst_pend_r   <= (burst_pend_r && !tick) || i_burst_limit;
+      sw_pend_r         <= (sw_pend_r && !tick) || i_retrain_cmd;
+      apply_pend_r      <= (apply_pend_r && !tick) || i_apply;
+      const_pend_r      <= (const_pend_r && !tick) || i_const_apply;
+      const_data_pend_r <= (const_data_pend_r && !tick) || (i_const_apply && data_mode_r);
+      realign_pend_r    <= (realign_pend_r && !tick) || i_realign_overrun;
+      burst_pend_r      <= (burst_pend_r && !tick) || i_burst_limit;
     end
   end
 
@@ -260,8 +265,10 @@ module gdf_seq
   // a quiet time has lost it and starts again instead of waiting out p2_limit.
   assign master_unheard = role_r && (phase_r == PHASE_2) && ra_wait && wait_limit_r;
   // The register file pulses i_apply with every constellation apply, so a pending apply must
-  // not retrain at once where the constellation apply drains the queued beats instead.
-  assign const_drain = const_now && (phase_r == PHASE_4);
+  // not retrain at once where the constellation apply drains the queued beats instead. The drain
+  // is chosen from o_data_mode in the apply cycle, the sample gdf_stream takes, because an apply
+  // in the cycle of the tick that enters phase 4 is flushed there and must retrain here.
+  assign const_drain = const_data_now && (phase_r == PHASE_4);
 
   always_comb begin
     cause_sel = CAUSE_NONE;
