@@ -39,7 +39,7 @@ void SeqModel::reset() {
   out_ = SeqOut();
   mode_ = Mode();
   tick_pending_ = false;
-  held_retrain_ = held_apply_ = held_const_apply_ = held_overrun_ = held_burst_limit_ = false;
+  held_retrain_ = held_apply_ = held_drain_apply_ = held_overrun_ = held_burst_limit_ = false;
   cycle_ = 0;
   switch_pulse_at_ = -1;
   newest_bits_idx_ = 0;
@@ -165,8 +165,7 @@ void SeqModel::tick(const Sample& t, const Cfg& cfg) {
   bool start_drain = false;
   if (t.retrain_cmd) {
     cause = kCauseSoftware;
-  } else if (t.const_apply ? phase != kPhase4 : t.apply) {
-    // Every apply pulses i_apply, so a constellation apply in phase 4 must reach the drain below.
+  } else if (t.apply || (t.drain_apply && phase != kPhase4)) {
     cause = kCauseApply;
   } else if (draining_ && (in.tx_drained || drain_ticks_ >= kDrainTicks)) {
     cause = kCauseApply;
@@ -188,7 +187,7 @@ void SeqModel::tick(const Sample& t, const Cfg& cfg) {
              (phase == kPhase3a && dither_ && t.dither_limit) || (phase == kPhase3b && t.p3b_limit)) {
     cause = kCauseTimeout;
   }
-  if (t.const_apply && phase == kPhase4 && !draining_ && cause == kCauseNone) start_drain = true;
+  if (t.drain_apply && phase == kPhase4 && !draining_ && cause == kCauseNone) start_drain = true;
 
   if (cause != kCauseNone) {
     absent_count_ = 0;
@@ -444,6 +443,7 @@ void SeqModel::set_mode(const Sample& t, const Cfg& cfg, bool entered_phase, boo
 // ONE CLOCK
 SeqOut SeqModel::clock(const SeqIn& in, const Cfg& cfg) {
   const int64_t c = cycle_++;
+  const bool data_mode = out_.data_mode;  // o_data_mode in this cycle
   out_.retrain_evt = false;
   out_.data_up_evt = false;
   out_.slice_switch = false;
@@ -456,8 +456,10 @@ SeqOut SeqModel::clock(const SeqIn& in, const Cfg& cfg) {
 
   // Pulses wait for a tick
   held_retrain_ = held_retrain_ || in.retrain_cmd;
-  held_apply_ = held_apply_ || in.apply;
-  held_const_apply_ = held_const_apply_ || in.const_apply;
+  // A constellation apply drains only when o_data_mode is high in its own cycle, the sample that the
+  // stream takes. The rate apply that comes with it in that cycle drains with it.
+  held_apply_ = held_apply_ || (in.apply && !in.const_apply) || (in.const_apply && !data_mode);
+  held_drain_apply_ = held_drain_apply_ || (in.const_apply && data_mode);
   held_overrun_ = held_overrun_ || in.realign_overrun;
   held_burst_limit_ = held_burst_limit_ || in.burst_limit;
 
@@ -472,10 +474,10 @@ SeqOut SeqModel::clock(const SeqIn& in, const Cfg& cfg) {
     t.in = in;
     t.retrain_cmd = held_retrain_;
     t.apply = held_apply_;
-    t.const_apply = held_const_apply_;
+    t.drain_apply = held_drain_apply_;
     t.overrun = held_overrun_;
     t.burst_limit = held_burst_limit_;
-    held_retrain_ = held_apply_ = held_const_apply_ = held_overrun_ = held_burst_limit_ = false;
+    held_retrain_ = held_apply_ = held_drain_apply_ = held_overrun_ = held_burst_limit_ = false;
     t.bits_idx = newest_bits_idx_;
     t.c = c_;
     t.s = s_;

@@ -51,7 +51,9 @@ class SeqModel {
  private:
   struct Sample {  // inputs and timer compares of the tick's i_rx_valid cycle
     SeqIn in;
-    bool retrain_cmd = false, apply = false, const_apply = false, overrun = false, burst_limit = false;
+    bool retrain_cmd = false, overrun = false, burst_limit = false;
+    bool apply = false;        // retrains at this tick
+    bool drain_apply = false;  // constellation apply made in data mode
     int c = 0, s = 0;
     int bits_idx = 0;  // index of the newest decoded bits
     int gear_c = 0, gear_s = 0;
@@ -80,7 +82,7 @@ class SeqModel {
   Mode mode_;
   bool tick_pending_ = false;
   Sample sample_;
-  bool held_retrain_ = false, held_apply_ = false, held_const_apply_ = false, held_overrun_ = false,
+  bool held_retrain_ = false, held_apply_ = false, held_drain_apply_ = false, held_overrun_ = false,
        held_burst_limit_ = false;
   int64_t cycle_ = 0;
   int64_t switch_pulse_at_ = -1;
