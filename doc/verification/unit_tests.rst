@@ -260,7 +260,7 @@ Every output is compared in every cycle, except where the list says otherwise.
    * - ``tlm_seq_ready``
      - the same with fewer retrain pulses, and in 3B in turn: the far end's marker held until tick 200, so the end sends its own on the ready count alone; this end ready at once and the far end sending not-ready for 110 to 210 ticks and then its marker without the ready word; the far end ready at once and this end ready after 110 to 210 ticks, the far end answering its marker. In every fourth session the far end sends its ready word from the start of 3A, as a slave that entered 3B first does, and this end is ready from tick 3 of 3B. Both far-apart orders must reach data mode, the first with this end's marker after the far marker and the second with it at once. In the sessions with the ready word from 3A, the own marker must come more than 32 + ``ready_count`` ticks into 3B, because the word has to be found again after the phase change clears the detector, and within 54 + ``ready_count`` ticks, the switch bound counted from tick 3. The phase 3A time is 100 ticks here, so the word is found in 3A
    * - ``tlm_seq_apply``
-     - the same without random commands and with loss of signal low from phase 3A on. Twelve ticks into each phase 4 an apply is pulsed between two ticks, the cases in turn: a rate and constellation apply in the same cycle with ``i_tx_drained`` high from tick 1, 9 or 64 after the tick that takes it, or never, a constellation apply alone drained from tick 5, and a rate apply alone. Checked from the sequencer's specification besides the model: the end stays in data mode until the first tick that sees the stream drained, or the 65th without it, and a rate apply alone leaves at the tick that takes it, each with ``CAUSE_APPLY``. Every case must occur in the run
+     - the same without random commands and with loss of signal low from phase 3A on. Applies are pulsed around data mode, one case for each phase 4 in turn. A rate and constellation apply, and then a constellation apply alone, go out in the cycle of the tick that enters phase 4, where ``o_data_mode`` is still low (a copy of the model finds that tick). A rate and constellation apply goes out in the cycle of a tick twelve ticks into phase 4 that loss of signal makes retrain. The other cases are pulsed between two ticks twelve ticks into phase 4: a rate and constellation apply in the same cycle with ``i_tx_drained`` high from tick 1, 9 or 64 after the tick that takes it, or never, a constellation apply alone drained from tick 5, and a rate apply alone. Checked from the sequencer's specification besides the model, with the phase read from ``o_mode``: a constellation apply made in data mode keeps the end in phase 4 until the first tick that sees the stream drained, or the 65th without it, and every other apply retrains at the tick that takes it, each with ``CAUSE_APPLY``. The apply at the entry therefore retrains at the next tick with no drain, and the one at the loss of signal retrains the quiet state again after the retrain with ``CAUSE_LOS``. Every case must occur in the run
    * - ``tlm_seq_missed``
      - the same over 2,400,000 cycles with 3B sessions of five kinds in turn at random: as in ``tlm_seq``, the far marker with one of its 32 bits inverted, the far words replaced by noise for 440 or for 520 symbols from tick 60 of 3B, and far words that change quickly (ready for 64 to 100 ticks, not-ready for 1 to 47) while this end's entry flag toggles at random. Checked from the sequencer's specification besides the model: a missed-marker retrain only in the broken and 520-symbol sessions, at least ``SEQ_OPEN_LIMIT`` ticks into 3B, at most ``SEQ_OPEN_LIMIT`` + 35 symbols after the broken marker's first bit or 16 after the loss started, and every ready word that gives way to the not-ready word held for ``SEQ_READY_HOLD`` ticks
    * - ``seq_pair``

@@ -71,7 +71,7 @@ int main(int argc, char** argv) {
   // +missed_marker=1 runs 3B sessions of five kinds: as before, a far marker with one bit broken, the
   // far words lost for 440 or 520 symbols, and far words changing quickly while the own flag flickers.
   bool missed_marker = false;
-  // +apply_drain=1 replaces the random commands by applies in data mode, each checked against the drain rule.
+  // +apply_drain=1 replaces the random commands by applies around data mode, each checked against the drain rule.
   bool apply_drain = false;
   for (int i = 1; i < argc; ++i) {
     if (plusarg(argv[i], "package", value)) package_file = value;
@@ -90,6 +90,7 @@ int main(int argc, char** argv) {
     Package package(package_file);
     auto dut = std::make_unique<Vgdf_seq>(&context);
     SeqModel model;
+    const int mode_width = package.width("mode_t");
     std::mt19937_64 rng(seed);
     auto pick = [&](int low, int high) { return std::uniform_int_distribution<int>(low, high)(rng); };
     Cfg cfg;
@@ -165,23 +166,30 @@ int main(int argc, char** argv) {
     int talk_ticks = 0, listen = kOnce, since_wait = 0;
     bool p2_silent = false, last_master = false;
     uint64_t held_quiets = 0, quiet_exits = 0, p1_timeouts = 0, unheard = 0;
-    // Applies in data mode, pulsed between two ticks, with tick 0 the tick that takes the pulse
+    // Applies around data mode, with tick 0 the tick that takes the pulse. A pulse in a tick's own cycle
+    // is taken at the next tick, so that tick is tick -1.
+    enum Pulse { kBetweenTicks = 0, kEntryTick, kLeaveTick };
     struct ApplyCase {
       const char* name;
+      Pulse pulse;
       bool rate, constellation;
       int drained_at;  // tick that first sees i_tx_drained high, -1 for never
     };
     const ApplyCase apply_cases[] = {
-        {"rate and constellation, drained at tick 1", true, true, 1},
-        {"rate and constellation, drained at tick 9", true, true, 9},
-        {"rate and constellation, drained at tick 64", true, true, 64},
-        {"rate and constellation, never drained", true, true, -1},
-        {"constellation alone, drained at tick 5", false, true, 5},
-        {"rate alone", true, false, -1},
+        {"rate and constellation in the cycle of the tick that enters phase 4", kEntryTick, true, true, -1},
+        {"constellation alone in the cycle of the tick that enters phase 4", kEntryTick, false, true, -1},
+        {"rate and constellation in the cycle of the tick that leaves phase 4 on loss of signal", kLeaveTick, true, true, -1},
+        {"rate and constellation, drained at tick 1", kBetweenTicks, true, true, 1},
+        {"rate and constellation, drained at tick 9", kBetweenTicks, true, true, 9},
+        {"rate and constellation, drained at tick 64", kBetweenTicks, true, true, 64},
+        {"rate and constellation, never drained", kBetweenTicks, true, true, -1},
+        {"constellation alone, drained at tick 5", kBetweenTicks, false, true, 5},
+        {"rate alone", kBetweenTicks, true, false, -1},
     };
     constexpr int kApplyCases = sizeof(apply_cases) / sizeof(apply_cases[0]);
     constexpr int kDrainTicks = 64;
     constexpr int kApplyLead = 12;  // data-mode ticks before the apply
+    constexpr int kApplyArmed = -3;  // waiting for the tick that enters phase 4
     int apply_case = -1, next_case = 0;
     int apply_tick = -1;
     bool apply_due = false;  // the pulse goes out in this tick's interval
@@ -196,16 +204,26 @@ int main(int argc, char** argv) {
       std::string at = "cycle " + std::to_string(cycle);
 
       // OBSERVE
-      // A constellation apply in phase 4 retrains at the first later tick that sees the stream drained, or
-      // at the 65th, and a rate apply alone at once. A tick's result shows two cycles after its i_rx_valid.
-      if (started && apply_case >= 0 && apply_tick >= 0 && slot == 2) {
+      // A constellation apply made in data mode and taken in phase 4 retrains at the first later tick that
+      // sees the stream drained, or at the 65th. Every other apply retrains at the tick that takes it. A
+      // tick's result shows two cycles after its i_rx_valid.
+      if (started && apply_case >= 0 && apply_tick >= -1 && slot == 2) {
         const ApplyCase& c = apply_cases[apply_case];
-        const int due = !c.constellation ? 0 : (c.drained_at >= 0 ? c.drained_at : kDrainTicks + 1);
+        const bool drains = c.pulse == kBetweenTicks && c.constellation;
+        const int due = !drains ? 0 : (c.drained_at >= 0 ? c.drained_at : kDrainTicks + 1);
         const std::string what = std::string(c.name) + ", tick " + std::to_string(apply_tick) + ", " + at;
-        if (apply_tick < due) {
-          checks.expect(dut->o_data_mode && !dut->o_retrain_evt, "data mode held while the stream drains, " + what);
+        const int dut_phase = unpack_mode(package, sample(dut->o_mode, mode_width)).phase;
+        if (apply_tick < 0 && c.pulse == kEntryTick) {
+          checks.expect(dut->o_data_mode && dut_phase == kPhase4 && !dut->o_retrain_evt, "phase 4 entered, " + what);
+        } else if (apply_tick < 0) {
+          checks.expect(dut->o_retrain_evt && dut_phase == kPhaseQuiet, "retrain from phase 4, " + what);
+          checks.equal(dut->o_cause, SeqModel::kCauseLos, "loss-of-signal cause, " + what);
+        } else if (apply_tick < due) {
+          checks.expect(dut->o_data_mode && dut_phase == kPhase4 && !dut->o_retrain_evt,
+                        "data mode held while the stream drains, " + what);
         } else {
-          checks.expect(dut->o_retrain_evt && !dut->o_data_mode, "retrain when the drain ends, " + what);
+          checks.expect(dut->o_retrain_evt && dut_phase == kPhaseQuiet && !dut->o_data_mode,
+                        "retrain at the tick that takes the apply or ends the drain, " + what);
           checks.equal(dut->o_cause, SeqModel::kCauseApply, "apply cause, " + what);
           ++apply_runs[apply_case];
           apply_case = -1;
@@ -466,13 +484,19 @@ int main(int argc, char** argv) {
         if (phase >= kPhase3a) los = pick(0, 400) == 0;
         if (apply_drain && phase >= kPhase3a) los = false;
         if (apply_drain && apply_case >= 0) {
-          if (phase != kPhase4 && apply_tick < 0) apply_case = -1;
+          const bool between = apply_cases[apply_case].pulse == kBetweenTicks;
+          if (between && phase != kPhase4 && apply_tick < 0) apply_case = -1;
           if (apply_tick >= -1 && apply_case >= 0) ++apply_tick;
+        } else if (apply_drain && apply_cases[next_case].pulse == kEntryTick) {
+          apply_case = next_case;
+          next_case = (next_case + 1) % kApplyCases;
+          apply_tick = kApplyArmed;
         } else if (apply_drain && phase == kPhase4 && phase_ticks == kApplyLead) {
           apply_case = next_case;
           next_case = (next_case + 1) % kApplyCases;
           apply_tick = -2;
           apply_due = true;
+          if (apply_cases[apply_case].pulse == kLeaveTick) los = true;
         }
         if (missed_marker && phase == kPhase3b) los = false;
         echo_conv = phase_ticks > 15 ? pick(0, 30) != 0 : pick(0, 3) == 0;
@@ -538,9 +562,23 @@ int main(int argc, char** argv) {
         in.burst_limit = pick(0, 30000 * rare) == 0;
         if (apply_drain) {
           in.retrain_cmd = in.apply = in.const_apply = in.realign_overrun = in.burst_limit = false;
-          if (apply_due && slot == spacing / 2) {
-            in.apply = apply_cases[apply_case].rate;
-            in.const_apply = apply_cases[apply_case].constellation;
+          bool pulse = false;
+          if (apply_case >= 0 && apply_cases[apply_case].pulse == kBetweenTicks) {
+            pulse = apply_due && slot == spacing / 2;
+          } else if (apply_case >= 0 && apply_cases[apply_case].pulse == kLeaveTick) {
+            pulse = apply_due && slot == 1;
+          } else if (apply_case >= 0 && apply_tick == kApplyArmed && slot == 1) {
+            // A copy of the model tells whether the tick of this cycle enters phase 4. Only the timing of
+            // the pulse comes from it, because the pulse is held past this tick.
+            SeqModel probe = model;
+            pulse = probe.clock(in, cfg).data_mode && !expected.data_mode;
+          }
+          if (pulse) {
+            const ApplyCase& c = apply_cases[apply_case];
+            checks.expect(dut->o_data_mode == (c.pulse != kEntryTick),
+                          std::string("data mode in the apply cycle, ") + c.name + ", " + at);
+            in.apply = c.rate;
+            in.const_apply = c.constellation;
             apply_due = false;
             apply_tick = -1;
           }
@@ -639,7 +677,7 @@ int main(int argc, char** argv) {
       checks.expect(ready_ends_flag > 0, "ready words held against a low entry flag");
     }
     if (apply_drain) {
-      std::printf("result: applies in data mode checked against the drain rule:");
+      std::printf("result: applies around data mode checked against the drain rule:");
       for (int k = 0; k < kApplyCases; ++k) std::printf(" %llu", (unsigned long long)apply_runs[k]);
       std::printf("\n");
       for (int k = 0; k < kApplyCases; ++k)
