@@ -435,6 +435,7 @@ gdf_stream sends the queued beats at the old constellation and raises ``i_tx_dra
 The first tick that sees ``i_tx_drained`` high retrains with ``CAUSE_APPLY``.
 If the stream has not drained after 64 ticks, the 65th retrains anyway.
 An apply in the cycle of the tick that enters phase 4 is therefore flushed by the stream and retrains at the next tick.
+Any other apply taken at the tick that starts the drain, or during it, still retrains at once.
 
 For the margin cause, the count of ticks with ``i_margin_ok`` low starts at 0 on entry to phase 4 and returns to 0 at every tick with the flag high.
 A tick with the flag low retrains when the count has already reached ``margin_time``, and adds one otherwise.

@@ -239,11 +239,13 @@ module gdf_seq_harness
 
   // CONSTELLATION APPLY
   // Pulses are held until a tick takes them, and the tick's outcome shows one cycle later. Only
-  // a constellation apply made with o_data_mode high drains, as in the stream.
-  logic       apply_held_r;
-  logic       const_held_r;
+  // a constellation apply made with o_data_mode high drains, as in the stream, and any other
+  // apply held with it retrains at once.
+  logic       apply_held_r;  // apply that keeps the constellation
+  logic       const_held_r;  // constellation apply made outside data mode
   logic       const_data_held_r;  // constellation apply made in data mode
-  logic       drain_apply;  // such an apply taken in phase 4
+  logic       applied;  // some apply held
+  logic       drain_apply;  // the drain alone taken in phase 4
   logic       drain_taken_r;  // the last tick took a constellation apply in phase 4
   logic       retrain_taken_r;  // the last tick took any other apply
   logic       drained_r;
@@ -252,7 +254,8 @@ module gdf_seq_harness
   logic [6:0] drain_ticks_r;  // ticks after the one that took it
   logic       drain_due;  // the last tick had to retrain on the drain
 
-  assign drain_apply = const_data_held_r && (mode.phase == PHASE_4);
+  assign applied = apply_held_r || const_held_r || const_data_held_r;
+  assign drain_apply = const_data_held_r && (mode.phase == PHASE_4) && !apply_held_r && !const_held_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -266,11 +269,11 @@ module gdf_seq_harness
       drain_wait_r      <= 1'b0;
       drain_ticks_r     <= '0;
     end else begin
-      apply_held_r      <= (apply_held_r && !tick_r) || i_apply;
-      const_held_r      <= (const_held_r && !tick_r) || i_const_apply;
+      apply_held_r      <= (apply_held_r && !tick_r) || (i_apply && !i_const_apply);
+      const_held_r      <= (const_held_r && !tick_r) || (i_const_apply && !data_mode);
       const_data_held_r <= (const_data_held_r && !tick_r) || (i_const_apply && data_mode);
       drain_taken_r     <= tick_r && drain_apply;
-      retrain_taken_r   <= tick_r && (apply_held_r || const_held_r) && !drain_apply;
+      retrain_taken_r   <= tick_r && applied && !drain_apply;
       drained_r         <= i_tx_drained;
       drained_past_r    <= drained_r;
 

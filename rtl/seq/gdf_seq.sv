@@ -97,8 +97,8 @@ module gdf_seq
 
   // PENDING PULSES
   logic   sw_pend_r;
-  logic   apply_pend_r;
-  logic   const_pend_r;
+  logic   apply_pend_r;  // apply that keeps the constellation
+  logic   const_pend_r;  // constellation apply made outside data mode
   logic   const_data_pend_r;  // constellation apply made in data mode
   logic   realign_pend_r;
   logic   burst_pend_r;
@@ -118,6 +118,10 @@ module gdf_seq
   assign burst_now      = burst_pend_r;
 
   // A pulse in the cycle of i_rx_valid is taken at that tick, and one in the tick cycle at the next.
+  // The register file pulses i_apply with every constellation apply, so the applies are held
+  // apart by kind. A constellation apply drains only if o_data_mode was high in its own cycle,
+  // the sample gdf_stream takes, because an apply in the cycle of the tick that enters phase 4 is
+  // flushed there.
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       sw_pend_r         <= 1'b0;
@@ -128,8 +132,8 @@ module gdf_seq
       burst_pend_r      <= 1'b0;
     end else begin
       sw_pend_r         <= (sw_pend_r && !tick) || i_retrain_cmd;
-      apply_pend_r      <= (apply_pend_r && !tick) || i_apply;
-      const_pend_r      <= (const_pend_r && !tick) || i_const_apply;
+      apply_pend_r      <= (apply_pend_r && !tick) || (i_apply && !i_const_apply);
+      const_pend_r      <= (const_pend_r && !tick) || (i_const_apply && !data_mode_r);
       const_data_pend_r <= (const_data_pend_r && !tick) || (i_const_apply && data_mode_r);
       realign_pend_r    <= (realign_pend_r && !tick) || i_realign_overrun;
       burst_pend_r      <= (burst_pend_r && !tick) || i_burst_limit;
@@ -264,17 +268,13 @@ module gdf_seq
   // The slave sends from the master's silence on, so a master that hears nothing in phase 2 for
   // a quiet time has lost it and starts again instead of waiting out p2_limit.
   assign master_unheard = role_r && (phase_r == PHASE_2) && ra_wait && wait_limit_r;
-  // The register file pulses i_apply with every constellation apply, so a pending apply must
-  // not retrain at once where the constellation apply drains the queued beats instead. The drain
-  // is chosen from o_data_mode in the apply cycle, the sample gdf_stream takes, because an apply
-  // in the cycle of the tick that enters phase 4 is flushed there and must retrain here.
   assign const_drain = const_data_now && (phase_r == PHASE_4);
 
   always_comb begin
     cause_sel = CAUSE_NONE;
     if (sw_now) begin
       cause_sel = CAUSE_SOFTWARE;
-    end else if ((apply_now || const_now) && !const_drain) begin
+    end else if (apply_now || const_now || (const_data_now && !const_drain)) begin
       cause_sel = CAUSE_APPLY;
     end else if (drain_r && (tx_drained_r || drain_done_r)) begin
       cause_sel = CAUSE_APPLY;
@@ -591,8 +591,8 @@ module gdf_seq
   logic  drain_hold;  // an apply retrain at this tick must wait for the drain
   logic  drain_over;  // drain count at its limit
 
-  // An apply that keeps the constellation still retrains at once, also during a drain.
-  assign drain_hold = const_drain || (drain_r && !apply_now && !const_now);
+  // Any other apply held beside the drain still retrains at once.
+  assign drain_hold = (const_drain || drain_r) && !apply_now && !const_now;
   assign drain_over = (u_timers.drain_cnt_r >= 7'(SEQ_DRAIN_LIMIT));
 
   always_ff @(posedge i_clk) begin
