@@ -97,37 +97,46 @@ module gdf_seq
 
   // PENDING PULSES
   logic   sw_pend_r;
-  logic   apply_pend_r;
-  logic   const_pend_r;
+  logic   apply_pend_r;  // apply that keeps the constellation
+  logic   const_pend_r;  // constellation apply made outside data mode
+  logic   const_data_pend_r;  // constellation apply made in data mode
   logic   realign_pend_r;
   logic   burst_pend_r;
 
   logic   sw_now;
   logic   apply_now;
   logic   const_now;
+  logic   const_data_now;
   logic   realign_now;
   logic   burst_now;
 
-  assign sw_now      = sw_pend_r;
-  assign apply_now   = apply_pend_r;
-  assign const_now   = const_pend_r;
-  assign realign_now = realign_pend_r;
-  assign burst_now   = burst_pend_r;
+  assign sw_now         = sw_pend_r;
+  assign apply_now      = apply_pend_r;
+  assign const_now      = const_pend_r;
+  assign const_data_now = const_data_pend_r;
+  assign realign_now    = realign_pend_r;
+  assign burst_now      = burst_pend_r;
 
   // A pulse in the cycle of i_rx_valid is taken at that tick, and one in the tick cycle at the next.
+  // The register file pulses i_apply with every constellation apply, so the applies are held
+  // apart by kind. A constellation apply drains only if o_data_mode was high in its own cycle,
+  // the sample gdf_stream takes, because an apply in the cycle of the tick that enters phase 4 is
+  // flushed there.
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      sw_pend_r      <= 1'b0;
-      apply_pend_r   <= 1'b0;
-      const_pend_r   <= 1'b0;
-      realign_pend_r <= 1'b0;
-      burst_pend_r   <= 1'b0;
+      sw_pend_r         <= 1'b0;
+      apply_pend_r      <= 1'b0;
+      const_pend_r      <= 1'b0;
+      const_data_pend_r <= 1'b0;
+      realign_pend_r    <= 1'b0;
+      burst_pend_r      <= 1'b0;
     end else begin
-      sw_pend_r      <= (sw_pend_r && !tick) || i_retrain_cmd;
-      apply_pend_r   <= (apply_pend_r && !tick) || i_apply;
-      const_pend_r   <= (const_pend_r && !tick) || i_const_apply;
-      realign_pend_r <= (realign_pend_r && !tick) || i_realign_overrun;
-      burst_pend_r   <= (burst_pend_r && !tick) || i_burst_limit;
+      sw_pend_r         <= (sw_pend_r && !tick) || i_retrain_cmd;
+      apply_pend_r      <= (apply_pend_r && !tick) || (i_apply && !i_const_apply);
+      const_pend_r      <= (const_pend_r && !tick) || (i_const_apply && !data_mode_r);
+      const_data_pend_r <= (const_data_pend_r && !tick) || (i_const_apply && data_mode_r);
+      realign_pend_r    <= (realign_pend_r && !tick) || i_realign_overrun;
+      burst_pend_r      <= (burst_pend_r && !tick) || i_burst_limit;
     end
   end
 
@@ -246,6 +255,7 @@ module gdf_seq
   logic   master_unheard;
   logic   ra_wait;
   logic   ra_wait_nxt;
+  logic   const_drain;
   cause_e cause_sel;
 
   // The ready word and the marker read the entry flag, and phase 4 reads the margin flag.
@@ -258,12 +268,13 @@ module gdf_seq
   // The slave sends from the master's silence on, so a master that hears nothing in phase 2 for
   // a quiet time has lost it and starts again instead of waiting out p2_limit.
   assign master_unheard = role_r && (phase_r == PHASE_2) && ra_wait && wait_limit_r;
+  assign const_drain = const_data_now && (phase_r == PHASE_4);
 
   always_comb begin
     cause_sel = CAUSE_NONE;
     if (sw_now) begin
       cause_sel = CAUSE_SOFTWARE;
-    end else if (apply_now || (const_now && (phase_r != PHASE_4))) begin
+    end else if (apply_now || const_now || (const_data_now && !const_drain)) begin
       cause_sel = CAUSE_APPLY;
     end else if (drain_r && (tx_drained_r || drain_done_r)) begin
       cause_sel = CAUSE_APPLY;
@@ -379,7 +390,7 @@ module gdf_seq
   assign dither_nxt = !phase_entry && role_r && (phase_r == PHASE_3A) && (dither_r || p3a_done_r);
   assign det_clear = tick && (phase_entry || arm);
   assign margin_low = (phase_nxt == PHASE_4) && !phase_entry && !margin_ok_r;
-  assign drain_start = const_now && (phase_r == PHASE_4);
+  assign drain_start = const_drain;
 
   // MODE VECTOR
   logic [GEAR_W-1:0] master_gear;
@@ -577,6 +588,12 @@ module gdf_seq
   mode_t mode_past_r;
   logic  switched_once_r;
   logic  missed_ok_past_r;  // 3B without the far marker in the previous cycle
+  logic  drain_hold;  // an apply retrain at this tick must wait for the drain
+  logic  drain_over;  // drain count at its limit
+
+  // Any other apply held beside the drain still retrains at once.
+  assign drain_hold = (const_drain || drain_r) && !apply_now && !const_now;
+  assign drain_over = (u_timers.drain_cnt_r >= 7'(SEQ_DRAIN_LIMIT));
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -681,6 +698,14 @@ module gdf_seq
   assert property (@(posedge i_clk) disable iff (!i_rst_n) ((o_mode.phase == PHASE_3A) ||
       (o_mode.phase == PHASE_3B) || (o_mode.phase == PHASE_4)) |-> (o_mode.ted_sel != TED_MM_X))
   else $error("gdf_seq: full duplex on the acquisition detector");
+
+  // Drained constellation apply retrains only once the stream is empty or at the limit
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) tick && (cause_sel == CAUSE_APPLY) &&
+      drain_hold |-> (drain_r && (tx_drained_r || drain_over)))
+  else $error("gdf_seq: drained constellation apply retrained before the drain ended");
+
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) drain_r |-> (phase_r == PHASE_4))
+  else $error("gdf_seq: drain outside phase 4");
 `endif
 
   // One-expression forms for the formal proof
@@ -696,6 +721,8 @@ module gdf_seq
       assert (!o_retrain_evt || (o_mode.phase == PHASE_QUIET));
       assert ((o_mode.phase != PHASE_4) || (o_mode.tx_src == TXSRC_DATA));
       assert (!(o_retrain_evt && (o_cause == CAUSE_MISSED_MARKER)) || missed_ok_past_r);
+      assert (!(tick && (cause_sel == CAUSE_APPLY) && drain_hold) || (drain_r && (tx_drained_r || drain_over)));
+      assert (!drain_r || (phase_r == PHASE_4));
     end
   end
 `endif
