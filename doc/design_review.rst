@@ -4,7 +4,7 @@ Design review
 The plan was reviewed before design work by reading it against the requirements and working concrete cases through it.
 Each row gives the failing case that the review found, its severity, the fix now in the design, and the test or run that covers it.
 A later review of the plan added the cases marked L.
-The change that moved the handover into receive-alone acquisition and added the canceller's step taps was reviewed in the same way (R18 to R22), and so were the change that holds the loop integrator during the receive-alone travel and in a master (R23 to R31), the handover on a steady frequency estimate (R32 to R35), the gain release in long bursts (R36 to R41), the canceller's data-mode settling and leakage (R42 to R48), the idle AGC's overload descent, the finer FBF coefficients and the dither stage on the equalizer's error (R49 to R56), the decision-free gain steering (R57 to R63), the equalizer's rounding and FBF settling (R64 to R66), the master's loop gear and the slave's margin age (R67 to R74), the step taps' learning hold (R75 to R83), the monitor's silence detector (R84 to R87), the entry margin of the larger constellations and the retrain on a missed marker (R88 to R92), the canceller's fraction bits and the dither stage learned at the gear of data mode, neither of which is in the design (R94 to R99), the FFE's data-mode settling (R100 to R103), reference training in the receive-alone stages, which was withdrawn after its review (R104 to R112), the relative step of g at gear 2 (R113 to R118), the monitor's gain watch and the level steering in a burst (R119 to R121), the relative step of g at gear 3 (R122, R123 and R125), the start-phase retry of the master's phase 2, which was not built (R129 to R134), gear 2 of the equalizer at the start of full duplex, which was withdrawn (R135 to R138), the canceller's fraction bits and the dither stage after the learning hold (R141 to R144), the master's equalizer adapting through the dither stage (R145 to R149) and the ADC overload hold of the suspect mark (R151 to R156).
+The change that moved the handover into receive-alone acquisition and added the canceller's step taps was reviewed in the same way (R18 to R22), and so were the change that holds the loop integrator during the receive-alone travel and in a master (R23 to R31), the handover on a steady frequency estimate (R32 to R35), the gain release in long bursts (R36 to R41), the canceller's data-mode settling and leakage (R42 to R48), the idle AGC's overload descent, the finer FBF coefficients and the dither stage on the equalizer's error (R49 to R56), the decision-free gain steering (R57 to R63), the equalizer's rounding and FBF settling (R64 to R66), the master's loop gear and the slave's margin age (R67 to R74), the step taps' learning hold (R75 to R83), the monitor's silence detector (R84 to R87), the entry margin of the larger constellations and the retrain on a missed marker (R88 to R92), the canceller's fraction bits and the dither stage learned at the gear of data mode, neither of which is in the design (R94 to R99), the FFE's data-mode settling (R100 to R103), reference training in the receive-alone stages, which was withdrawn after its review (R104 to R112), the relative step of g at gear 2 (R113 to R118), the monitor's gain watch and the level steering in a burst (R119 to R121), the relative step of g at gear 3 (R122, R123 and R125), the start-phase retry of the master's phase 2, which was not built (R129 to R134), gear 2 of the equalizer at the start of full duplex, which was withdrawn (R135 to R138), the canceller's fraction bits and the dither stage after the learning hold (R141 to R144), the master's equalizer adapting through the dither stage (R145 to R149), the ADC overload hold of the suspect mark (R151 to R156), and the constellation apply in data mode, the outputs in the first reset cycle and the update of g on the released enable alone (R157 to R170).
 R93 was found by replaying one end against the bit-exact model, R124 by making the model link run the link test's order of events, R126 to R128 by a reset in the master's phase 1 on the model link, R139 and R140 by the whole-block layout and the register file's APB proof, and R150 by the shortened-timer cover run.
 A fix that reads "not built" belongs to a change, or part of one, that did not go into the design, and the row stays as a record of the case.
 "Open" in the last column means that no test covers the case yet, and the known-issues list names it.
@@ -838,3 +838,73 @@ A fix that reads "not built" belongs to a change, or part of one, that did not g
      - low
      - The stream rules list it, with the 40-decision and 64-beat bound.
      - model link per-beat check
+   * - R157
+     - A constellation apply in phase 4 also pulses ``o_apply``, and the sequencer took the pending apply as a rate apply. The end retrained at the next tick and the stream flushed its queued beats (``TX_FLUSH_COUNT`` 15 and 16).
+     - high
+     - The sequencer holds applies apart by kind. A constellation apply made in data mode and taken in phase 4 drains, also when the same apply changes the rate.
+     - ``link_const_apply_drain``, ``link_const_apply_drain_rate``, ``tlm_seq_apply``, formal ``seq``
+   * - R158
+     - The active constellation and rate change at the apply, while the drain still runs at the old ones.
+     - low
+     - No change. The equalizer slices and the transmitter maps with the constellation taken at the switch, and the front end takes a new rate only in the quiet state. The monitor's margin threshold follows the active constellation at once, so beats received during the drain can be marked, and a margin retrain needs ``margin_time`` + 1 ticks, more than the 16-symbol drain.
+     - ``link_const_apply_drain`` (beats from master to slave); the beats the applying end receives during the drain are not checked
+   * - R159
+     - An apply in the cycle of the tick that enters phase 4 was flushed by the stream, which saw data mode low, and drained by the sequencer, which waited for the 65th tick with the transmit port ready while later beats went out at the old width.
+     - high
+     - The sequencer drains only a constellation apply made in data mode, the sample the stream takes. Such an apply is flushed and retrains at the next tick. A beat written after the flush can still go out at the old width before that tick (listed as a weakness).
+     - ``tlm_seq_apply`` (applies in the ticks that enter and leave phase 4), formal ``seq``
+   * - R160
+     - The stream reports drained when its FIFO is empty, while the last beat is still in the transmitter.
+     - low
+     - No change. The quiet state lets the shaping filter ring out, and the far end decodes the last beat.
+     - ``link_const_apply_drain`` (all 16 beats arrive in order)
+   * - R161
+     - A second apply that keeps the constellation, made during a drain, retrains at once and flushes the beats still queued.
+     - low
+     - No change. The cause table retrains on it in every phase, and ``TX_FLUSH_COUNT`` counts the beats. Software applies once before the retrain.
+     - ``tlm_seq_apply``, formal ``seq``
+   * - R162
+     - A flush under a source that offers a beat in every cycle might never empty the FIFO.
+     - low
+     - No case. ``o_tx_tready`` is low through a flush, so it ends on the beats queued at its start.
+     - ``tlm_stream``
+   * - R163
+     - ``o_rx_tvalid`` and ``o_phase_req`` came from synchronous-reset flops and were high in the first reset cycle, ``o_phase_req`` also in the first cycle of a soft reset.
+     - medium
+     - Both are gated with the reset that applies to them. The unit assertions, the proofs and the link harness's port checks start at the first reset cycle.
+     - ``link_reset_first_cycle_hard``, ``link_reset_first_cycle_soft``, ``gate-reset``, formal ``stream_rx``, ``stream_tx`` and ``tloop``
+   * - R164
+     - An APB access held across a reset by a requester that is not reset never completes.
+     - low
+     - No change. ``i_rst_n`` is the bus reset, and an APB requester returns to IDLE in it.
+     - ``regs`` tests (an access in the first cycle after each reset)
+   * - R165
+     - A phase acknowledge delayed across a reset could be taken for a new request.
+     - low
+     - No change. After any reset the loop issues no request before the sequencer leaves the quiet state, ``quiet_time`` symbols later. The interface gives no bound on the acknowledge delay (listed).
+     - open
+   * - R166
+     - The gated outputs have combinational paths from the reset port.
+     - low
+     - The paths are timed with the port budgets, and every layout meets them (Physical design, section Reset paths to outputs).
+     - ``make pnr UNIT=gdf_top``, ``make pnr UNIT=gdf_stream``, ``make pnr UNIT=gdf_tloop``
+   * - R167
+     - At gear 2 the base enable also updated g after a decision beyond the outer boundary, so a clipped impulse sample moved g.
+     - medium
+     - The acquisition update of g takes the released enable alone.
+     - ``dfe_gear2_outside``, the assertion in ``gdf_dfe_ctrl``
+   * - R168
+     - The same held for a release with the freeze low, which the monitor keeps after a burst and raises from its gain watch.
+     - medium
+     - Every relative update of g but a steer takes the released enable alone.
+     - ``dfe_gear2_outside`` (gears 2 and 3), ``link_agc_step_master``, ``link_agc_step_slave``, ``link_agc_step_small``, ``link_impulse_burst``, ``link_impulse_long``
+   * - R169
+     - With the freeze ignored at gear 2, g can rise on noise before the far end's signal arrives, and from a g so large that every decision lies beyond the boundary nothing brings it down.
+     - high
+     - No change. The release RTL already updated g through the freeze on decisions inside the boundary, and the change removes only those beyond it. The model link on loop 1 and on loop 2 at rate step 3 (seed 1) gave the same figures to the digit before and after, and the loop 1 cold start reaches data mode at the same symbol. No noise-only case of a long receive-alone wait was run (listed).
+     - model link loops 1 and 2, ``link_cold_start``; open for a noise-only case
+   * - R170
+     - The floor of g at gear 2 could undo a steer of g below it.
+     - low
+     - Cannot meet. The gain control steers g only in data mode, at gear 3, and the floor applies only at gear 2.
+     - none needed

@@ -79,6 +79,12 @@ Design weaknesses
 * A full-scale ADC word marks up to 105 beats through the overload hold (40 decisions) and the stream's look-ahead, so steady clipping can mark most beats while the link stays up, and no register or saturation count shows the overload (R152). In the PAM-16 level step 7,607 of 40,000 beats were marked. The hold covers the matched filter and the FFE span but ends 9 to 11 decisions after the last decision that used the clipped sample, before the feedback filter forgets a wrong decision. No unmarked wrong beat has been seen (none of 242 at holds of 40 and 128), and no directed single-clip test exists (R153).
 * Step-tap learning and the dither stage were run on loop 1 and, in the model link, at rate step 5 alone. The long loops were not run on the RTL with them.
 
+* A constellation apply made in the cycle of the receive tick that enters phase 4 is flushed and retrains at the next tick (R159). Between the end of the flush and that tick the transmit port is open, so a beat written after the apply can go out at the old constellation's width, at most one symbol's beat. The window is one cycle an activation, and no test writes a beat into it.
+* During the drain of a constellation apply the monitor already judges the margin against the new constellation, so the beats that the applying end receives in those 16 or so symbols can arrive marked suspect. No test checks those beats (R158).
+* The interface gives no bound on the delay of ``i_phase_ack``. After a reset the loop issues no request for at least ``quiet_time`` symbols, so only an acknowledge delayed longer than that could be taken for a new request (R165).
+* With the freeze ignored by the gear-2 acquisition of g, g can rise on noise in a long receive-alone wait before the far end's signal arrives, and a g at which every decision lies beyond the outer boundary is not brought down at gear 2 (R169). The model link on loops 1 and 2 and the loop 1 cold start gave the same figures before and after the change, but no noise-only case was run.
+* The model link (``make model-link``) sends every DAC sample through the loop response of the current rate, so across a rate change the far end sees the samples sent before it through the wrong response. The link harness keeps each sample's own rate.
+
 Not built or not run
 
 * A path to the model's MMSE-optimal phase on loops 2 to 4 (loss listed above), the master's start-phase retry in phase 2 (R129 to R134), a saturation count and a hold field for the ADC overload (R152), ``burst_arm`` in the master's dither stage (R148), the gear-3 step of g through a burst freeze above PAM-4 (R123), and beta tables generated from the release equalizer (the tables in ``sw/`` are from the equalizer before its gear-3 step of g and the master's adapting dither stage).
