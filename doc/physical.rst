@@ -7,36 +7,44 @@ Each routed netlist is then proved equal to its RTL.
 The commands behind each make target are described in the README of the tools folder.
 
 Each figure below names the commit of the RTL it was measured on.
-The release RTL is that of commit abc5968, and its sign-off runs come first.
+The release RTL is that of commit 876658a, and its sign-off runs come first.
 The sections after them keep the runs of earlier commits, and a later change of a unit's RTL, or of a package, needs its runs again.
 
 Release sign-off
 ----------------
 
-The runs below were made on the release RTL (commit abc5968), with two threads each and on a machine shared with other runs at loads of 10 to 30.
+The release RTL is that of commit 876658a, which mends the sequencer's constellation apply in data mode, gates ``o_rx_tvalid`` and ``o_phase_req`` with their resets, and enables the released and gear-2 updates of g by the released enable alone.
+Against the RTL of commit abc5968 it changes ``gdf_seq``, ``gdf_dfe`` (``gdf_dfe_ctrl``), ``gdf_stream`` (``gdf_stream_rx``), ``gdf_tloop`` and two assertions of ``gdf_top``.
+The layout is a new run of the unchanged flow, and no ECO or metal change was used.
+The runs below were made on that RTL on an otherwise idle 8-core machine, each step on its first attempt.
 
 .. list-table::
    :header-rows: 1
 
    * - run
      - result
-   * - ``make synth``
-     - 228,582 cells, 35,849 registers, 3,803,934 um2 with both SRAM macros; the estimate meets 96 MHz with 0.02 ns to spare on a path from ``u_dfe.u_ctrl.o_mu_fbf[4]`` into the FBF coefficients; worst slack with ideal clocks -3.008 ns, in the canceller's pass address and adder tree
-   * - ``make pnr UNIT=gdf_top`` (one attempt)
-     - pass: 313,950 cells, 4,486,210 um2, setup slack 0.578 ns (slow) and 2.766 ns (fast), hold slack 0.292 and 0.101 ns, no router DRC
+   * - ``make synth JOBS=4``
+     - 228,515 cells, 35,850 registers, 3,809,584 um2 with both SRAM macros; the estimate meets 96 MHz with 0.27 ns to spare on a path from ``u_ec.g_lane[3].u_lane.o_product[0]`` into the canceller's adder tree; worst slack with ideal clocks -2.567 ns, from ``u_dfe.o_dec_level[2]`` into the FBF sum
+   * - ``make pnr UNIT=gdf_top JOBS=4``
+     - pass: 308,381 cells, 4,467,900 um2, setup slack 0.450 ns (slow) and 2.544 ns (fast), hold slack 0.366 and 0.126 ns, every net routed, no router DRC, about 4.5 minutes
    * - ``make gate-reset``
-     - fail, ``o_phase_req`` high in the first cycle of a soft and a hard reset that start with a held step request (section Gate-level reset); every control output known in the 6,640 checked cycles
+     - pass, 6,640 cycles, every output that a reset rule holds low is low from the first cycle of a hard and of a soft reset, every control output known
    * - ``make gate-replay``
-     - pass, equal to the bit-exact model at every cycle into data mode (symbol 175,189) and 3,065 received beats, 30,620,602 checks, 1,217 s
-   * - unit layouts and proofs on the release RTL
-     - ``gdf_ec`` 170,832 cells, setup 0.531 and 4.452 ns, hold 0.622 and 0.136 ns, proved equal; ``gdf_seq`` 5,147 cells, 1.834 and 4.868 ns, 0.219 and 0.176 ns, proved equal; ``gdf_regs`` 14,162 cells, 2.702 and 3.528 ns, 0.295 and 0.167 ns, proved equal; ``gdf_mon`` 18,046 cells, 1.033 and 2.732 ns, 0.350 and 0.159 ns, not proved equal: the checker used up its 1,800 s with 2 compare points undecided and 393 registers without a partner (exit 2), so it fails; no router DRC in any
-   * - unit layouts and proofs on commit 5210175
-     - ``gdf_agc`` 7,745 cells, setup 0.540 and 4.557 ns, hold 0.308 and 0.180 ns, proved equal; ``gdf_dfe`` 59,262 cells, 1.087 and 4.723 ns, 0.420 and 0.163 ns, proved equal. Their files are the same in the release, and the package differs only in the canceller's constants, which neither reads
-   * - ``gdf_tx``, ``gdf_rxfe``, ``gdf_ted``, ``gdf_tloop``, ``gdf_stream``
-     - the layouts and proofs of commit b7a3e32 in the unit table below; their files are the same in the release and the package differs only in the canceller's constants, which none of them reads, so they were not run again
+     - pass, equal to the bit-exact model at every cycle into data mode (symbol 175,189) and 3,065 received beats, 30,620,602 checks, 347 s
+   * - ``make synth-unit pnr equiv UNIT=gdf_seq JOBS=2``
+     - 3,845 cells after synthesis, 5,226 after layout, setup 1.424 and 4.692 ns, hold 0.256 and 0.192 ns, no router DRC, proved equal
+   * - ``make synth-unit pnr equiv UNIT=gdf_dfe JOBS=2``
+     - 45,167 and 59,114 cells, setup 1.015 and 4.871 ns, hold 0.392 and 0.166 ns, no router DRC, proved equal
+   * - ``make synth-unit pnr equiv UNIT=gdf_stream JOBS=2``
+     - 4,270 and 6,577 cells, setup 3.228 and 3.605 ns, hold 0.214 and 0.190 ns, no router DRC, proved equal
+   * - ``make synth-unit pnr equiv UNIT=gdf_tloop JOBS=2``
+     - 2,298 and 2,985 cells, setup 0.313 and 3.318 ns, hold 0.229 and 0.199 ns, no router DRC, proved equal
+   * - the other units
+     - not run again, because their files and the package are those of commit abc5968: ``gdf_ec``, ``gdf_regs`` and ``gdf_mon`` as laid out and proved on that commit, ``gdf_agc`` on commit 5210175, and ``gdf_tx``, ``gdf_rxfe`` and ``gdf_ted`` on commit b7a3e32 (unit table below); ``gdf_mon``'s routed netlist is still not proved equal (exit 2, no answer in 1,800 s)
 
-The canceller's twelve fraction bits add about 5,000 registers and 26,000 cells against the RTL of commit 8c731f9.
-The whole block's fast-corner hold slack of 0.101 ns is above zero but short of the 0.2 ns margin that ``syn/config.mk`` asks the repair for, as in the layouts below.
+Slacks are given for the slow and then the fast corner.
+The whole block's fast-corner hold slack of 0.126 ns is above zero but short of the 0.2 ns margin that ``syn/config.mk`` asks the repair for, as in the layouts below.
+``gdf_tloop``'s worst path lies inside its loop filter (``s1_prop_r[0]`` to ``s2_out_r[29]``), which the change does not touch.
 
 Constraints
 -----------
@@ -500,10 +508,8 @@ In every cycle of a hard reset, the first included, it also checks that the firs
 The soft reset starts in the cycle in which ``o_pready`` completes the ``CTRL`` write, because the register file acts in the first access cycle and drives its commands from the next.
 Every ID read must complete within eight cycles, without an error and with 0x47440100.
 
-On the netlist of the release RTL (228,582 cells) the testbench fails.
-``o_phase_req`` is high in the first cycle of the soft reset and of the hard reset that start with a held request (cycles 3,637 and 6,035), and low from the second.
-Every control output is known in all 6,640 checked cycles.
-On the netlist of the release RTL with the reset output fixes (commits c8ac128 and 735cdae) and the sequencer's drain fix merged (228,648 cells) it passes, with the same 6,640 cycles checked.
+On the netlist of the release RTL (commit 876658a, 228,515 cells) the testbench passes, with 6,640 cycles checked and every control output known.
+On the netlist of commit abc5968, before the outputs were gated with their resets, it fails: ``o_phase_req`` is high in the first cycle of the soft reset and of the hard reset that start with a held request (cycles 3,637 and 6,035).
 The run takes 5 s and 0.4 GB.
 A copy of the testbench with reset never asserted finds an unknown control output in each of its 43,064 checked cycles on the same netlist, which shows that it sees unknown outputs.
 
