@@ -65,6 +65,7 @@ for file in "$dir"/*; do
     listed "$name" && echo "$name: passes but is listed in $known_list"
   elif ! listed "$name"; then
     failed=$((failed + 1))
+    echo "$name: fails"
   elif reasons=$(excused "$name" "$dir/$name.log"); then
     known_failed=$((known_failed + 1))
     echo "$name: fails, listed in $known_list"
