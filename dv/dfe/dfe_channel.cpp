@@ -22,6 +22,7 @@ struct Schedule {
   int pam2_gear3 = 0;                      // symbols at gear 3 in 2-PAM before the switch
   int data_gear2 = 10000;                  // symbols at gear 2 after the switch
   int window = 100000;                     // symbols measured at the end
+  int block = 10000;                       // decisions a printed line
   bool receive_alone = false;              // 2-PAM throughout at the sequencer's gear times
   int gear_time[3] = {4000, 12000, 32000};
   int64_t train = 0;                       // decisions replaced by the sent levels, -1 for every one
@@ -146,7 +147,7 @@ void shifts(const std::string& text, std::array<int, 4>& out) {
 
 int main(int argc, char** argv) {
   if (argc < 2) {
-    std::fprintf(stderr, "usage: dfe_channel FILE [ffe=a,b,c,d] [fbf=...] [g=...] [leak=interval,shift] [settle=max,time] [const=code] [pam2_gear3=N] [data_gear2=N] [window=N] [alone=1] [train=N] [unbounded=1] [reference=1|sign|full,K] [ginit=G] [gears=t1,t2,t3] [release=from,to]\n");
+    std::fprintf(stderr, "usage: dfe_channel FILE [ffe=a,b,c,d] [fbf=...] [g=...] [leak=interval,shift] [settle=max,time] [const=code] [pam2_gear3=N] [data_gear2=N] [window=N] [alone=1] [train=N] [unbounded=1] [reference=1|sign|full,K] [ginit=G] [gears=t1,t2,t3] [release=from,to] [block=N]\n");
     return 2;
   }
 
@@ -212,6 +213,8 @@ int main(int argc, char** argv) {
       std::array<int, 4> times{};
       shifts(value, times);
       for (int gear = 0; gear < 3; ++gear) schedule.gear_time[gear] = times[gear];
+    } else if (option(argv[i], "block", value)) {
+      schedule.block = std::max(std::atoi(value.c_str()), 1);
     } else if (option(argv[i], "alone", value)) {
       schedule.receive_alone = std::atoi(value.c_str()) != 0;
     } else if (option(argv[i], "train", value)) {
@@ -271,7 +274,7 @@ int main(int argc, char** argv) {
   }
   const double symbol_power = level_power * 512.0 * 512.0;
   double block_error = 0.0;
-  int64_t block_wrong = 0, block_count = 0;
+  int64_t block_wrong = 0, block_count = 0, block_outside = 0;
   double reference_sum = 0.0, reference_block = 0.0;
   int64_t reference_wrong = 0;
   reference.g = std::ldexp(cfg.dfe.g_init, -12);
@@ -329,17 +332,23 @@ int main(int argc, char** argv) {
     }
     block_error += static_cast<double>(decision.err) * static_cast<double>(decision.err);
     if (decision.slicer_level != words[2 * n + 1]) ++block_wrong;
-    if (++block_count == 10000) {
-      std::printf("to %lld gear %d settle %d snr_dB %.2f wrong %lld g %lld cm1 %lld\n", static_cast<long long>(n),
-                  mode.dfe_gear, decision.settle_shift,
+
+    // z beyond the outer decision boundary, where the slicer's clamp acts
+    const int size = 2 << decision.constellation;
+    const int64_t q = asr(decision.z, 14 - decision.constellation);
+    if (q < -size / 2 || q > size / 2 - 1) ++block_outside;
+    if (++block_count == schedule.block) {
+      std::printf("to %lld gear %d settle %d snr_dB %.2f wrong %lld g %lld cm1 %lld outside %lld\n",
+                  static_cast<long long>(n), mode.dfe_gear, decision.settle_shift,
                   10.0 * std::log10(symbol_power * block_count / block_error), static_cast<long long>(block_wrong),
-                  static_cast<long long>(decision.g), static_cast<long long>(decision.cm1));
+                  static_cast<long long>(decision.g), static_cast<long long>(decision.cm1),
+                  static_cast<long long>(block_outside));
       if (reference_on)
         std::printf("to %lld reference snr_dB %.2f g %.5f cm1 %.5f\n", static_cast<long long>(n),
                     10.0 * std::log10(symbol_power * block_count / reference_block), reference.g, reference.c[1]);
       reference_block = 0.0;
       block_error = 0.0;
-      block_wrong = block_count = 0;
+      block_wrong = block_count = block_outside = 0;
     }
     if (n > window_start) {
       const double error = static_cast<double>(decision.err);

@@ -168,6 +168,9 @@ def main(argv=None):
     parser.add_argument("--step-ratio", action="store_true", help="c[-1]'s share of a step's move with slow taps held")
     parser.add_argument("--sizes", action="store_true", help="the model's SNR with other filter sizes and no residual echo")
     parser.add_argument("--receive-alone", action="store_true", help="2-PAM with no echo at the stage's gear times")
+    parser.add_argument(
+        "--silence", help="FROM,TO[,NOISE]: the far end sends nothing over these symbols, with the line noise scaled by NOISE"
+    )
     parser.add_argument("--lms", choices=("sign", "full"), help="the double-precision LMS instead of the model")
     parser.add_argument("--train", type=int, default=0, help="decisions replaced by the sent levels, -1 for all")
     parser.add_argument("--idle", action="store_true", help="scrambled idle in place of random 2-PAM")
@@ -233,12 +236,21 @@ def main(argv=None):
                 np.arange(count) < pam2_symbols, rng.choice(PAM2_LEVELS, count), rng.choice(data_levels, count)
             )
             per_level = h / np.sqrt(noise.level_power(1))
-        samples = np.convolve(levels, per_level)[before : before + count]
-        samples += colored_noise(setup.noise_acf, count, rng)
+        line_noise = colored_noise(setup.noise_acf, count, rng)
+        samples = np.convolve(levels, per_level)[before : before + count] + line_noise
 
         # The AGC sets the normalization on the 2-PAM power, so we scale on the first symbols.
         training = samples[1000:PAM2_SYMBOLS]
         scale = np.sqrt(NORM_MEAN_SQUARE * args.norm_scale / np.mean(training**2))
+
+        # A silent far end keeps the normalization it was latched with, and the tails of its last pulses.
+        if args.silence:
+            fields = args.silence.split(",")
+            first, last = int(fields[0]), int(fields[1])
+            silent = (np.arange(count) >= first) & (np.arange(count) < last)
+            line_noise[silent] *= float(fields[2]) if len(fields) > 2 else 1.0
+            samples = np.convolve(np.where(silent, 0.0, levels), per_level)[before : before + count] + line_noise
+            print(f"x_rms_silence {np.sqrt(np.mean((line_noise[silent] * scale) ** 2)):.1f}")
         residuals = np.round(samples * scale).astype(np.int32)
         print(
             f"loop {args.loop} {args.scenario} phase {name or 'best'} {best.phase} mmse_snr_dB {best.snr_db:.3f}"
