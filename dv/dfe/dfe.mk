@@ -39,6 +39,10 @@ endef
 
 $(foreach test,$(DFE_TESTS),$(eval $(call dfe_test,$(test))))
 
+# Cases of open review findings, kept out of the test list because they fail while the finding stands
+DFE_OPEN := dfe_gear2_noise
+$(foreach test,$(DFE_OPEN),$(eval $(call dfe_test,$(test))))
+
 # EQUALIZER ON THE MODEL LOOP
 # The bit-exact model alone on the receiver model's sampled loop, against its MMSE solution.
 # DFE_CHANNEL_ARGS takes the script's options, then after -- the driver's register overrides.

@@ -1058,6 +1058,76 @@ void dfe_gear2_outside(DfeBench& bench) {
   bench.run(20);
 }
 
+// Share of the decisions from first on whose z lay beyond the outer 2-PAM boundary
+double outside_share(const DfeBench& bench, size_t first) {
+  const std::vector<DfeDecision>& d = bench.decisions;
+  int outside = 0;
+  for (size_t i = first; i < d.size(); ++i) outside += (d[i].z >> 14) < -1 || (d[i].z >> 14) > 0;
+  return d.size() > first ? static_cast<double>(outside) / static_cast<double>(d.size() - first) : 0.0;
+}
+
+// Gear 2 of a receive-alone stage on a silent line, at the release's register values: noise alone at
+// 13.6 dB below the far end raises g, and the far end's 2-PAM must then bring g back within the gear.
+// The recovery checks fail while review finding R169 stands.
+void dfe_gear2_noise(DfeBench& bench) {
+  constexpr int kSilent = 20000;
+  constexpr int kArrived = 12000;
+  bench.cfg.dfe.ffe_mu_shift = {1, 1, 2, 6};
+  bench.cfg.dfe.fbf_mu_shift = {4, 5, 6, 10};
+  bench.cfg.dfe.g_mu_shift = {4, 5, 6, 5};
+  bench.cfg.dfe.leak_shift = 18;
+  bench.cfg.dfe.leak_interval = 64;
+  bench.cfg.dfe.g_init = 8192;
+  bench.stage();
+  bench.reset();
+  bench.mode.phase = kPhase1;
+  bench.mode.dfe_gear = 2;
+  bench.tx_const = kPam2;
+
+  // SILENT LINE
+  const double far_gain = bench.channel.gain;
+  bench.channel.gain = 0.0;
+  bench.channel.noise = 1500.0;
+  int64_t g_peak = 0;
+  bench.run(kSilent, [&](int) { g_peak = std::max(g_peak, bench.model().g_visible()); });
+  const int64_t g_silent = bench.model().g_visible();
+  const double silent_outside = outside_share(bench, 1000);
+  std::printf("result: silent line, g peak %lld, g %lld, %.3f of the decisions beyond the outer boundary\n",
+              static_cast<long long>(g_peak), static_cast<long long>(g_silent), silent_outside);
+  bench.checks.expect(g_silent > 2 * bench.cfg.dfe.g_init, "g rose on the silent line, " + std::to_string(g_silent));
+  bench.checks.expect(silent_outside > 0.05 && silent_outside < 0.95,
+                      "decisions on both sides of the outer boundary on the silent line, " + fixed(100.0 * silent_outside) + " %");
+
+  // FAR END ARRIVES
+  bench.channel.gain = far_gain;
+  bench.channel.noise = 8.0;
+  const size_t arrival = bench.decisions.size();
+  for (int block = 0; block < kArrived / 2000; ++block) {
+    const size_t first = bench.decisions.size();
+    bench.run(2000);
+    std::printf("result: %d decisions after the arrival, g %lld, c[-1] %lld, %.3f beyond the boundary, %d errors\n",
+                (block + 1) * 2000, static_cast<long long>(bench.model().g_visible()),
+                static_cast<long long>(bench.model().c_visible(1)), outside_share(bench, first),
+                bench.quality(2000).errors);
+  }
+  const double g = bench.model().g_visible() / 4096.0;
+  bench.checks.expect(bench.decisions.size() > arrival + kArrived / 2, "decisions after the arrival");
+  bench.checks.expect(std::fabs(g * far_gain - 1.0) < 0.1,
+                      "g back at the channel's 1 / " + fixed(far_gain) + " within gear 2, " + std::to_string(g));
+  bench.checks.equal(bench.quality(1000).errors, 0, "decision errors at the end of gear 2");
+
+  // Gear 3 steps g after every decision, so its figures show how long the stage takes to recover.
+  bench.mode.dfe_gear = 3;
+  for (int block = 0; block < 5; ++block) {
+    const size_t first = bench.decisions.size();
+    bench.run(6000);
+    std::printf("result: %d decisions into gear 3, g %lld, c[-1] %lld, %.3f beyond the boundary, %d errors\n",
+                (block + 1) * 6000, static_cast<long long>(bench.model().g_visible()),
+                static_cast<long long>(bench.model().c_visible(1)), outside_share(bench, first),
+                bench.quality(6000).errors);
+  }
+}
+
 }  // namespace
 
 int main(int argc, char** argv) {
@@ -1077,6 +1147,7 @@ int main(int argc, char** argv) {
       {"dfe_random", dfe_random},
       {"dfe_gain_release", dfe_gain_release},
       {"dfe_gear2_outside", dfe_gear2_outside},
+      {"dfe_gear2_noise", dfe_gear2_noise},
   };
   auto found = tests.find(options.test);
   if (found == tests.end()) {
