@@ -901,8 +901,8 @@ A fix that reads "not built" belongs to a change, or part of one, that did not g
    * - R169
      - With the freeze ignored at gear 2, g can rise on noise before the far end's signal arrives, and from a g so large that every decision lies beyond the boundary nothing brings it down.
      - high
-     - No change. The release RTL already updated g through the freeze on decisions inside the boundary, and the change removes only those beyond it. The model link on loop 1 and on loop 2 at rate step 3 (seed 1) gave the same figures to the digit before and after, and the loop 1 cold start reaches data mode at the same symbol. No noise-only case of a long receive-alone wait was run (listed).
-     - model link loops 1 and 2, ``link_cold_start``; open for a noise-only case
+     - No change, partly shown. The release RTL already updated g through the freeze on decisions inside the boundary, and the change removes only those beyond it. The model link on loop 1 and on loop 2 at rate step 3 (seed 1) gave the same figures to the digit before and after. At the reference noise g falls to its floor on a silent line. Noise within about 14 dB of the far end's normalized level raises g, with some decisions always inside the boundary, and after the far end arrives g is still 4 to 6 times too large at the end of gear 2 (listed).
+     - model link loops 1 and 2, ``link_cold_start``, ``dfe_gear2_noise`` (fails, outside CI); open
    * - R170
      - The floor of g at gear 2 could undo a steer of g below it.
      - low

@@ -26,12 +26,14 @@ The CI lines below give the figures of the runs on the merged design that are na
 * ``test-link_agc_drop_master_pam16`` (``make link-extended``, outside CI) fails. A 3 dB drop of the far-end level in PAM-16 on loop5 retrains the link on the master's margin (cause 5) at about 155,000 symbols, with no wrong beat (R58).
 * ``test-link_pam32`` and ``test-link_crossed_pam32`` (``make link-extended``, outside CI) reach no data mode at the reset entry guard. The master's margin stays low in 3B, the slave times out (cause 3) at about 164,000 symbols and the master follows on the missed marker (cause 9), as the entry guard's weakness below predicts.
 * ``test-link_rate7_pam16`` (``make link-extended``, outside CI) fails on the RTL. With the timers at half the slave's phase 1 times out (cause 3) at 52,125 symbols and the master's phase 2 at 72,125, while the model link at the same settings reaches data mode at 82,074 symbols and both ends replay equal to the model over 40,000 symbols at that rate. The cause of the difference between the two link benches was not traced, and the run was stopped at about symbol 75,000.
-* ``coverage-points`` fails on the test plan's cover points alone, as before (91 of 120 bins, every unit at 96.5% or more of its lines and branches, 99.1% and 98.7% in all, in the CI run on the release RTL). The 29 bins left are 25 bins of constellation by rate, the rate bins 6 and 7, the PAM-32 bin and the realign bin ``down``, which no passing test of CI reaches.
+* ``coverage-points`` fails on the test plan's cover points alone (92 of 120 bins in the CI run on the release RTL, ``.ci/run``). The check ``coverage`` passes there, with every unit at 93.8% or more of its lines and branches and 99.4% of lines and 99.1% of branches in all. The 28 bins left are 24 bins of constellation by rate, the rate bins 6 and 7, the PAM-32 bin and the realign bin ``down``, which no passing test of CI reaches.
 
   - ``cg_data_mode.rate: 6 of 8 bins hit``
   - ``cg_data_mode.constellation: 3 of 4 bins hit``
-  - ``cg_data_mode.constellation_by_rate: 7 of 32 bins hit``
+  - ``cg_data_mode.constellation_by_rate: 8 of 32 bins hit``
   - ``cg_realign.direction: 1 of 2 bins hit``
+
+* ``test-dfe_gear2_noise`` (``make test-dfe_gear2_noise``, outside CI) fails on its recovery checks (R169). At gear 2 on a silent line whose noise reaches the equalizer 13.6 dB below the far end's normalized level, g rises from 2.0 to 9.8 to 12.7 at seeds 1 to 3, with 27 to 31% of the decisions beyond the outer boundary. When the far end's 2-PAM arrives, 70 to 80% of the decisions lie beyond the boundary, so few updates of g are enabled, and g is still 5.1 to 7.9 against 1.25 at the end of gear 2, with 122 to 140 decision errors in the last 1,000 decisions. The RTL follows the model at every decision.
 
 Missed targets
 
@@ -82,7 +84,7 @@ Design weaknesses
 * A constellation apply made in the cycle of the receive tick that enters phase 4 is flushed and retrains at the next tick (R159). Between the end of the flush and that tick the transmit port is open, so a beat written after the apply can go out at the old constellation's width, at most one symbol's beat. The window is one cycle an activation, and no test writes a beat into it.
 * During the drain of a constellation apply the monitor already judges the margin against the new constellation, so the beats that the applying end receives in those 16 or so symbols can arrive marked suspect. No test checks those beats (R158).
 * The interface gives no bound on the delay of ``i_phase_ack``. After a reset the loop issues no request for at least ``quiet_time`` symbols, so only an acknowledge delayed longer than that could be taken for a new request (R165).
-* With the freeze ignored by the gear-2 acquisition of g, g can rise on noise in a long receive-alone wait before the far end's signal arrives, and a g at which every decision lies beyond the outer boundary is not brought down at gear 2 (R169). The model link on loops 1 and 2 and the loop 1 cold start gave the same figures before and after the change, but no noise-only case was run.
+* With the freeze ignored by the gear-2 acquisition of g, g can rise on noise in a receive-alone stage before the far end's signal arrives (R169). On the bit-exact equalizer alone at gear 2 over 20,000 silent symbols on loop 1 (``make dfe-channel`` with ``--receive-alone --silence``), noise at the reference levels (16 to 1,130 RMS at the equalizer's input) lets the FBF take over the decisions and g falls to its floor of 1.0, while noise of 1,190 to 8,170 RMS raises g to 2.3 to 13.2, with 13 to 24% of the decisions beyond the outer boundary and never all of them. When the far end then arrives with 12,000 symbols of gear 2 left, g came back within about 10,000 decisions in 13 of 15 runs (32.5 to 33.2 dB against 32.8 dB), and in 2 runs (seed 2 at 1,116 and 1,240 RMS) c[-1] was driven to -10,900 against -3,960 and the SNR stayed at 5.1 and 13.7 dB 30,000 symbols after the arrival. In the same driver a far end silent from symbol 12,000 to 32,000 at the reference noise, returning at gear 3, found g near its floor and gave 4 to 5 dB 28,000 symbols later. Whether the activation can bring a far end back at gear 3 after such a silence was not settled.
 * The model link (``make model-link``) sends every DAC sample through the loop response of the current rate, so across a rate change the far end sees the samples sent before it through the wrong response. The link harness keeps each sample's own rate.
 
 Not built or not run
