@@ -29,26 +29,27 @@ The specification is in `doc/spec/` (one section a unit, every word length, roun
 
 ## Status
 
-This is release 1.0 of the RTL (commit abc5968 and later, whose RTL is the same).
-Both ends train from cold start to data mode over the loop model on reference loop 1 in about 176,500 symbols and hold it, and in `make link-loop1` on this RTL both meet every target of that loop: slicer SNR, echo return loss enhancement, no retrain, no wrong beat and no suspect beat.
+This is release 1.0 of the RTL (commit 876658a and later, whose RTL is the same).
+Both ends train from cold start to data mode over the loop model on reference loop 1 in about 176,500 symbols and hold it, and in `make test-link_cold_start` on this RTL both meet every target of that loop: slicer SNR, echo return loss enhancement, no retrain, no wrong beat and no suspect beat.
 On this RTL the master's reset and retrain in its phase 1, the 500,000-symbol tracking run with the crystals 100 ppm apart, the crossed pair and the cover runs at rate steps 2 to 5 pass as well.
 Resets of either end, hard and soft, receive backpressure, impulse bursts, 3 dB and 0.5 dB steps of the far-end level, a margin retrain, a rate change and the silent-line cases pass at the top level on this RTL.
 Every beat whose decision used a clipped ADC sample arrives marked suspect (PAM-16 level step, on the overload hold's branch).
-Synthesis meets 96 MHz, the whole block lays out in one piece with positive setup and hold slack at both corners and no router DRC, and the synthesized netlist replays into data mode against the bit-exact model.
+Synthesis meets 96 MHz, the whole block lays out in one piece with positive setup and hold slack at both corners and no router DRC, the synthesized netlist replays into data mode against the bit-exact model, and it holds every output that a reset rule names low from the first cycle of a hard and of a soft reset.
+The layout is a new run of the flow on this RTL; no ECO or metal change was used, and none is kept in the tree.
 Still missed: the long reference loops 2 to 4, whose slicer SNR stays 1.3 to 4 dB below the model (the tracking point, an equalizer that leaves its receive-alone stage unconverged, and the master's own phase steps, with no path to the model's MMSE-optimal phase), the slave's echo return loss enhancement with the crystals at +50 and -50 ppm (49.9 dB), PAM-32 on the short loop, which needs software to lower the entry guard, the larger constellations' level steps, and the equivalence proof of the monitor's routed netlist, which gave no answer.
 These failures and every missed target are listed in `doc/known_issues.rst`, and the run prints them as known.
 
 ## Measured results
 
-Every figure below was measured on the RTL of this release (commit abc5968) unless the row names another design.
+Every figure below was measured on the RTL of this release (commit 876658a) unless the row names another design.
 
 | figure | target | measured | make target |
 |---|---|---|---|
-| cold start to data mode, reference loop 1, 4 MBd | at most 300,000 symbols | 176,465 (master) and 176,411 (slave) symbols, PAM-4 | `make link-loop1` |
-| data after data mode, loop 1, 110,000 symbols both ways | error free | 109,983 and 109,938 beats in order, none wrong, none marked suspect, no retrain | `make link-loop1` |
-| slicer SNR in data mode, loop 1, 100,000 symbols | within 0.5 dB of the model (33.93 dB) | master 33.75 dB, slave 33.80 dB | `make link-loop1` |
-| echo return loss enhancement, loop 1, 100,000 symbols | at least 50 dB | master 51.9 dB, slave 51.5 dB | `make link-loop1` |
-| loop 1, crystals 100 ppm apart, 100,000 symbols | SNR within 0.5 dB of the model, at least 50 dB | +50/-50 ppm: master 33.67 dB and 51.1 dB, slave 33.72 dB and 49.9 dB; -50/+50 ppm: master 33.71 dB and 50.1 dB, slave 33.71 dB and 51.6 dB; no retrain, no suspect beat | `make test-link_ppm_plus`, `test-link_ppm_minus` |
+| cold start to data mode, reference loop 1, 4 MBd | at most 300,000 symbols | 176,465 (master) and 176,411 (slave) symbols, PAM-4 | `make test-link_cold_start` (CI run on this RTL) |
+| data after data mode, loop 1, 110,000 symbols both ways | error free | 109,983 and 109,938 beats in order, none wrong, none marked suspect, no retrain | `make test-link_cold_start` |
+| slicer SNR in data mode, loop 1, 100,000 symbols | within 0.5 dB of the model (33.93 dB) | master 33.75 dB, slave 33.80 dB | `make test-link_cold_start` |
+| echo return loss enhancement, loop 1, 100,000 symbols | at least 50 dB | master 51.9 dB, slave 51.5 dB | `make test-link_cold_start` |
+| loop 1, crystals 100 ppm apart, 100,000 symbols | SNR within 0.5 dB of the model, at least 50 dB | +50/-50 ppm: master 33.67 dB and 51.1 dB, slave 33.72 dB and 49.9 dB; -50/+50 ppm: master 33.71 dB and 50.1 dB, slave 33.71 dB and 51.6 dB; no retrain, no suspect beat | `make test-link_ppm_plus`, `test-link_ppm_minus` (CI run on this RTL) |
 | tracking over 500,000 symbols, loop 1, crystals 100 ppm apart, all filters adapting | mean phase within 2/128 UI of the model's MMSE-optimal phase, RMS jitter at most 1/128 UI | master -0.96/128 UI and 0.54/128 UI, slave -0.96/128 UI and 0.31/128 UI; slicer SNR 33.78 and 33.77 dB, echo return loss enhancement 53.3 and 52.2 dB, 509,983 and 509,938 beats, none wrong or suspect | `make link-targets` (`link_track`) |
 | long loops at their own rates, RTL, seed 1 | data mode within 300,000 symbols, SNR within 0.5 dB of the model, at least 50 dB | loop2: data mode at 192,181 symbols, 24.66 and 25.92 dB (model 28.65 dB), 51.9 and 54.9 dB; loop3: data mode at 203,008 symbols, 24.38 and 27.00 dB (model 28.47 dB), 53.4 and 56.0 dB, then a margin retrain at about 236,250; loop4: data mode at about 173,125 symbols, stopped before its window | `make link-loop2`, `link-loop3`, `link-loop4` |
 | step taps against the true change of a master step, loop 1 echo | within -12 dB | -14.8, -14.8 and -14.7 dB at seeds 1 to 3 | `make test-ec_step_truth` |
@@ -59,15 +60,15 @@ Every figure below was measured on the RTL of this release (commit abc5968) unle
 | reset or retrain of the master 40,000 symbols into its phase 1 | data mode again, no hang | data mode at both ends 256,663 and 256,804 symbols after the event | `make test-link_reset_phase1_master`, `test-link_retrain_phase1_master` |
 | beats from a silent line after a far-end reset or a cut line | every one marked suspect | none unmarked in the seven cases (CI run on this RTL) | `make test-link_silent_reset_hard_master` and the six other `link_silent_*` tests |
 | beats whose decision used a clipped ADC sample, PAM-16 level step | every one marked suspect | none unmarked (605 clipped samples, 7,607 beats marked), on the overload hold's branch before the canceller's dither stage | `make test-link_agc_step_master_pam16` |
-| RTL against the bit-exact model, one end against a model far end | symbol for symbol | equal in `replay_master`, `replay_reset`, `replay_master_loop5`, `replay_impulse_long`, `replay_agc_step_slave`, `replay_slave_loop5` and both crossed PAM-8 cases; the two rate step 2 cases timed out in that run because the replay harness still divided the quiet time, and `replay_slave_rate2_third` passed into data mode with the harness fixed (commit 916de44) | `make test-replay_slave` and the other `replay_*` tests of `dv/tests.mk` |
+| RTL against the bit-exact model, one end against a model far end | symbol for symbol | equal in all 12 replay tests of CI: `replay_master`, `replay_slave`, `replay_retrain`, `replay_reset`, `replay_master_loop5`, `replay_slave_loop5`, `replay_impulse_long`, `replay_agc_step_slave`, both crossed PAM-8 cases and both rate step 2 cases on a third of the timers (CI run on this RTL) | `make test-replay_slave` and the other `replay_*` tests of `dv/tests.mk` |
 | synthesized netlist against the bit-exact model, slave end | equal at every port | equal at every cycle from cold start through data mode (symbol 175,189) and 3,065 received beats, 30,620,602 checks | `make gate-replay` |
-| netlist leaving reset from unknown values | every control output known, and the outputs that a reset holds low already low in its first cycle | every output known in 6,640 cycles, but `o_phase_req` high in the first cycle of a soft and a hard reset that start with a held step request (fails) | `make gate-reset` |
-| whole block synthesis, slow corner | 96 MHz | 228,582 cells and 35,849 registers; the layout estimate meets the clock with 0.02 ns to spare | `make synth` |
-| whole block layout, slow and fast corners | no negative slack, every net routed, no DRC | setup 0.578 and 2.766 ns, hold 0.292 and 0.101 ns, no router DRC, 313,950 cells | `make pnr UNIT=gdf_top` |
-| unit layouts and their equivalence, slow and fast corners | no negative slack, no DRC, equal to the RTL | every unit lays out with positive slack at both corners and no router DRC, and every routed netlist but that of `gdf_mon` is proved equal to its RTL; `gdf_mon`'s proof gave no answer in 1,800 s (2 compare points undecided), so it fails (`doc/physical.rst`, section Release sign-off) | `make pnr UNIT=...`, `make equiv UNIT=...` |
-| line and branch coverage, every unit, the passing tests of `make ci` | 90% | 96.5% or more a unit, 99.1% of lines and 98.7% of branches in all; 91 of 120 cover point bins | `make coverage-report` |
-| mutants | every one killed or proved equivalent | 27 killed and 2 proved equivalent and waived; m30 not run, because its baseline test `regs_apply` failed in that run (fixed in commit caa4104) | `make mutants` |
-| CI run on this 8-core machine, fresh clone | half an hour | 3,872 s on commit fb1e27a with the sign-off runs sharing the machine at loads of 20 to 30: 127 checks passed and 6 failed, 3 of them known; the others are fixed in later commits (`doc/verification/ci.rst`) | `.ci/run` |
+| netlist leaving reset from unknown values | every control output known, and the outputs that a reset holds low already low in its first cycle | pass: every output known and every output that a reset rule holds low already low in the first cycle of a hard and of a soft reset, 6,640 cycles | `make gate-reset` |
+| whole block synthesis, slow corner | 96 MHz | 228,515 cells and 35,850 registers; the layout estimate meets the clock with 0.27 ns to spare | `make synth` |
+| whole block layout, slow and fast corners | no negative slack, every net routed, no DRC | setup 0.450 and 2.544 ns, hold 0.366 and 0.126 ns, every net routed, no router DRC, 308,381 cells | `make pnr UNIT=gdf_top` |
+| unit layouts and their equivalence, slow and fast corners | no negative slack, no DRC, equal to the RTL | every unit lays out with positive slack at both corners and no router DRC, and every routed netlist but that of `gdf_mon` is proved equal to its RTL; the four units that the release changes (`gdf_seq`, `gdf_dfe`, `gdf_stream`, `gdf_tloop`) were laid out and proved again on it, the others are unchanged since the runs that the physical notes name; `gdf_mon`'s proof gave no answer in 1,800 s (2 compare points undecided), so it fails (`doc/physical.rst`, section Release sign-off) | `make pnr UNIT=...`, `make equiv UNIT=...` |
+| line and branch coverage, every unit, the passing tests of `make ci` | 90% | 93.8% or more a unit, 99.4% of lines and 99.1% of branches in all (check `coverage` passes); 92 of 120 cover point bins (check `coverage-points` fails, listed) | `.ci/run` (`make coverage-report`) |
+| mutants | every one killed or proved equivalent | 30 killed and 2 proved equivalent and waived | `.ci/run` (`make mutants`) |
+| CI run on this 8-core machine, fresh clone | half an hour | `make ci` 1,366 s on commit 5463f85: 140 checks passed and 1 failed, the cover points, whose known-issues line named one bin fewer than the run hit; with the line corrected the same checks give 140 passed, 0 failed, 3 known (`doc/verification/ci.rst`) | `.ci/run` |
 
 The schedule and timing of the CI run are in `doc/verification/ci.rst`. The layout, equivalence and gate-level figures are in `doc/physical.rst`, the proofs and coverage in `doc/verification/formal.rst`, the register tests in `doc/verification/registers.rst`, the mutant table in `doc/verification/mutants.rst`, and the loop model and the double-precision bounds in `doc/verification/channel.rst`.
 
