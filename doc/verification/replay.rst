@@ -250,6 +250,7 @@ It follows the link testbench's order of events at every edge, so that it reprod
 It measures what the link testbench measures, with the same definitions (Link testbench, section Measurements), and also counts the margin flag's falls in data mode with the monitor's SNR at each fall, decision-error bursts, suspect beats received and clipped ADC samples.
 It also prints an SNR of its own from the decision words, the mean square of the decided value (z less the slicer error) over that of the slicer error, in power and not rounded, and every figure again for each tenth of the window.
 For the canceller it prints the echo return loss enhancement in bins of 250 symbols after each own phase step, the echo at the ADC over its rounding to an ADC word (the bound of the measurement), and at each master step in the window how far the coefficients move over the next 10,000 symbols against what the step taps added (S / 16), both against the coefficients' energy.
+It also gives the share of the echo left that falls in the first 8 residuals after an own phase step, the echo return loss enhancement without those residuals, and the realigns and clipped ADC samples in the window, because a slave with its crystal 100 ppm off steps about every 78 symbols.
 Every phase change in the log gives the step taps' energy in the same way.
 The front end rate follows the active rate once the end has sent eight zero DAC words, which stands in for ``o_afe_rate`` and is not checked against the design.
 

@@ -182,6 +182,9 @@ struct Measure {
   static constexpr int kStepBins = 40;
   static constexpr uint64_t kStepBin = 250;  // residual samples a bin after an own phase step
   double step_echo[kStepBins] = {}, step_residual[kStepBins] = {};
+  static constexpr uint64_t kStepTransient = 8;  // residuals after an own phase step that hold its transient
+  double transient_echo = 0.0, transient_residual = 0.0;
+  uint64_t realigns = 0, window_clips = 0;
   int64_t steps_start = 0;
 
   double erle_db() const {
@@ -641,6 +644,7 @@ void Link::observe(End& end, int index) {
       }
     }
   }
+  if (end.out.realign && measuring && end.link_up) ++end.measure.realigns;
   if (end.out.rx_valid) {
     int64_t echo = 0;
     if (!end.echo_parts.empty()) {
@@ -665,6 +669,10 @@ void Link::observe(End& end, int index) {
       end.measure.echo_square += echo * echo;
       end.measure.residual_square += left * left;
       ++end.measure.echo_samples;
+      if (end.since_step < Measure::kStepTransient) {
+        end.measure.transient_echo += echo * echo;
+        end.measure.transient_residual += left * left;
+      }
       const uint64_t bin = end.since_step / Measure::kStepBin;
       if (bin < static_cast<uint64_t>(Measure::kStepBins)) {
         end.measure.step_echo[bin] += echo * echo;
@@ -738,6 +746,7 @@ void Link::after_edge(End& end, int index) {
   // strobes, and the PGA code from the next ADC sample on
   end.afe_in = end.afe.next([this, index](double instant, double& echo) { return received(index, instant, echo); });
   if (end.afe_in.adc_clipped) {
+    if (measuring && end.link_up) ++end.measure.window_clips;
     ++end.adc_clipped;
     end.last_clip_cycle = end.afe.cycle;
     end.clipped_once = true;
@@ -1305,6 +1314,15 @@ int run(Link& link) {
         text << " " << fixed(10.0 * std::log10(m.step_echo[bin] / m.step_residual[bin]));
       std::printf("%s\n", text.str().c_str());
     }
+    // The own steps are frequent only with the crystals apart, so the residuals right after each are split off.
+    if (m.transient_residual > 0.0 && m.residual_square > m.transient_residual)
+      std::printf("result: %s echo left in the first %llu residuals after an own phase step %.1f%% of the window's, "
+                  "echo return loss enhancement %.2f dB without them, %llu realigns and %llu ADC samples clipped in "
+                  "the window\n",
+                  end.name.c_str(), static_cast<unsigned long long>(Measure::kStepTransient),
+                  100.0 * m.transient_residual / m.residual_square,
+                  10.0 * std::log10((m.echo_square - m.transient_echo) / (m.residual_square - m.transient_residual)),
+                  static_cast<unsigned long long>(m.realigns), static_cast<unsigned long long>(m.window_clips));
     check(m.snr_count > 0, end.name + ": slicer SNR read in the window");
     check(model > 0.0 && std::fabs(m.snr() - model) <= kSnrWindowDb, end.name + ": slicer SNR within 0.5 dB of the model");
     check(m.echo_samples > 0 && m.erle_db() >= kErleDb, end.name + ": echo return loss enhancement at least 50 dB");
