@@ -13,7 +13,7 @@ Failing checks
 
 The CI lines below give the figures of the runs on the merged design that are named in each line. Checks outside CI are run by the make target the line names.
 
-* ``test-link_ppm_plus`` fails on the slave's echo return loss enhancement alone (49.9 dB against 50). With the crystals at +50 and -50 ppm both ends reach data mode at 176,674 and 176,612 symbols and hold it with no retrain and no suspect beat, the master gives 33.67 dB and 51.1 dB and the slave 33.72 dB. The model link gives the same figures to the digit (``make model-link MODEL_LINK_ARGS="+ppm_master=50 +ppm_slave=-50"``). There the slave's figure lies between 49.9 and 51.6 dB at seeds 1 to 3 in both crystal directions and with ``LEAK_INTERVAL`` at 253 or 254, against 51.4 to 52.0 dB with the crystals 50 ppm apart, so 49.9 dB is the low end of that spread. The window opens while the slave's canceller is still settling in data mode (its tenths rise from 47.2 to 52.6 dB, and a window that starts 61,440 symbols after data mode instead of 10,000 gives 52.3 to 53.2 dB at three seeds), and with its crystal 100 ppm off the slave steps about every 78 symbols, so that the first 8 residuals after its own steps hold 22 to 25% of the echo left, against 13 to 14% at 50 ppm. The window holds no realign and no clipped ADC sample. A model with the master's equalizer held through the dither stage again brings the slave into data mode at the same symbol and gives 50.6 dB, so the master's adaptation there is not the cause.
+* ``test-link_ppm_plus`` fails on the slave's echo return loss enhancement alone (49.9 dB against 50). With the crystals at +50 and -50 ppm both ends reach data mode at 176,674 and 176,612 symbols and hold it with no retrain and no suspect beat, the master gives 33.67 dB and 51.1 dB and the slave 33.72 dB. The model link gives the same figures to the digit (``make model-link MODEL_LINK_ARGS="+ppm_master=50 +ppm_slave=-50"``). There the slave's figure lies between 49.9 and 51.6 dB at seeds 1 to 3 in both crystal directions and with ``LEAK_INTERVAL`` at 253 or 254, against 51.4 to 52.0 dB with the crystals 50 ppm apart, so 49.9 dB is the low end of that spread. The window opens while the slave's canceller is still settling in data mode (its tenths rise from 47.2 to 52.6 dB, and a window that starts 61,440 symbols after data mode instead of 10,000 gives 52.3 to 53.2 dB in three runs), and with its crystal 100 ppm off the slave steps about every 78 symbols, so that the first 8 residuals after its own steps hold 22 to 25% of the echo left, against 13 to 14% at 50 ppm. The window holds no realign and no clipped ADC sample. A model with the master's equalizer held through the dither stage again brings the slave into data mode at the same symbol and gives 50.6 dB, so the master's adaptation there is not the cause.
 
   - ``slave: echo return loss enhancement 49.9 dB, at least 50 dB``
 
