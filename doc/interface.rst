@@ -98,7 +98,7 @@ The block expects the following of them.
   The decimator frames receive symbols by counting strobes modulo four from reset.
 * DAC strobes come four a symbol, from the crystal in the master and from the rotated receive clock in the slave (``o_tx_loop_timed`` high).
   The block holds the next word on ``o_dac_data`` before each strobe.
-* Both strobe streams keep the spacing rule of the block specification, so symbols are at least ceil(N(1 - 1e-4) - N/128 - 1) clocks apart.
+* Both strobe streams keep the spacing rules below, so symbols are at least ceil(N(1 - 1e-4) - N/128 - 1) clocks apart.
   Strobes are at least floor(N(1 - 1e-4)/4 - N/128) clocks apart (5 at N = 24), because one phase step can fall between two of them.
 * A new ``o_pga_code`` applies from the eighth ADC sample after the cycle in which it changed (PGA_LATENCY).
   The gain is 0.75 dB a code, from 0 dB at code 0 to 47.25 dB at code 63.
@@ -130,7 +130,7 @@ Resets
 No port accepts a transfer while the logic behind it is in reset.
 While ``i_rst_n`` is low, ``o_pready`` is low, ``o_tx_tready`` and ``o_rx_tvalid`` are low, and ``o_phase_req`` is low.
 An ``i_phase_ack`` in a cycle with ``i_rst_n`` low is ignored.
-During a soft reset the transmit port does not accept and the receive FIFO is emptied, but a beat that ``o_rx_tvalid`` already offers stays offered and unchanged until it is taken.
+In every cycle of a soft reset ``o_tx_tready`` and ``o_phase_req`` are low and the receive FIFO is emptied, but a beat that ``o_rx_tvalid`` already offers stays offered and unchanged until it is taken.
 
 Streams
 -------
@@ -225,6 +225,7 @@ Rate and constellation
 Writes to ``CFG_COMMON.RATE`` and ``CFG_COMMON.DATA_CONST`` go to the shadow, and a write of a constellation code above 4 stores 4.
 ``CTRL.APPLY`` copies both shadow fields to the active set (the ``ACTIVE`` register and ``cfg.common``), pulses ``o_apply`` for one cycle and, when the active constellation changes, ``o_const_apply`` in the same cycle.
 An apply that changes nothing still pulses ``o_apply``, so it retrains.
+A constellation apply made in data mode retrains only after the transmit queue has drained. ``o_tx_tready`` is low from the next cycle, the queued beats go out at the old constellation, one a symbol, and the end retrains at the first sequencer tick after the queue is empty. Beats still queued when an apply is made outside data mode, or when another cause ends data mode first, are flushed and counted in ``TX_FLUSH_COUNT``.
 Reset puts the same defaults in the shadow and the active set.
 
 Commands
@@ -579,7 +580,7 @@ The configuration path names the field of ``cfg_t`` that the register drives.
      - 2
      - APPLY
      - 0
-     - copy the shadow rate and constellation to the active set and retrain
+     - copy the shadow rate and constellation to the active set and retrain, after the transmit queue has drained when the constellation changes in data mode
    * - CTRL
      - 3
      - SNAP_REQ

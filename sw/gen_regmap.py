@@ -127,7 +127,7 @@ REGS = [
     Reg("CTRL", 0x004, "W1P", "commands, a 1 starts the command and every bit reads 0", [
         f("SOFT_RESET", 0, 1, 0, "pulse the datapath reset for 4 cycles, configuration kept"),
         f("RETRAIN", 1, 1, 0, "retrain"),
-        f("APPLY", 2, 1, 0, "copy the shadow rate and constellation to the active set and retrain"),
+        f("APPLY", 2, 1, 0, "copy the shadow rate and constellation to the active set and retrain, after the transmit queue has drained when the constellation changes in data mode"),
         f("SNAP_REQ", 3, 1, 0, "take a coefficient snapshot"),
     ]),
     # STATUS

@@ -405,7 +405,7 @@ Causes are taken at a tick in this order, and the first that applies wins.
    * - software command (``i_retrain_cmd``)
      - ``CAUSE_SOFTWARE`` (1)
      - every phase, the quiet state included
-   * - apply that leaves the constellation unchanged (``i_apply``), or constellation apply (``i_const_apply``) made outside data mode or taken outside phase 4
+   * - apply that leaves the constellation unchanged (``i_apply`` without ``i_const_apply``), or constellation apply (``i_const_apply``) made outside data mode or taken outside phase 4
      - ``CAUSE_APPLY`` (2)
      - every phase
    * - constellation apply made in data mode and taken in phase 4, once drained
