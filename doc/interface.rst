@@ -98,7 +98,7 @@ The block expects the following of them.
   The decimator frames receive symbols by counting strobes modulo four from reset.
 * DAC strobes come four a symbol, from the crystal in the master and from the rotated receive clock in the slave (``o_tx_loop_timed`` high).
   The block holds the next word on ``o_dac_data`` before each strobe.
-* Both strobe streams keep the spacing rules below, so symbols are at least ceil(N(1 - 1e-4) - N/128 - 1) clocks apart.
+* Symbols on both strobe streams are at least ceil(N(1 - 1e-4) - N/128 - 1) clocks apart.
   Strobes are at least floor(N(1 - 1e-4)/4 - N/128) clocks apart (5 at N = 24), because one phase step can fall between two of them.
 * A new ``o_pga_code`` applies from the eighth ADC sample after the cycle in which it changed (PGA_LATENCY).
   The gain is 0.75 dB a code, from 0 dB at code 0 to 47.25 dB at code 63.
