@@ -39,8 +39,14 @@ The runs below were made on that RTL on an otherwise idle 8-core machine, each s
      - 4,270 and 6,577 cells, setup 3.228 and 3.605 ns, hold 0.214 and 0.190 ns, no router DRC, proved equal
    * - ``make synth-unit pnr equiv UNIT=gdf_tloop JOBS=2``
      - 2,298 and 2,985 cells, setup 0.313 and 3.318 ns, hold 0.229 and 0.199 ns, no router DRC, proved equal
-   * - the other units
-     - not run again, because their files and the package are those of commit abc5968: ``gdf_ec``, ``gdf_regs`` and ``gdf_mon`` as laid out and proved on that commit, ``gdf_agc`` on commit 5210175, and ``gdf_tx``, ``gdf_rxfe`` and ``gdf_ted`` on commit b7a3e32 (unit table below); ``gdf_mon``'s routed netlist is still not proved equal (exit 2, no answer in 1,800 s)
+   * - ``gdf_ec``, ``gdf_regs`` and ``gdf_mon`` on commit abc5968
+     - ``gdf_ec`` 170,832 cells, setup 0.531 and 4.452 ns, hold 0.622 and 0.136 ns, proved equal; ``gdf_regs`` 14,162 cells, 2.702 and 3.528 ns, 0.295 and 0.167 ns, proved equal; ``gdf_mon`` 18,046 cells, 1.033 and 2.732 ns, 0.350 and 0.159 ns, not proved equal, because the checker used up its 1,800 s with 2 compare points undecided and 393 registers without a partner (exit 2); no router DRC in any
+   * - ``gdf_agc`` on commit 5210175
+     - 7,745 cells, setup 0.540 and 4.557 ns, hold 0.308 and 0.180 ns, proved equal, no router DRC
+   * - ``gdf_tx``, ``gdf_rxfe`` and ``gdf_ted`` on commit b7a3e32
+     - the rows of the unit table below
+   * - the units not run again
+     - their files are those of the release; the package is the release's at commit abc5968, and at commits 5210175 and b7a3e32 it differs only in the canceller's constants, which ``gdf_agc``, ``gdf_tx``, ``gdf_rxfe`` and ``gdf_ted`` do not read
 
 Slacks are given for the slow and then the fast corner.
 The whole block's fast-corner hold slack of 0.126 ns is above zero but short of the 0.2 ns margin that ``syn/config.mk`` asks the repair for, as in the layouts below.
@@ -246,16 +252,15 @@ A second run with the reset named (``make equiv UNIT=gdf_top EQ_RESET=i_rst_n EQ
 Each unit's routed netlist is proved equal to its RTL below, so the equivalence of the block is taken unit by unit, but the routed netlist of the whole block is not proved.
 
 In the whole block and in ``gdf_ec``, ``gdf_dfe``, ``gdf_mon`` and ``gdf_stream``, hold repair after the clock tree stops at the flow's limit on inserted buffers (43,529 hold buffers in the whole block at 8c731f9, 940 in ``gdf_stream`` at b7a3e32, and 21,798 in ``gdf_ec`` at bf60001).
-Every layout keeps 0.086 to 0.199 ns of hold slack at the fast corner, short of the 0.2 ns margin that ``syn/config.mk`` asks the repair for, but above the zero that the acceptance rule needs.
+Every layout at the commits above keeps 0.086 to 0.199 ns of hold slack at the fast corner, short of the 0.2 ns margin that ``syn/config.mk`` asks the repair for, but above the zero that the acceptance rule needs.
 
 Unit layouts
 ------------
 
 The rows of ``gdf_tx``, ``gdf_rxfe``, ``gdf_ted``, ``gdf_tloop`` and ``gdf_stream`` were measured on the merged RTL of commit b7a3e32, and the row of ``gdf_regs`` on commit 8c731f9, which changes only the register file's read decode.
 The files of those five units and the packages are the same at both commits.
-The rows of ``gdf_agc``, ``gdf_seq`` and ``gdf_mon`` were measured on the merged RTL of commit b7a3e32 too, while their RTL was still changing, and those of ``gdf_ec`` and ``gdf_dfe`` are still those of commit bf60001, before this round's merge.
-All five have to be run again on the final RTL.
-The rows of ``gdf_tloop`` and ``gdf_stream`` predate the gating of ``o_phase_req`` and ``o_rx_tvalid`` with their resets, and their runs on that RTL follow the table.
+The rows of ``gdf_agc``, ``gdf_seq`` and ``gdf_mon`` were measured on the merged RTL of commit b7a3e32 too, and those of ``gdf_ec`` and ``gdf_dfe`` on commit bf60001.
+Section Release sign-off gives the runs of ``gdf_seq``, ``gdf_dfe``, ``gdf_stream`` and ``gdf_tloop`` on the release RTL and the commits on which the other units were last laid out.
 Cells and area after synthesis come from ``make synth-unit`` and include both SRAM macros of ``gdf_mon``.
 Cells and area after layout count standard cells only, buffers and hold cells included, and come from ``make pnr``, as do the slacks of each corner, unrouted nets and router DRC.
 The KLayout DRC column is ``make pnr-drc``, and the equivalence column is ``make equiv`` on the routed netlist.
@@ -504,14 +509,14 @@ For the last two resets the quiet time and the gain acquisition time are written
 Each of these resets must start with ``o_phase_req`` high.
 
 From the first clock edge on, the testbench checks at every cycle that ``o_pready``, ``o_tx_tready``, ``o_rx_tvalid``, ``o_phase_req``, ``o_irq``, ``o_link_up``, ``o_pga_code``, ``o_afe_rate`` and ``o_tx_loop_timed`` are known.
-In every cycle of a hard reset, the first included, it also checks that the first four are low, and in the four cycles of a soft reset that ``o_tx_tready`` and ``o_phase_req`` are low, as the Resets sections of the interface specification and the timing loop specification require.
+In every cycle of a hard reset, the first included, it also checks that the first four are low, and in the four cycles of a soft reset that ``o_tx_tready`` and ``o_phase_req`` are low, as the Resets section of the interface specification requires.
 The soft reset starts in the cycle in which ``o_pready`` completes the ``CTRL`` write, because the register file acts in the first access cycle and drives its commands from the next.
 Every ID read must complete within eight cycles, without an error and with 0x47440100.
 
 On the netlist of the release RTL (commit 876658a, 228,515 cells) the testbench passes, with 6,640 cycles checked and every control output known.
-On the netlist of commit abc5968, before the outputs were gated with their resets, it fails: ``o_phase_req`` is high in the first cycle of the soft reset and of the hard reset that start with a held request (cycles 3,637 and 6,035).
+The test sees the fault it checks for. On the netlist of commit abc5968, where ``o_rx_tvalid`` and ``o_phase_req`` are not gated with their resets, ``o_phase_req`` is high in the first cycle of the soft reset and of the hard reset that start with a held request (cycles 3,637 and 6,035).
 The run takes 5 s and 0.4 GB.
-A copy of the testbench with reset never asserted finds an unknown control output in each of its 43,064 checked cycles on the same netlist, which shows that it sees unknown outputs.
+A copy of the testbench with reset never asserted finds an unknown control output in each of its 43,064 checked cycles on the netlist of commit abc5968, which shows that it sees unknown outputs.
 
 Gate-level replay
 -----------------
@@ -597,7 +602,7 @@ The run is too long for the per-landing CI, so it is a target of its own, like `
 Run times
 ---------
 
-The sign-off steps of a release run one command each, in this order, and each writes its verdict to ``build/checks``:
+The sign-off steps of a release run one command each, in this order, and each writes its verdict to ``build/checks`` (the release used ``JOBS=4`` for the whole block and ``JOBS=2`` for the units):
 
 * ``make synth JOBS=2``
 * ``make pnr UNIT=gdf_top JOBS=2``
@@ -675,4 +680,4 @@ Not run
 * A functional test of the netlist as master, and of a routed netlist. The replay above takes the synthesized netlist as slave only.
 * A second attempt at the whole-block layout, which the first did not need.
 * An equivalence check of the whole block at 8c731f9, and one with a budget of more than an hour, for lack of time.
-* The layouts and equivalence proofs of ``gdf_ec`` and ``gdf_dfe`` on the merged RTL, and those of every unit whose RTL is still changing (``gdf_ec``, ``gdf_dfe``, ``gdf_agc``, ``gdf_seq`` and ``gdf_mon``) on the final RTL.
+* Layouts of ``gdf_ec``, ``gdf_regs``, ``gdf_mon``, ``gdf_agc``, ``gdf_tx``, ``gdf_rxfe`` and ``gdf_ted`` on the release RTL, whose files are those of their last runs.
