@@ -38,7 +38,7 @@ Schedule
 Make starts the goals in the order given as slots come free, and a goal waits only for its own prerequisites.
 Note that make starts a goal whose prerequisite was still running only after it has started every goal that did not wait, so the order below is kept by locks rather than by prerequisites where it matters.
 
-* The cold start link test and the three link tests with a cold start of their own (the two crystal offset tests and the crossed pair) come first, then the two longest replay tests (``replay_retrain``, whose run forks ``replay_slave``, and ``replay_master``) and the two proofs that take longest (``seq_pair`` and ``seq_cover_slave``). The first of the link tests builds the link harness, and the other three wait on its lock. The replay tests used to start only after most unit tests, and ``replay_retrain`` (573 s) then ended the run.
+* The cold start link test and the three link tests with a cold start of their own (the two crystal offset tests and the crossed pair) come first, then the two longest replay tests (``replay_retrain``, whose run forks ``replay_slave``, and ``replay_master``) and the two proofs that take longest (``seq_pair`` and ``seq_cover_slave``). The first of the link tests builds the link harness, and the other three wait on its lock. Started with the link tests, ``replay_retrain`` (573 s) ends within their span.
 * The cold start's run forks the link cases that start from data mode (see below). Each of those cases waits for the cold start's run and then only reads its own result.
 * The echo canceller, equalizer, register and replay harnesses are built once each as prerequisites of their tests, so that none of their tests holds a slot while another builds.
 * Five unit model tests run the binary of another test with the same harness and sources (``tlm_ted_bounds``, ``tlm_rxfe_bounds``, ``tlm_tx_guard``, ``tlm_stream_session`` and ``tlm_seq_ready``, see ``NAME_BUILD`` in ``dv/common/sim.mk``). Both tests of a pair build into the first one's folder under a lock, and the second build finds every output up to date.
@@ -62,7 +62,7 @@ Converged start
 
 Twenty-six of the thirty-four link tests of CI begin where both ends first reach data mode from cold start on reference loop 1, with the same crystals, seed and register settings.
 Their state at that cycle is the same for all of them, so the run of ``link_cold_start`` forks one process a case at that cycle, and each case then runs from the state of both ends, the loop model and the harness that its own cold start would have reached.
-The activation (about 153,000 symbols, 7.3 million clock cycles of both ends) is thus simulated once instead of twelve times.
+The activation (about 176,500 symbols, 8.5 million clock cycles of both ends) is thus simulated once instead of 27 times.
 The cases are the four reset tests, receive backpressure, rate change, impulse burst, PAM-4, the two AGC steps, the margin retrain, the seven silent-line cases, the small AGC step, the long impulse, the two beta ramps, the two constellation applies in data mode and the two cases of the first reset cycle.
 The six silent-line cases of a reset or a cut end once both ends have left data mode, and each took 7 to 14 processor seconds after the fork.
 The cold start, the crystal offset tests and the crossed pair run from reset as before, because their set-up differs or, for the cold start, because its activation is under test.
@@ -73,7 +73,7 @@ The cold start, the crystal offset tests and the crossed pair run from reset as 
 * A case whose cold start does not reach data mode fails with a log that says so, and a case whose process does not end in time fails as a time-out.
 * ``make test-NAME`` for one of these cases alone forks it from a cold start of its own, which ends with the case.
 
-Three cases forked from one cold start at master cycle 3,667,035 (both ends in data mode at 152,792 and 152,738 symbols) gave the results below, and the AGC step failed exactly as its cold-start run in the known issues does.
+On an earlier design, three cases forked from one cold start at master cycle 3,667,035 (both ends in data mode at 152,792 and 152,738 symbols) gave the verdicts and check counts of their runs from reset, shown below.
 
 .. list-table::
    :header-rows: 1
@@ -137,13 +137,14 @@ We also measured the changes one at a time, in processor seconds.
      - ends within the link tests' span
 
 If the other mutants gain as much as m01 and m15, the mutants drop by about 1,500 processor seconds, and the run by about 1,900 in all, to about 11,000 processor seconds with the miter proof of m31 (116) added.
-On 8 cores that is at least 1,380 s, and the longest chain (the link harness build, the activation and the rate change) took 1,373 s in the last complete run, so a run on a machine with no more load than then should meet the target.
+On 8 cores that is at least 1,380 s, and the longest chain (the link harness build, the activation and the rate change) took 1,373 s in the run of 1,938 s, so a run on a machine with no more load than then should meet the target.
 This is an estimate and not a measurement.
 
 The four cover runs at rate steps 2 to 5 joined CI after that run.
 They simulate 38.5 million cycles of both ends from reset, about 1,700 processor seconds, which raises the estimate to about 12,700 processor seconds, or at least 1,590 s on 8 cores.
 The longest of them, ``link_rate5_pam4`` (14.8 million cycles), starts as soon as the link harness is built and is shorter than the chain through the cold start's activation (7.3 million cycles) and its longest forked case, the master's soft reset (14.7 million) or the rate change (10.3 million, but last to end in the measured run).
 That chain therefore stays the longest, but the run is now bound by its total work more than by any chain, so the target is at risk even on a machine with no other load.
+The run on commit 5463f85 met it in 1,366 s.
 
 Two later changes take work out of the run and keep every check.
 We measured each on its own checks, not in a whole run, on the shared machine at a load of 16 to 21.
@@ -162,7 +163,7 @@ We measured each on its own checks, not in a whole run, on the shared machine at
      - 0.1 to 0.2 processor seconds each, because every output of the first build was found up to date, and every test of the five pairs passed on the shared binary
 
 In a fresh clone the compiler cache starts empty and both builds of a pair start together, so the cache does not make up for the second build, and the two changes save about 370 processor seconds, or 3% of the 12,300 that the last runs used.
-Scaled with the work, the last run would have taken about 1,900 s instead of 1,955 s, still above the target.
+Scaled with the work, the run of 1,955 s would have taken about 1,900 s, still above the target.
 This is an estimate and not a measurement.
 
 On a more loaded machine (25 to 42 on 8 cores) a check gets 5 to 15% of a core, builds take ten times their processor time, and checks with wall-clock limits fail that pass on a quieter machine (the ``stream_rx`` and ``stream_tx`` proofs at 900 s, ``seq_cover_slave`` at 1,800 s, and ``tlm_ted_bounds`` and ``tlm_tloop`` at 300 s).
@@ -235,7 +236,7 @@ Weaknesses
 ----------
 
 * The forked cases run as one make job, so during the link tests the machine carries up to twenty more simulations than make counts. The total work is lower, but the other checks then get a smaller share of the cores.
-* The longest chain is the link harness build, the activation and the master's soft reset, which fails and runs to its 300,000-symbol budget. Only a faster harness or a passing soft reset shortens it.
+* The longest chain is the link harness build, the activation and the longest forked case. Only a faster harness or shorter cases shorten it.
 * Tests and proofs have wall-clock limits, so a loaded machine fails checks that would pass. Their cycle watchdogs and proof depths bound them already.
 * The other harnesses that are built inside a make (echo canceller, equalizer, registers and replay) still leave their compile jobs to the job server.
 * A harness build skips its whole run, the C++ compile included, when no Verilog input or option has changed, so a change to a testbench's or model's C++ file alone leaves the old binary in place. After such a change, remove the harness's build folder (for example ``build/test/replay``) before the tests.
