@@ -449,7 +449,7 @@ A waiting bin counts as not hit, and a covergroup that no passing test reached f
 Cover point results
 ~~~~~~~~~~~~~~~~~~~
 
-Measured by ``make coverage-report`` with ``COVERAGE_EXTRA`` naming twelve tests that pass on the design with the step taps and the receive-alone handover (``tlm_tloop``, ``tlm_seq``, ``tlm_seq_ready``, ``tlm_stream``, ``tlm_mon``, ``ec_bounds``, ``ec_random``, ``ec_realign``, ``replay_slave``, ``replay_master``, ``replay_reset`` and ``link_rate_change``), not over the whole suite.
+On an earlier design, measured by ``make coverage-report`` with ``COVERAGE_EXTRA`` naming twelve tests that pass on the design with the step taps and the receive-alone handover (``tlm_tloop``, ``tlm_seq``, ``tlm_seq_ready``, ``tlm_stream``, ``tlm_mon``, ``ec_bounds``, ``ec_random``, ``ec_realign``, ``replay_slave``, ``replay_master``, ``replay_reset`` and ``link_rate_change``), not over the whole suite.
 78 of the 119 bins were hit, and no bin waits.
 ``link_margin`` and ``link_pam8`` ran too but failed, so they were left out.
 The cover runs of the other rates (below) came after this measurement, and ``make coverage-report`` was not run again with them.
@@ -569,11 +569,8 @@ These bins stay unreached in CI:
 Line and branch results
 ~~~~~~~~~~~~~~~~~~~~~~~
 
-Measured by ``make coverage -j4`` at commit 45915d5.
-26 of the 37 tests passed and were merged.
-Every link test failed there, because the received stream never lined up with the sent beats (one of them lost it after 120 beats), so nothing reaches the registers and the top level, and the target fails.
-Every unit with a test of its own meets 90% of its lines and branches.
-The total row sums the units that have data.
+Measured in the CI run on the release RTL (``.ci/run``, commit 5463f85), over every test of ``make test`` that passed.
+Every unit meets 90% of its lines and branches, so the check ``coverage`` passes, and 92 of the 120 cover point bins were hit in the same run (check ``coverage-points``, listed in the known issues).
 
 .. list-table::
    :header-rows: 1
@@ -591,80 +588,80 @@ The total row sums the units that have data.
      - 93.8
      - pass
    * - tx
-     - 225/225
+     - 226/226
      - 100.0
-     - 83/83
+     - 266/266
      - 100.0
      - pass
    * - rxfe
-     - 287/291
-     - 98.6
-     - 88/89
-     - 98.9
+     - 288/291
+     - 99.0
+     - 331/335
+     - 98.8
      - pass
    * - agc
-     - 197/199
+     - 333/335
+     - 99.4
+     - 396/400
      - 99.0
-     - 80/82
-     - 97.6
      - pass
    * - dfe
-     - 565/572
+     - 643/649
+     - 99.1
+     - 746/755
      - 98.8
-     - 225/230
-     - 97.8
      - pass
    * - ted
-     - 129/129
+     - 131/131
      - 100.0
-     - 59/59
+     - 164/164
      - 100.0
      - pass
    * - tloop
-     - 121/121
+     - 141/141
      - 100.0
-     - 53/55
-     - 96.4
-     - pass
-   * - seq
-     - 373/395
-     - 94.4
-     - 122/135
-     - 90.4
-     - pass
-   * - stream
-     - 153/153
-     - 100.0
-     - 84/84
-     - 100.0
-     - pass
-   * - mon
-     - 280/281
-     - 99.6
      - 177/178
      - 99.4
      - pass
-   * - regs
-     - no data
-     -
-     -
-     -
-     - fail
-   * - ec
-     - 712/716
-     - 99.4
-     - 321/323
+   * - seq
+     - 507/512
+     - 99.0
+     - 595/608
+     - 97.9
+     - pass
+   * - stream
+     - 158/158
+     - 100.0
+     - 189/189
+     - 100.0
+     - pass
+   * - mon
+     - 387/388
+     - 99.7
+     - 477/480
      - 99.4
      - pass
+   * - regs
+     - 260/260
+     - 100.0
+     - 287/287
+     - 100.0
+     - pass
+   * - ec
+     - 941/947
+     - 99.4
+     - 1165/1173
+     - 99.3
+     - pass
    * - top
-     - no data
-     -
-     -
-     -
-     - fail
+     - 40/40
+     - 100.0
+     - 42/42
+     - 100.0
+     - pass
    * - total
-     - 3064/3104
-     - 98.7
-     - 1322/1350
-     - 97.9
-     - fail
+     - 4077/4100
+     - 99.4
+     - 4865/4909
+     - 99.1
+     - pass

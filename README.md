@@ -82,7 +82,7 @@ It runs lint, elaboration, every unit and link test, the formal proofs, the cove
 | `make lint` | Verilator `-Wall` and slang on `rtl/gdf.f`, waivers with reasons in `rtl/lint/` and the Makefile, and a check that the register map package, header and interface tables match their generator |
 | `make elab` | the synthesis tool's check for latches, loops, undriven and multiply driven nets |
 | `make test` | every test of `dv/tests.mk`, with assertions on, a cycle watchdog and a random initial state |
-| `make formal` | SymbiYosys proofs of the sequencer, the phase-step handshake and the streams |
+| `make formal` | SymbiYosys proofs of the sequencer, the phase-step handshake, the streams and the register file's APB handshake |
 | `make link-targets` | the 500,000-symbol tracking run and its Mueller and Mueller twin, outside CI |
 | `make link-speed` | cycles a second of the link harness with and without coverage |
 | `make link-extended` | the link with PAM-8, PAM-16 and PAM-32, straight and on a crossed pair, the cover runs at rate steps 6 and 7, the rate step 2 run on a third of the timers, the PAM-16 level steps and the resets in the master's phase 1, outside CI |
