@@ -11,7 +11,7 @@ The model link and the RTL link gave the same figures to the digit on the long i
 
 Failing checks
 
-The CI lines below give the figures of the runs on the merged design that are named in each line. Checks outside CI are run by the make target the line names.
+Entries of CI checks give the figures of the CI run on the release RTL (commit 5463f85), and entries of checks outside CI name their make target and the design they ran on.
 
 * ``test-link_ppm_plus`` fails on the slave's echo return loss enhancement alone (49.9 dB against 50). With the crystals at +50 and -50 ppm both ends reach data mode at 176,674 and 176,612 symbols and hold it with no retrain and no suspect beat, the master gives 33.67 dB and 51.1 dB and the slave 33.72 dB. The model link gives the same figures to the digit (``make model-link MODEL_LINK_ARGS="+ppm_master=50 +ppm_slave=-50"``). There the slave's figure lies between 49.9 and 51.6 dB at seeds 1 to 3 in both crystal directions and with ``LEAK_INTERVAL`` at 253 or 254, against 51.4 to 52.0 dB with the crystals 50 ppm apart, so 49.9 dB is the low end of that spread. The window opens while the slave's canceller is still settling in data mode (its tenths rise from 47.2 to 52.6 dB, and a window that starts 61,440 symbols after data mode instead of 10,000 gives 52.3 to 53.2 dB in three runs), and with its crystal 100 ppm off the slave steps about every 78 symbols, so that the first 8 residuals after its own steps hold 22 to 25% of the echo left, against 13 to 14% at 50 ppm. The window holds no realign and no clipped ADC sample. A model with the master's equalizer held through the dither stage again brings the slave into data mode at the same symbol and gives 50.6 dB, so the master's adaptation there is not the cause.
 
@@ -44,7 +44,7 @@ Missed targets
 Design weaknesses
 -----------------
 
-* The dither stage waits a lead of 256 times ``CFG_EC_STEP.HOLD`` stage counts (16,384 symbols by reset) before its first step, so that every step learns at the gear and error source of data mode, and takes 49,680 symbols at the reset values. The cold start on loop 1 moves from about 143,500 to 176,465 symbols (``make test-link_cold_start``). The lead counts sequencer ticks while the canceller's hold counts adapting passes, so a snapshot in the lead holds the canceller for about 27 passes and the first step then learns nothing (R143). ``burst_arm`` stays low in the stage while the master's equalizer adapts, so an impulse there reaches the equalizer without a freeze, and no impulse case covers the stage (R148). With the master's equalizer adapting, c[-1] follows 60 to 99% of each dither step within its interval, which the specification does not state (R146).
+* The dither stage waits a lead of 256 times ``CFG_EC_STEP.HOLD`` stage counts (16,384 symbols by reset) before its first step, so that every step learns at the gear and error source of data mode, and takes 49,680 symbols at the reset values. The stage adds about 33,000 symbols to the cold start on loop 1 (176,465 symbols, ``make test-link_cold_start``). The lead counts sequencer ticks while the canceller's hold counts adapting passes, so a snapshot in the lead holds the canceller for about 27 passes and the first step then learns nothing (R143). ``burst_arm`` stays low in the stage while the master's equalizer adapts, so an impulse there reaches the equalizer without a freeze, and no impulse case covers the stage (R148). With the master's equalizer adapting, c[-1] follows 60 to 99% of each dither step within its interval, which the specification does not state (R146).
 * Step taps learn only on logical taps 0 to 15. On loop 1 at 4 MBd the rest hold 28 to 30 dB less of a step's change, but a loop whose echo spreads further would leave more of the change uncompensated.
 * The canceller's coefficients and step taps carry 12 bits below the product's LSB (R42), but the snapshot returns the coefficient without them and the step tap without its 8 lowest bits, and no long-loop run was made on the RTL with them.
 * The canceller's full-duplex error is shifted by the exponent of g, so its scale is g over the power of two below it. With the relative step of g at gear 2 the loop3 slave's g settles near 4.03, and a g that falls just below 4.0 at the end of the stage enters full duplex with the canceller's step and error clip 6 dB apart from one that does not (R115). No run has shown the effect, and nothing latches the shift.
@@ -57,9 +57,9 @@ Design weaknesses
 * The idle AGC's overload descent waits four tracking intervals, which can still race the loss-of-signal clear at some codes and rates (R49).
 * The master's receive-alone loop starts at ``CFG_SEQ.MASTER_LOOP_GEAR``, which is 2 by reset and which software sets to 1 at 2 MBd and below. At 2 the master on loop2 starts where its equalizer does not open the 2-PAM eye in gears 0 and 1, M&M then pulls on wrong decisions, and phase 2 ends below the margin and times out (model link, seeds 1 to 3, every first activation). At 1 the first activation reached data mode at seeds 2 and 3 and timed out at seed 1, where M&M walked the phase 3.5 UI in gear 1 before the eye opened and phase 2 ended at 21.5 dB. The start phase of the master in phase 2 is set by the round trip, so these runs test one start phase of loop2, and no sweep of the start phase over a UI has been run. Nothing moves the master's start phase between attempts.
 * The receive-alone stall on loops 2 and 3 has two causes, found by bisection with the models (``make dfe-bisect DFE_BISECT_LOOP=loopN``, Channel, noise and receiver models, section Receive-alone bisection on the long loops). Word lengths and saturation play no part (the unbounded model gives the same figures, and the bit-exact model is within 0.2 dB of a double-precision sign LMS). A decision-directed start away from the M&M lock settles on a wrong solution at 12 to 15 dB, and g's sign-error step, which scales with the input, needs hundreds of thousands of symbols to climb from 2.0 to the 2.9 to 4.2 these loops need. The second is fixed by the relative step of g at gear 2. The first remains: nothing moves the master's start phase, and its phase 2 on loops 2 and 3 ends at 20 to 22.75 dB against the 23 dB margin at some seeds (model link: loop2 seed 3 and loop3 seeds 1 and 3 time out in phase 2). Training on a regenerated far-end reference was modelled and withdrawn, because at the M&M lock it changed nothing and on the silent line it relocked through the receiver's own FBF (R104 to R112).
-* The slave leaves phase 1 only on a margin flag that has been up for a loss-of-signal time, so a flag that rises on the silent line after the residual power has fallen no longer ends phase 1. A flag that rises within the residual power's averaging time after the master goes silent can still count, and between the master going silent and the slave's loss-of-signal flag the slave's equalizer still adapts on noise.
+* The slave leaves phase 1 only on a margin flag that has been up for a loss-of-signal time, so a flag that rises on the silent line after the residual power has fallen does not end phase 1. A flag that rises within the residual power's averaging time after the master goes silent can still count, and between the master going silent and the slave's loss-of-signal flag the slave's equalizer still adapts on noise.
 * The margin age starts at the first tick with the flag high and does not ask that it stay high, so a single high tick early in the stage counts at loss of signal. A continuous run was not taken, because the slave's flag flickers near its threshold on loop2. A real margin first reached in the master's last ``los_time`` symbols is refused, and the slave then times out in phase 1.
-* A master that resets or retrains while the slave is settled in phase 1 still sends the slave into phase 2. The master now holds its quiet state until the slave's phase 2 has timed out, so the return takes about 80,000 symbols more than a cold start (256,663 symbols after the reset in ``make test-link_reset_phase1_master`` and 256,804 after a retrain command in ``test-link_retrain_phase1_master`` on the release RTL, where the dither stage is longer), and with every stage at its limit it could take up to 368,198 symbols (84,097 to the master's new phase 1 and 284,101 for a cold start with every stage at its limit), above the 300,000-symbol target (sequencer specification, section Restarts). The master's wait for the slave in phase 2 ends at ``quiet_time`` (4,096 symbols), which leaves 968 symbols over the longest wait measured (3,128 symbols on loop5 at 4 MBd, model link), and a quiet time shortened with the other timers retrains the master before the slave sends (R150). The link tests on shortened timers keep it at its reset value.
+* A master that resets or retrains while the slave is settled in phase 1 still sends the slave into phase 2. The master holds its quiet state until the slave's phase 2 has timed out, so the return takes about 80,000 symbols more than a cold start (256,663 symbols after the reset in ``make test-link_reset_phase1_master`` and 256,804 after a retrain command in ``test-link_retrain_phase1_master`` on the release RTL, where the dither stage is longer), and with every stage at its limit it could take up to 368,198 symbols (84,097 to the master's new phase 1 and 284,101 for a cold start with every stage at its limit), above the 300,000-symbol target (sequencer specification, section Restarts). The master's wait for the slave in phase 2 ends at ``quiet_time`` (4,096 symbols), which leaves 968 symbols over the longest wait measured (3,128 symbols on loop5 at 4 MBd, model link), and a quiet time shortened with the other timers retrains the master before the slave sends (R150). The link tests on shortened timers keep it at its reset value.
 * On loops 2 to 4 with NEXT the model's MMSE-optimal phase lies 105 to 108 steps before the tracking optimum next to the M&M lock, with 0.7 to 0.9 dB more SNR. The beta tables and the SNR gate of the loop runs use the tracking optimum, which is the MMSE-optimal phase on loop1 and loop5 alone. The sequencer has no walk for loops on which the sign-LMS equalizer cannot follow the phase to a farther tracking point.
 * At 4 MBd the equalizer does not settle from its decision-directed start on any cable past 33 dB of loss at 2 MHz, so beta table indices 6 to 15 hold the entry of index 5. Tables for 2, 1 and 0.5 MBd are generated for software to write (``sw/beta_table_rate3.txt``, ``rate5`` and ``rate7``), and each copies its unmeasured indices from the nearest measured one. On loop2 the two ends settle at different indices.
 * The equalizer's leakage truncates toward zero at shift 18, so c below 1/16 and b below 1/8 of a level per level never leak. A drift of the small taps is bounded only by that size.
@@ -71,9 +71,9 @@ Design weaknesses
 * The monitor's silence detector needs the silent line's floor at least 15 dB under the data-mode residual over the first 60 symbols of the silence. On loops 1, 2 and 5 it was 37.0 to 51.5 dB under, and the detector rose 17 to 31 decisions into its 64-decision budget (``make model-link MODEL_LINK_ARGS="+silence=master"``, ten runs on the design before this round's merge). Loop 4 held data mode too briefly in those runs to measure, loop3 reached none, and no distribution over many resets was taken. A drop of the far-end level by 12 dB within a few tens of symbols that is not a silence marks every beat until loss of signal 8,192 symbols later and a retrain (cause 4). No top-level impulse-train run was made.
 * At the reset entry guard (``CFG_MON0.ENTRY_GUARD`` 3, 2.5 dB) PAM-32 on loop5 reaches no data mode, because its SNR before the switch (about 43 dB) stays below the entry threshold (model link, ``+loop=loop5 +const=4``). Software must write the guard to 0 for PAM-32 on a short loop, which gave data mode at 144,883 symbols with the margin dips of the PAM-32 line above (R88). PAM-8 on loop 1 with the guard still shows 9, 6 and 3 margin dips at the master at seeds 1 to 3 in its first 10,000 symbols of data, from an MSE rise of about 2.3 dB after the switch (``make model-link MODEL_LINK_ARGS="+const=2 +seed=N +settle=0"``).
 * The specification's steady frequency band may begin on an estimate at the integrator's bound, and with ``freq_window`` 0 a pinned estimate hands over.
-* Hold repair stops at the router's buffer limit in the whole block and in the larger units, and every layout keeps only 0.101 to 0.199 ns of hold slack at the fast corner, above zero but below the 0.2 ns margin that the layout settings ask for (Physical design).
+* Hold repair stops at the router's buffer limit in the whole block and in the larger units, and every layout keeps only 0.086 to 0.199 ns of hold slack at the fast corner (0.126 ns in the whole block on the release RTL), above zero but below the 0.2 ns margin that the layout settings ask for (Physical design).
 * A harness build skips its whole run, the C++ compile included, when no Verilog input or option has changed, so a change to a testbench's or model's C++ file alone keeps the old binary. The harness's build folder must be removed after such a change.
-* The equalizer's relative step of g at gear 2 leaves short cables at 0.5 MBd 5 to 11 dB below the model in the beta sweep (550 to 1,650 m no longer settle, so beta table indices 0 to 4 at that rate copy index 5), and the 400 m cable at 1 MBd 5.4 dB below (R114). Its floor at ``g_init``/2 stops g collapsing, but from a start where most decisions are wrong the equalizer can still settle one symbol late, and the floor lifts a g that a release or steer took below it one decision later (R117).
+* The equalizer's relative step of g at gear 2 leaves short cables at 0.5 MBd 5 to 11 dB below the model in the beta sweep (550 to 1,650 m do not settle, so beta table indices 0 to 4 at that rate copy index 5), and the 400 m cable at 1 MBd 5.4 dB below (R114). Its floor at ``g_init``/2 stops g collapsing, but from a start where most decisions are wrong the equalizer can still settle one symbol late, and the floor lifts a g that a release or steer took below it one decision later (R117).
 * The FFE's data-mode settling was not run on loops 2 to 4 or with the crystals 100 ppm apart (R100, R101), and in PAM-8 on loop 1 the settled FFE costs the master 0.2 to 0.4 dB (``make test-link_pam8``, 32.36 against 32.59 dB, on the equalizer branch before this round's merge).
 * The slave's ADC clips about 2,432 samples over the cold start on loop 1 (``make test-link_cold_start``), all before its receive direction opens, so the overload hold marks no beat there.
 * Loop5 overloads the slave's ADC below 3 MBd. At 0.5 MBd the slave's PGA reaches code 0 and its slicer SNR stays near 20 dB in phase 1 (model link, ``+loop=loop5 +rate=7``), so a short loop at a low rate cannot carry the larger constellations.
@@ -90,6 +90,6 @@ Design weaknesses
 Not built or not run
 
 * A path to the model's MMSE-optimal phase on loops 2 to 4 (loss listed above), the master's start-phase retry in phase 2 (R129 to R134), a saturation count and a hold field for the ADC overload (R152), ``burst_arm`` in the master's dither stage (R148), the gear-3 step of g through a burst freeze above PAM-4 (R123), and beta tables generated from the release equalizer (the tables in ``sw/`` are from the equalizer before its gear-3 step of g and the master's adapting dither stage).
-* ``make equiv UNIT=gdf_mon`` gives no answer on the monitor's routed netlist since the silence detector. On the release RTL the checker used up its 1,800 s with 2 compare points undecided and 393 registers without a partner (exit 2), so the monitor's layout is not proved equal to its RTL, while its layout passes at both corners. The whole block's routed netlist is not proved equal to its RTL either (no answer within 3,600 s on an earlier RTL), and equivalence is taken unit by unit. There is no LVS, and the KLayout DRC deck ran on ``gdf_mon`` alone, on an earlier layout.
+* ``make equiv UNIT=gdf_mon`` gives no answer on the monitor's routed netlist since the silence detector. On commit abc5968, whose monitor and package the release keeps, the checker used up its 1,800 s with 2 compare points undecided and 393 registers without a partner (exit 2), so the monitor's layout is not proved equal to its RTL, while its layout passes at both corners. The whole block's routed netlist is not proved equal to its RTL either (no answer within 3,600 s on an earlier RTL), and equivalence is taken unit by unit. There is no LVS, and the KLayout DRC deck ran on ``gdf_mon`` alone, on an earlier layout.
 * ``make link-loop4`` (stopped after data mode) and the rest of ``make link-extended`` (PAM-8, PAM-16 and PAM-32 straight and crossed, the cover runs at rate steps 6 and 7 and the rate step 2 run on a third of the timers, the PAM-16 level drop) were not run to their end on the release RTL. The figures above from those targets are from the design before the canceller's dither stage was merged. ``link_track_mm``, the M&M twin of the tracking run, was stopped before its end.
 * The model link was not run at seeds 2 and 3 on the release design, and no RTL run of the long loops at seeds 2 and 3 was made.
