@@ -22,9 +22,9 @@ Entries of CI checks give the figures of the CI run on the release RTL (commit 5
   - ``single step later to phase 1: ERLE 49.8 dB, at least 50 dB``
   - ``single step later to phase 2: ERLE 47.4 dB, at least 50 dB``
 
-* ``test-link_agc_step_master_pam16`` (``make link-extended``, outside CI) fails on the beats in order during the 3 dB rise (12,726 of 20,000, every skipped beat marked suspect) and on the master's PGA code, which is already 0 before the rise (605 ADC samples clip). No beat arrives wrong without the suspect mark since the ADC overload hold (R151), where 26 to 29 did before, and the link holds data mode.
-* ``test-link_agc_drop_master_pam16`` (``make link-extended``, outside CI) fails. A 3 dB drop of the far-end level in PAM-16 on loop5 retrains the link on the master's margin (cause 5) at about 155,000 symbols, with no wrong beat (R58).
-* ``test-link_pam32`` and ``test-link_crossed_pam32`` (``make link-extended``, outside CI) reach no data mode at the reset entry guard. The master's margin stays low in 3B, the slave times out (cause 3) at about 164,000 symbols and the master follows on the missed marker (cause 9), as the entry guard's weakness below predicts.
+* ``test-link_agc_step_master_pam16`` (``make link-extended``, outside CI, release RTL) fails 7 of its 27 checks. The master's PGA code is already 0 before the 3 dB rise of the far-end level in PAM-16 on loop5 (639 ADC samples clip), the master retrains on its margin (cause 5) at about 207,000 symbols and the slave follows (cause 4). 3,223 and 12,434 beats arrive marked suspect and none wrong without the mark (R151).
+* ``test-link_agc_drop_master_pam16`` (``make link-extended``, outside CI, release RTL) fails 6 of its 27 checks. A 3 dB drop of the far-end level in PAM-16 on loop5 retrains the master on its margin (cause 5) at about 187,000 symbols and the slave follows (cause 4), with no wrong beat without the mark (R58).
+* ``test-link_pam32`` and ``test-link_crossed_pam32`` (``make link-extended``, outside CI, release RTL) reach no data mode at the reset entry guard. The master's margin stays low in 3B, the slave times out (cause 3) at about 244,000 symbols and the master follows on the missed marker (cause 9) at about 245,000, as the entry guard's weakness below predicts.
 * ``test-link_rate7_pam16`` (``make link-extended``, outside CI) fails on the RTL. With the timers at half the slave's phase 1 times out (cause 3) at 52,125 symbols and the master's phase 2 at 72,125, while the model link at the same settings reaches data mode at 82,074 symbols and both ends replay equal to the model over 40,000 symbols at that rate. The cause of the difference between the two link benches was not traced, and the run was stopped at about symbol 75,000.
 * ``coverage-points`` fails on the test plan's cover points alone (92 of 120 bins in the CI run on the release RTL, ``.ci/run``). The check ``coverage`` passes there, with every unit at 93.8% or more of its lines and branches and 99.4% of lines and 99.1% of branches in all. The 28 bins left are 24 bins of constellation by rate, the rate bins 6 and 7, the PAM-32 bin and the realign bin ``down``, which no passing test of CI reaches.
 
@@ -37,9 +37,9 @@ Entries of CI checks give the figures of the CI run on the release RTL (commit 5
 
 Missed targets
 
-* Reference loops 2 to 4 at their own rates, on the RTL of this release with each rate's beta table (``make link-loop2``, ``link-loop3``, ``link-loop4``, seed 1). No long loop meets its targets. Loop2 reaches data mode at 192,181 and 192,126 symbols and holds it with no wrong beat, but gives 24.66 and 25.92 dB against the model's 28.65 dB, marks 25,157 of the slave's beats and 261 of the master's suspect, and the master's RMS jitter is 2.55/128 UI. Its echo return loss enhancement meets the target (51.9 and 54.9 dB). Loop3 reaches data mode at 203,008 (master) and 198,616 symbols (slave) at 24.38 and 27.00 dB against the model's 28.47 dB (53.4 and 56.0 dB of echo return loss enhancement, no wrong beat, 15,004 of the slave's beats marked suspect), and the master retrains on its margin (cause 5) at about 236,250 symbols, with no second data mode before the run's end. Loop4 reached data mode at about 173,125 symbols at both ends (status trace) and was stopped before its window to free the machine for CI, so it has no figures on this RTL. The bisection with the models (Channel, noise and receiver models, section Data-mode loss on the long loops, ``make model-link-fit``) splits the loss into three parts: the tracking point, which lies 0.70 to 0.99 dB below the model's MMSE-optimal phase on loops 2 to 4 and for which no path to the MMSE-optimal phase is built; each end's equalizer, which leaves its receive-alone stage unconverged and converges in full duplex only at gear 3, so that c[-1] holds the phase 5 to 11 steps early (0.3 to 2.5 dB); and the master's own phase steps, each of which takes its echo return loss enhancement from about 58 to 47 dB on loop4. The front end, residual echo, clipping, jitter, word lengths, the FFE's length and the FBF's span cost at most 0.3 dB together. Re-acquiring at gear 2 at the start of full duplex was reviewed and withdrawn (R135 to R138). On the model link at seeds 1 to 3 (sequencer's restart rules, before the canceller's dither stage), loop2 at seed 3 reached no data mode, loop3 at seed 2 and loop4 at seed 3 only in the second activation.
-* Data constellations past PAM-4 on the short loops (``make link-extended``, outside CI, on the design before the canceller's dither stage was merged). PAM-8 on loop 1 passes straight and crossed (``test-link_pam8``: 33.42 and 33.75 dB, ``test-link_crossed_pam8``: 33.13 and 33.99 dB, no beat suspect). PAM-16 on loop5 passes straight and crossed (``test-link_pam16``: 43.28 and 43.72 dB, ``test-link_crossed_pam16``: 42.92 and 42.68 dB), 0.9 to 2.0 dB below the model's 44.65 dB, and with echo return loss enhancement of 39.2 to 40.8 dB. PAM-32 reaches no data mode at the reset entry guard (see the failing checks). On loop5 in PAM-16 the model link gives 43.57 and 43.43 dB, 44.0 dB with an ideal canceller, and 45.4 to 45.6 dB from the decisions with the line noise off as well, against 44.99 dB for the equalizer alone (``make dfe-channel``), so about 1.1 dB lies outside the canceller (front end, x scale, timing or the +2.25/128 UI phase offset) and was not split further.
-* The larger constellations' level steps: a 3 dB rise of the far-end level in PAM-16 on loop5 at the master (``test-link_agc_step_master_pam16``) retrains both ends on the release RTL, because the master's PGA is already at code 0 and its ADC clips, and no beat arrives wrong without the suspect mark.
+* Reference loops 2 to 4 at their own rates, on the release RTL with each rate's beta table (``make link-loop2``, ``link-loop3``, ``link-loop4``, seed 1). No long loop meets every target. Loop2 reaches data mode at 192,181 and 192,126 symbols and holds it with no wrong beat, but gives 24.66 and 25.92 dB against the model's 28.65 dB, marks 25,157 of the slave's beats and 261 of the master's suspect, and the master's RMS jitter is 2.55/128 UI. Its echo return loss enhancement meets the target (51.9 and 54.9 dB). Loop3 reaches data mode at 196,807 (master) and 196,747 symbols (slave) at 24.26 and 27.27 dB against the model's 28.47 dB (52.8 and 55.6 dB of echo return loss enhancement over the 28,000 and 30,000 symbols before the retrain, no wrong beat, 1,819 of the master's and 14,163 of the slave's beats marked suspect), and the master retrains on its margin (cause 5) at about 235,000 symbols, with no second data mode before the run's end. Loop4 reaches data mode at 173,068 and 173,021 symbols and holds it with no retrain and no suspect or wrong beat, with 63.2 and 57.5 dB of echo return loss enhancement and 0.76/128 UI of RMS jitter at both ends. The slave gives 29.98 dB against the model's 29.59 dB, and the master 30.26 dB, 0.67 dB above it, so the SNR check fails on the master. Both ends sit 28 steps before the model's MMSE-optimal phase, and the model gives 28.89 dB at its tracking optimum 20 steps before that phase, so on this loop the RTL lies above the double-precision model, which was not explained. The bisection with the models (Channel, noise and receiver models, section Data-mode loss on the long loops, ``make model-link-fit``) splits the loss into three parts: the tracking point, which lies 0.70 to 0.99 dB below the model's MMSE-optimal phase on loops 2 to 4 and for which no path to the MMSE-optimal phase is built; each end's equalizer, which leaves its receive-alone stage unconverged and converges in full duplex only at gear 3, so that c[-1] holds the phase 5 to 11 steps early (0.3 to 2.5 dB); and the master's own phase steps, each of which takes its echo return loss enhancement from about 58 to 47 dB on loop4. The front end, residual echo, clipping, jitter, word lengths, the FFE's length and the FBF's span cost at most 0.3 dB together. Re-acquiring at gear 2 at the start of full duplex was reviewed and withdrawn (R135 to R138). On the model link at seeds 1 to 3 (sequencer's restart rules, before the canceller's dither stage), loop2 at seed 3 reached no data mode, loop3 at seed 2 and loop4 at seed 3 only in the second activation.
+* Data constellations past PAM-4 on the short loops (``make link-extended``, outside CI, release RTL). PAM-8 on loop 1 holds data mode straight and crossed with no beat suspect, at 33.69 and 33.88 dB (``test-link_pam8``) and 33.71 and 33.93 dB (``test-link_crossed_pam8``), but with 49.0 and 49.4 dB and 47.9 and 48.7 dB of echo return loss enhancement over their 50,000 and 20,000 symbols, below the 50 dB target, which these tests print and do not gate. PAM-16 on loop5 holds straight and crossed (``test-link_pam16``: 43.48 and 43.32 dB, ``test-link_crossed_pam16``: 43.60 and 43.11 dB), 1.1 to 1.5 dB below the model's 44.65 dB, with 40.3 to 41.1 dB of echo return loss enhancement, and the crossed run marks 103 of the master's beats suspect. PAM-32 reaches no data mode at the reset entry guard (see the failing checks). On loop5 in PAM-16 the model link gives 43.57 and 43.43 dB, 44.0 dB with an ideal canceller, and 45.4 to 45.6 dB from the decisions with the line noise off as well, against 44.99 dB for the equalizer alone (``make dfe-channel``), so about 1.1 dB lies outside the canceller (front end, x scale, timing or the +2.25/128 UI phase offset) and was not split further (model link on the design before the canceller's dither stage).
+* The larger constellations' level steps (``test-link_agc_step_master_pam16`` and ``test-link_agc_drop_master_pam16``, see the failing checks).
 
 Design weaknesses
 -----------------
@@ -91,5 +91,5 @@ Not built or not run
 
 * A path to the model's MMSE-optimal phase on loops 2 to 4 (loss listed above), the master's start-phase retry in phase 2 (R129 to R134), a saturation count and a hold field for the ADC overload (R152), ``burst_arm`` in the master's dither stage (R148), the gear-3 step of g through a burst freeze above PAM-4 (R123), and beta tables generated from the release equalizer (the tables in ``sw/`` are from the equalizer before its gear-3 step of g and the master's adapting dither stage).
 * ``make equiv UNIT=gdf_mon`` gives no answer on the monitor's routed netlist since the silence detector. On commit abc5968, whose monitor and package the release keeps, the checker used up its 1,800 s with 2 compare points undecided and 393 registers without a partner (exit 2), so the monitor's layout is not proved equal to its RTL, while its layout passes at both corners. The whole block's routed netlist is not proved equal to its RTL either (no answer within 3,600 s on an earlier RTL), and equivalence is taken unit by unit. There is no LVS, and the KLayout DRC deck ran on ``gdf_mon`` alone, on an earlier layout.
-* ``make link-loop4`` (stopped after data mode) and the rest of ``make link-extended`` (PAM-8, PAM-16 and PAM-32 straight and crossed, the cover runs at rate steps 6 and 7 and the rate step 2 run on a third of the timers, the PAM-16 level drop) were not run to their end on the release RTL. The figures above from those targets are from the design before the canceller's dither stage was merged. ``link_track_mm``, the M&M twin of the tracking run, was stopped before its end.
+* ``make link-extended``, ``make link-targets`` and ``make link-loops`` ran once each on the release RTL, at seed 1.
 * The model link was not run at seeds 2 and 3 on the release design, and no RTL run of the long loops at seeds 2 and 3 was made.

@@ -33,10 +33,10 @@ This is release 1.0 of the RTL (commit 876658a and later, whose RTL is the same)
 Both ends train from cold start to data mode over the loop model on reference loop 1 in about 176,500 symbols and hold it, and in `make test-link_cold_start` on this RTL both meet every target of that loop: slicer SNR, echo return loss enhancement, no retrain, no wrong beat and no suspect beat.
 On this RTL the master's reset and retrain in its phase 1, the 500,000-symbol tracking run with the crystals 100 ppm apart, the crossed pair and the cover runs at rate steps 2 to 5 pass as well.
 Resets of either end, hard and soft, receive backpressure, impulse bursts, 3 dB and 0.5 dB steps of the far-end level, a margin retrain, a rate change and the silent-line cases pass at the top level on this RTL.
-Every beat whose decision used a clipped ADC sample arrives marked suspect (PAM-16 level step, on the overload hold's branch).
+Every beat whose decision used a clipped ADC sample arrives marked suspect (PAM-16 level step on this RTL).
 Synthesis meets 96 MHz, the whole block lays out in one piece with positive setup and hold slack at both corners and no router DRC, the synthesized netlist replays into data mode against the bit-exact model, and it holds every output that a reset rule names low from the first cycle of a hard and of a soft reset.
 The whole block and the four units that the release changes were laid out again on this RTL by the unchanged flow, with no ECO or metal change, and the tree holds no ECO script.
-Still missed: the long reference loops 2 to 4, whose slicer SNR stays 1.3 to 4 dB below the model (the tracking point, an equalizer that leaves its receive-alone stage unconverged, and the master's own phase steps, with no path to the model's MMSE-optimal phase), the slave's echo return loss enhancement with the crystals at +50 and -50 ppm (49.9 dB), PAM-32 on the short loop, which needs software to lower the entry guard, the larger constellations' level steps, and the equivalence proof of the monitor's routed netlist, which gave no answer.
+Still missed: the long reference loops 2 and 3, whose slicer SNR stays 1.2 to 4.2 dB below the model (the tracking point, an equalizer that leaves its receive-alone stage unconverged, and the master's own phase steps, with no path to the model's MMSE-optimal phase), loop 4, whose master lies 0.67 dB above the model, which was not explained, the slave's echo return loss enhancement with the crystals at +50 and -50 ppm (49.9 dB), PAM-32 on the short loop, which needs software to lower the entry guard, the echo return loss enhancement in PAM-8 and PAM-16, the larger constellations' level steps, and the equivalence proof of the monitor's routed netlist, which gave no answer.
 These failures and every missed target are listed in `doc/known_issues.rst`, and the CI run prints its three failing checks among them as known.
 
 ## Measured results
@@ -51,15 +51,16 @@ Every figure below was measured on the RTL of this release (commit 876658a) unle
 | echo return loss enhancement, loop 1, 100,000 symbols | at least 50 dB | master 51.9 dB, slave 51.5 dB | `make test-link_cold_start` |
 | loop 1, crystals 100 ppm apart, 100,000 symbols | SNR within 0.5 dB of the model, at least 50 dB | +50/-50 ppm: master 33.67 dB and 51.1 dB, slave 33.72 dB and 49.9 dB; -50/+50 ppm: master 33.71 dB and 50.1 dB, slave 33.71 dB and 51.6 dB; no retrain, no suspect beat | `make test-link_ppm_plus`, `test-link_ppm_minus` (CI run on this RTL) |
 | tracking over 500,000 symbols, loop 1, crystals 100 ppm apart, all filters adapting | mean phase within 2/128 UI of the model's MMSE-optimal phase, RMS jitter at most 1/128 UI | master -0.96/128 UI and 0.54/128 UI, slave -0.96/128 UI and 0.31/128 UI; slicer SNR 33.78 and 33.77 dB, echo return loss enhancement 53.3 and 52.2 dB, 509,983 and 509,938 beats, none wrong or suspect | `make link-targets` (`link_track`) |
-| long loops at their own rates, RTL, seed 1 | data mode within 300,000 symbols, SNR within 0.5 dB of the model, at least 50 dB | loop2: data mode at 192,181 symbols, 24.66 and 25.92 dB (model 28.65 dB), 51.9 and 54.9 dB; loop3: data mode at 203,008 symbols, 24.38 and 27.00 dB (model 28.47 dB), 53.4 and 56.0 dB, then a margin retrain at about 236,250; loop4: data mode at about 173,125 symbols, stopped before its window | `make link-loop2`, `link-loop3`, `link-loop4` |
+| long loops at their own rates, RTL, seed 1 | data mode within 300,000 symbols, SNR within 0.5 dB of the model, at least 50 dB | loop2: data mode at 192,181 symbols, 24.66 and 25.92 dB (model 28.65 dB), 51.9 and 54.9 dB; loop3: data mode at 196,807 symbols, 24.26 and 27.27 dB (model 28.47 dB), 52.8 and 55.6 dB, then a margin retrain at about 235,000; loop4: data mode at 173,068 symbols, 30.26 and 29.98 dB (model 29.59 dB), 63.2 and 57.5 dB, no retrain, no suspect beat | `make link-loop2`, `link-loop3`, `link-loop4` |
+| data constellations at 4 MBd, seed 1 | data mode held, SNR within 0.5 dB of the model, at least 50 dB | PAM-8 on loop 1: 33.69 and 33.88 dB (model 33.93 dB), 49.0 and 49.4 dB, no suspect beat; PAM-16 on loop5: 43.48 and 43.32 dB (model 44.65 dB), 41.1 and 40.6 dB, no suspect beat; PAM-32 on loop5: no data mode at the reset entry guard | `make test-link_pam8`, `test-link_pam16`, `test-link_pam32` |
 | step taps against the true change of a master step, loop 1 echo | within -12 dB | -14.8, -14.8 and -14.7 dB at seeds 1 to 3 | `make test-ec_step_truth` |
 | echo return loss enhancement, canceller unit on the DFE error after each master step | at least 50 dB in every window | 50.7 to 52.9 dB in five windows, 49.8 and 47.4 dB in two | `make test-ec_data_mode` |
-| equalizer alone on the receiver model's loop 1 | within 0.5 dB of the model (34.01 dB at that phase) | 33.87 dB, on the equalizer's branch before the merge | `make dfe-channel DFE_CHANNEL_ARGS="--symbols 1000000 -- window=200000"` |
-| equalizer alone on loop5, PAM-16 | within 0.5 dB of the model (45.12 dB) | 44.99 dB, on the equalizer's branch before the merge | `make dfe-channel DFE_CHANNEL_ARGS="--loop loop5 --constellation 16 --symbols 400000 --pam2-gear3 30000 --data-gear2 0 -- window=100000"` |
+| equalizer alone on the receiver model's loop 1 | within 0.5 dB of the model (34.01 dB at that phase) | 33.87 dB on the bit-exact model of this release | `make dfe-channel DFE_CHANNEL_ARGS="--symbols 1000000 -- window=200000"` |
+| equalizer alone on loop5, PAM-16 | within 0.5 dB of the model (45.12 dB) | 44.99 dB on the bit-exact model of this release | `make dfe-channel DFE_CHANNEL_ARGS="--loop loop5 --constellation 16 --symbols 400000 --pam2-gear3 30000 --data-gear2 0 -- window=100000"` |
 | 3 dB and 0.5 dB steps of the far-end level in tracking, loop 1 | no retrain, no wrong beat without the mark | pass, no retrain and no wrong beat (CI run on this RTL) | `make test-link_agc_step_master`, `test-link_agc_step_slave`, `test-link_agc_step_small` |
 | reset or retrain of the master 40,000 symbols into its phase 1 | data mode again, no hang | data mode at both ends 256,663 and 256,804 symbols after the event | `make test-link_reset_phase1_master`, `test-link_retrain_phase1_master` |
 | beats from a silent line after a far-end reset or a cut line | every one marked suspect | none unmarked in the seven cases (CI run on this RTL) | `make test-link_silent_reset_hard_master` and the six other `link_silent_*` tests |
-| beats whose decision used a clipped ADC sample, PAM-16 level step | every one marked suspect | none unmarked (605 clipped samples, 7,607 beats marked), on the overload hold's branch before the canceller's dither stage | `make test-link_agc_step_master_pam16` |
+| beats whose decision used a clipped ADC sample, PAM-16 level step | every one marked suspect | none unmarked (639 clipped samples at the master, 3,223 and 12,434 beats marked, the link retrains on the master's margin) | `make test-link_agc_step_master_pam16` |
 | RTL against the bit-exact model, one end against a model far end | symbol for symbol | equal in all 12 replay tests of CI: `replay_master`, `replay_slave`, `replay_retrain`, `replay_reset`, `replay_master_loop5`, `replay_slave_loop5`, `replay_impulse_long`, `replay_agc_step_slave`, both crossed PAM-8 cases and both rate step 2 cases on a third of the timers (CI run on this RTL) | `make test-replay_slave` and the other `replay_*` tests of `dv/tests.mk` |
 | synthesized netlist against the bit-exact model, slave end | equal at every port | equal at every cycle from cold start through data mode (symbol 175,189) and 3,065 received beats, 30,620,602 checks | `make gate-replay` |
 | netlist leaving reset from unknown values | every control output known, and the outputs that a reset holds low already low in its first cycle | pass: every output known and every output that a reset rule holds low already low in the first cycle of a hard and of a soft reset, 6,640 cycles | `make gate-reset` |
