@@ -25,7 +25,6 @@ Entries of CI checks give the figures of the CI run on the release RTL (commit 5
 * ``test-link_agc_step_master_pam16`` (``make link-extended``, outside CI, release RTL) fails 7 of its 27 checks. The master's PGA code is already 0 before the 3 dB rise of the far-end level in PAM-16 on loop5 (639 ADC samples clip), the master retrains on its margin (cause 5) at about 207,000 symbols and the slave follows (cause 4). 3,223 and 12,434 beats arrive marked suspect and none wrong without the mark (R151).
 * ``test-link_agc_drop_master_pam16`` (``make link-extended``, outside CI, release RTL) fails 6 of its 27 checks. A 3 dB drop of the far-end level in PAM-16 on loop5 retrains the master on its margin (cause 5) at about 187,000 symbols and the slave follows (cause 4), with no wrong beat without the mark (R58).
 * ``test-link_pam32`` and ``test-link_crossed_pam32`` (``make link-extended``, outside CI, release RTL) reach no data mode at the reset entry guard. The master's margin stays low in 3B, the slave times out (cause 3) at about 244,000 symbols and the master follows on the missed marker (cause 9) at about 245,000, as the entry guard's weakness below predicts.
-* ``test-link_rate7_pam16`` (``make link-extended``, outside CI) fails on the RTL. With the timers at half the slave's phase 1 times out (cause 3) at 52,125 symbols and the master's phase 2 at 72,125, while the model link at the same settings reaches data mode at 82,074 symbols and both ends replay equal to the model over 40,000 symbols at that rate. The cause of the difference between the two link benches was not traced, and the run was stopped at about symbol 75,000.
 * ``coverage-points`` fails on the test plan's cover points alone (92 of 120 bins in the CI run on the release RTL, ``.ci/run``). The check ``coverage`` passes there, with every unit at 93.8% or more of its lines and branches and 99.4% of lines and 99.1% of branches in all. The 28 bins left are 24 bins of constellation by rate, the rate bins 6 and 7, the PAM-32 bin and the realign bin ``down``, which no passing test of CI reaches.
 
   - ``cg_data_mode.rate: 6 of 8 bins hit``

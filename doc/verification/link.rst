@@ -363,9 +363,8 @@ Each took 2 to 5 processor seconds after the fork.
 Extended runs
 -------------
 
-The tests of ``make link-extended`` ran on this round's merged design at seed 1, two at a time (``make test-NAME`` for each), with the results below.
-``link_rate6_pam8`` was not run, because its cold start at 128 clocks a symbol did not fit the time of the round.
-The crossed PAM-8 run and the PAM-8, PAM-16 and PAM-32 runs gave the same figures and clock counts as the model link at the same settings (Replay of one end against the model).
+The tests of ``make link-extended`` ran on the release RTL at seed 1, three at a time (``make test-NAME`` for each), with the results below.
+The run at rate step 7 ran with the watchdog it has now, which allows the 300,000-symbol budget at 192 clocks a symbol; at 20,000,000 master cycles it had stopped in the master's phase 3A.
 
 .. list-table::
    :header-rows: 1
@@ -375,37 +374,40 @@ The crossed PAM-8 run and the PAM-8, PAM-16 and PAM-32 runs gave the same figure
      - figures
    * - link_pam8
      - pass
-     - data mode at 145,173 and 145,119 symbols, 33.42 and 33.75 dB, 46.0 and 49.4 dB of echo return loss enhancement, 60,017 and 59,938 beats in order, none suspect
+     - data mode at 176,819 and 176,763 symbols, 33.69 and 33.88 dB, 49.0 and 49.4 dB of echo return loss enhancement over 50,000 symbols, 60,016 and 59,937 beats in order, none suspect
    * - link_crossed_pam8
      - pass
-     - data mode at 148,201 and 148,147 symbols, 33.13 and 33.99 dB, 45.1 and 48.7 dB, no beat suspect
+     - data mode at 176,741 and 176,687 symbols, 33.71 and 33.93 dB, 47.9 and 48.7 dB over 20,000 symbols, no beat suspect
    * - link_pam16
      - pass
-     - data mode at 139,996 and 139,954 symbols, 43.28 and 43.72 dB against the model's 44.65 dB, 39.9 and 40.4 dB, no beat suspect
+     - data mode at 172,720 and 172,679 symbols, 43.48 and 43.32 dB against the model's 44.65 dB, 41.1 and 40.6 dB, no beat suspect
    * - link_crossed_pam16
      - pass
-     - data mode at 139,707 and 139,665 symbols, 42.92 and 42.68 dB, 39.2 and 40.8 dB, no beat suspect
+     - data mode at 172,635 and 172,593 symbols, 43.60 and 43.11 dB, 40.4 and 40.3 dB, 103 of the master's beats marked suspect
    * - link_pam32, link_crossed_pam32
      - fail
-     - no data mode within 300,000 symbols. The master's margin stays low in 3B at the reset entry guard, the slave times out there (cause 3) at about 164,000 symbols and the master follows with cause 9, as the known issue of the entry guard expects
+     - no data mode within 300,000 symbols. The master's margin stays low in 3B at the reset entry guard, the slave times out there (cause 3) at about 244,000 symbols and the master follows with cause 9, as the known issue of the entry guard expects
    * - link_agc_step_master_pam16
-     - fail
-     - data mode at 139,996 and 139,954 symbols. The master's PGA code is 0 before the 3 dB rise and stays 0 (617 ADC samples clipped), 12,877 of the slave's beats arrive in order over the 20,000 symbols of the rise, and 29 beats arrive wrong without the suspect mark in 4 runs, the first 19,169 beats after the alignment (0xb where 0xe was sent). The master retrains on its margin (cause 5) at about symbol 175,000
+     - fail, 7 of 27 checks
+     - data mode at 172,720 and 172,679 symbols. The master's PGA code is 0 before the 3 dB rise and stays 0 (639 ADC samples clipped), the master retrains on its margin (cause 5) at about symbol 207,000 and the slave follows (cause 4). 3,223 and 12,434 beats arrive marked suspect, none wrong without the mark
    * - link_agc_drop_master_pam16
-     - fail
-     - the master retrains on its margin (cause 5) at about symbol 155,000, about 5,000 symbols into the 3 dB drop, from PGA code 0, with no wrong beat
+     - fail, 6 of 27 checks
+     - the master retrains on its margin (cause 5) at about symbol 187,000 in the 3 dB drop, from PGA code 0, and the slave follows (cause 4), with no wrong beat without the mark
    * - link_reset_phase1_slave
      - pass
-     - data mode at both ends 134,589 symbols after the slave's reset
-   * - link_reset_phase1_master
-     - fail
-     - the master is reset at about symbol 44,000, the slave enters phase 2 within 3,000 symbols and times out there (cause 3) at about 127,000, the master times out in phase 2 at about 189,000, the ends then time out in turn, and neither is in data mode 300,000 symbols after the reset, as on the design before the merge
+     - data mode at both ends 167,534 symbols after the slave's reset
+   * - link_reset_phase1_master, link_retrain_phase1_master
+     - pass
+     - data mode at both ends 256,663 symbols after the master's reset and 256,804 after its retrain command
+   * - link_rate6_pam8
+     - pass
+     - data mode at 174,720 and 174,682 symbols, 41.86 and 45.45 dB, 50.0 and 50.2 dB over 4,000 symbols, no beat suspect
    * - link_rate7_pam16
-     - fail
-     - with the timers at half, the slave's phase 1 times out (cause 3) at 52,125 symbols and the master's phase 2 at 72,125. We stopped the run at about symbol 75,000, 36 minutes in, with no data mode, short of its watchdog of 20,000,000 master cycles (104,000 symbols). The model link with the same rate, constellation, beta table and timers (``+rate=7 +const=3 +beta_file=sw/beta_table_rate7.txt`` and the halved timers as ``+cfg`` overrides) takes the slave into phase 2 2,877 symbols after the master and reaches data mode at 82,074 symbols in its first activation, so the two part in the slave's phase 1. The slave replayed at the same settings against the model master (``make test-replay_slave REPLAY_ARGS='+rate=7 +timers=2 +const=3 +channel=$(LINK_MODEL)' REPLAY_SYMBOLS_replay_slave=40000``) equals the model in every cycle over 40,000 symbols (146,268,317 checks) and enters phase 2 at symbol 34,931, so the RTL slave does not cause the difference in that run. The master replayed in the same way equals the model over 40,000 symbols as well (146,263,595 checks) and enters phase 2 at symbol 32,051. The difference in the link run was not traced further
+     - pass
+     - data mode at 116,040 and 116,004 symbols with the timers at half, 38.09 and 40.29 dB, 39.9 and 43.0 dB over 4,000 symbols, no beat suspect
    * - link_rate2_third_pam8
      - pass
-     - the first activation times out in the slave's phase 3B (cause 3) at 57,600 symbols, with the master's cause 9, and after both ends time out twice more in phases 1 and 2 the link reaches data mode at 205,966 and 205,916 symbols, 36.96 and 39.74 dB over 4,000 symbols. The slave clips 44,661 ADC samples
+     - data mode at 96,337 and 96,294 symbols with a third of the timers, 39.49 and 39.91 dB, 47.0 and 46.5 dB over 4,000 symbols, no beat suspect
 
 Level steps on the model link
 -----------------------------

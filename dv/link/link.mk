@@ -43,17 +43,18 @@ LINK_ARGS_link_agc_drop_master_pam16 = +loop=$(LINK_SHORT_LOOP)
 # One cold start at each rate step from 2 to 7 on loop 1, each in one data constellation, so that every
 # rate step and the data constellations that hold data enter data mode at the top level. CI runs rate
 # steps 2 to 5 on the activation timers at half, and make link-extended the two slowest. At rate step 6
-# the master does not open its eye within a shortened phase 2, so it keeps the reset timers. A third
-# of the timers timed out the slave's phase 3B at rate step 2 on the RTL, which link_rate2_third_pam8
-# keeps outside CI. Rate steps 3, 5 and 7 write their generated beta tables, and the others the reset
-# table. The figures are printed and not gated.
+# the master does not open its eye within a shortened phase 2, so it keeps the reset timers. The run at
+# rate step 2 on a third of the timers (link_rate2_third_pam8) stays outside CI. Rate steps 3, 5 and 7
+# write their generated beta tables, and the others the reset table. The figures are printed and not
+# gated. At rate step 7 the watchdog allows the 300,000-symbol cold start budget, which the dither
+# stage needs with the timers at half.
 LINK_COVER_ARGS = +loop=loop1 +traffic=4000
 LINK_ARGS_link_rate2_pam8  = $(LINK_COVER_ARGS) +timers=2 +rate=2 +beta=$(CURDIR)/sw/beta_table.txt
 LINK_ARGS_link_rate3_pam16 = $(LINK_COVER_ARGS) +timers=2 +rate=3 +beta=$(CURDIR)/sw/beta_table_rate3.txt
 LINK_ARGS_link_rate4_pam4  = $(LINK_COVER_ARGS) +timers=2 +rate=4 +beta=$(CURDIR)/sw/beta_table.txt
 LINK_ARGS_link_rate5_pam4  = $(LINK_COVER_ARGS) +timers=2 +rate=5 +beta=$(CURDIR)/sw/beta_table_rate5.txt
 LINK_ARGS_link_rate6_pam8  = $(LINK_COVER_ARGS) +rate=6 +beta=$(CURDIR)/sw/beta_table.txt +max_cycles=26000000
-LINK_ARGS_link_rate7_pam16 = $(LINK_COVER_ARGS) +timers=2 +rate=7 +beta=$(CURDIR)/sw/beta_table_rate7.txt
+LINK_ARGS_link_rate7_pam16 = $(LINK_COVER_ARGS) +timers=2 +rate=7 +beta=$(CURDIR)/sw/beta_table_rate7.txt +max_cycles=60000000
 LINK_ARGS_link_rate2_third_pam8 = $(LINK_COVER_ARGS) +timers=3 +rate=2 +beta=$(CURDIR)/sw/beta_table.txt
 
 # The harness headers sit beside its sources, the front end model in dv/tlm, and the register map
