@@ -97,11 +97,10 @@ Wall time
 ---------
 
 The target is 1,800 s for ``make ci`` on an 8-core machine.
-The last run, on a fresh clone of commit 5463f85 (the release RTL), with two model runs at low priority beside it, took 1,366 s and closed with 140 passed, 1 failed.
-Its checks ran 6.9 at once on average and used 8,464 processor seconds.
-The one failure was ``coverage-points``, whose known-issues line named 7 of the 32 constellation by rate bins where the run hit 8, so the line was not excused.
-With the line corrected the summary of the same checks gives 140 passed, 0 failed, with ``test-link_ppm_plus``, ``test-ec_data_mode`` and ``coverage-points`` known.
-The run before it, on a fresh clone of commit fb1e27a, took 3,872 s with the sign-off runs sharing the machine at loads of 20 to 30 and closed with 127 passed, 6 failed, of which the harness faults were fixed (``tlm_mon``'s wall-time limit, the replay harness's quiet time at rate step 2, and the register tests' wait for phase 1).
+The last run, on a fresh clone of commit a5d1a15 (the release RTL), took 1,402 s and closed with 140 passed, 0 failed, with ``test-link_ppm_plus``, ``test-ec_data_mode`` and ``coverage-points`` known.
+Its checks ran 6.7 at once on average and used 9,379 processor seconds.
+The run before it, on commit 5463f85 with two model runs at low priority beside it, took 1,366 s and used 8,464 processor seconds, with the same checks failing but a cover point line of the known-issues list that named one bin fewer than the run hit.
+An earlier run, on a fresh clone of commit fb1e27a, took 3,872 s with the sign-off runs sharing the machine at loads of 20 to 30 and closed with 127 passed, 6 failed, of which the harness faults were fixed (``tlm_mon``'s wall-time limit, the replay harness's quiet time at rate step 2, and the register tests' wait for phase 1).
 The run before that, on an earlier merged design, took 1,311 s (116 checks passed, 0 failed, 9 failing checks known).
 The run before it, on a fresh clone with the margin fork, the compiler cache, the unoptimized start-up code, the earlier replay tests and the four cover runs at rate steps 2 to 5, took 1,938 s with little other work on the machine, and 1,955 s in a second run.
 Its checks ran 6.2 at once on average and used 12,280 processor seconds.
@@ -144,7 +143,7 @@ The four cover runs at rate steps 2 to 5 joined CI after that run.
 They simulate 38.5 million cycles of both ends from reset, about 1,700 processor seconds, which raises the estimate to about 12,700 processor seconds, or at least 1,590 s on 8 cores.
 The longest of them, ``link_rate5_pam4`` (14.8 million cycles), starts as soon as the link harness is built and is shorter than the chain through the cold start's activation (7.3 million cycles) and its longest forked case, the master's soft reset (14.7 million) or the rate change (10.3 million, but last to end in the measured run).
 That chain therefore stays the longest, but the run is now bound by its total work more than by any chain, so the target is at risk even on a machine with no other load.
-The run on commit 5463f85 met it in 1,366 s.
+The runs on the release RTL met it in 1,366 and 1,402 s.
 
 Two later changes take work out of the run and keep every check.
 We measured each on its own checks, not in a whole run, on the shared machine at a load of 16 to 21.

@@ -69,7 +69,7 @@ Every figure below was measured on the RTL of this release (commit 876658a) unle
 | unit layouts and their equivalence, slow and fast corners | no negative slack, no DRC, equal to the RTL | every unit lays out with positive slack at both corners and no router DRC, and every routed netlist but that of `gdf_mon` is proved equal to its RTL; the four units that the release changes (`gdf_seq`, `gdf_dfe`, `gdf_stream`, `gdf_tloop`) were laid out and proved again on it, the others are unchanged since the runs that the physical notes name; `gdf_mon`'s proof gave no answer in 1,800 s (2 compare points undecided), so it fails (`doc/physical.rst`, section Release sign-off) | `make pnr UNIT=...`, `make equiv UNIT=...` |
 | line and branch coverage, every unit, the passing tests of `make ci` | 90% | 93.8% or more a unit, 99.4% of lines and 99.1% of branches in all (check `coverage` passes); 92 of 120 cover point bins (check `coverage-points` fails, listed) | `.ci/run` (`make coverage-report`) |
 | mutants | every one killed or proved equivalent | 28 of the 30 killed, and m08 and m31 proved equivalent and waived | `.ci/run` (goals `mutant-m01` to `mutant-m32` of `make ci`) |
-| CI run on this 8-core machine, fresh clone | half an hour | `make ci` took 1,366 s on commit 5463f85, and with the known-issues list of commit 7580b82 its checks give 140 passed, 0 failed and 3 known (`doc/verification/ci.rst`) | `.ci/run` |
+| CI run on this 8-core machine, fresh clone | half an hour | `make ci` took 1,402 s on commit a5d1a15: 140 passed, 0 failed, 3 failing checks known (`doc/verification/ci.rst`) | `.ci/run` |
 
 The schedule and timing of the CI run are in `doc/verification/ci.rst`. The layout, equivalence and gate-level figures are in `doc/physical.rst`, the proofs and coverage in `doc/verification/formal.rst`, the register tests in `doc/verification/registers.rst`, the mutant table in `doc/verification/mutants.rst`, and the loop model and the double-precision bounds in `doc/verification/channel.rst`.
 
