@@ -36,7 +36,15 @@ Resets of either end, hard and soft, receive backpressure, impulse bursts, 3 dB 
 Every beat whose decision used a clipped ADC sample arrives marked suspect (PAM-16 level step on this RTL).
 Synthesis meets 96 MHz, the whole block lays out in one piece with positive setup and hold slack at both corners and no router DRC, the synthesized netlist replays into data mode against the bit-exact model, and it holds every output that a reset rule names low from the first cycle of a hard and of a soft reset.
 The whole block and the four units that the release changes were laid out again on this RTL by the unchanged flow, with no ECO or metal change, and the tree holds no ECO script.
-Still missed: the long reference loops 2 and 3, whose slicer SNR stays 1.2 to 4.2 dB below the model (the tracking point, an equalizer that leaves its receive-alone stage unconverged, and the master's own phase steps, with no path to the model's MMSE-optimal phase), loop 4, whose master lies 0.67 dB above the model's figure, which assumes 50 dB of echo return loss enhancement where the cancellers reach 57 to 63 dB, and 1.2 to 1.3 dB below the model at the measured enhancement, the slave's echo return loss enhancement with the crystals at +50 and -50 ppm (49.9 dB), PAM-32 on the short loop, which needs software to lower the entry guard, the echo return loss enhancement in PAM-8 and PAM-16, the larger constellations' level steps, and the equivalence proof of the monitor's routed netlist, which gave no answer.
+
+Still missed:
+
+- the long reference loops 2 and 3, whose slicer SNR stays 1.2 to 4.2 dB below the model (the tracking point, an equalizer that leaves its receive-alone stage unconverged, and the master's own phase steps, with no path to the model's MMSE-optimal phase);
+- loop 4, where the master reads 0.67 dB above the model's figure, which assumes 50 dB of echo return loss enhancement where the cancellers reach 57 to 63 dB, and 1.2 to 1.3 dB below the model at the measured enhancement;
+- echo return loss enhancement below 50 dB for the slave with the crystals at +50 and -50 ppm (49.9 dB, with its canceller still settling), in PAM-8 (47.9 to 49.4 dB) and in PAM-16 on loop5 (40.3 to 41.1 dB);
+- PAM-32 on the short loop, which needs software to lower the entry guard, and the larger constellations' level steps;
+- the equivalence proof of the monitor's routed netlist, which gave no answer.
+
 These failures and every missed target are listed in `doc/known_issues.rst`, and the CI run prints its three failing checks among them as known.
 
 ## Measured results
