@@ -65,7 +65,7 @@ Design weaknesses
 * The equalizer's data-mode settling does not restart at the master's own phase steps, so after a step the FBF follows the new phase at the settled step.
 * The canceller places a master step by the rule that the front end moves every ADC strobe after the cycle of ``i_phase_ack``. The interface's front end section says only that a step moves every later strobe, so a front end that also moves the strobe of the acknowledge cycle makes the compensation one symbol late in some cases. A snapshot hold defers a step's compensation to the first pass after the hold.
 * Nothing compensates a slave's own steps. The loop model puts their echo error at about -52 dB on average at 100 ppm (R47).
-* A far end that misses a transmit marker retrains with ``CAUSE_MISSED_MARKER`` (9) at most 547 symbols after the marker (model link ``+miss_marker=slave`` and ``master``: 488 and 486 symbols). The opening end follows on loss of signal about 2,700 symbols later, and what it sends in between reaches no receiver (3,086 symbols in those runs). A far end that goes quiet in phase 3B, or a burst of about 465 symbols there, also reports cause 9. Every beat decoded from a silent line arrives with the suspect mark, and so do the last 64 beats of every receive opening and up to 64 real beats before a far end falls silent (stream specification).
+* A far end that misses a transmit marker retrains with ``CAUSE_MISSED_MARKER`` (9) at most 547 symbols after the marker (model link ``+miss_marker=slave`` and ``master``: 488 and 486 symbols). The opening end follows on loss of signal about 2,700 symbols later, and what it sends in between reaches no receiver (3,086 symbols in those runs). A far end that goes quiet in phase 3B, or a burst of about 465 symbols there, also reports cause 9. Every beat decoded from a silent line arrives with the suspect mark, and so do the last 64 beats of every receive opening that a retrain ends (a reset discards them) and up to 64 real beats before a far end falls silent (stream specification).
 * The check that two ready ends both switch (formal ``seq_pair``) is bounded to 48 cycles with a stand-in detector, and it assumes that no detector reports the ready word or the marker before phase 3B unless the far end sends it.
 * The monitor's silence detector needs the silent line's floor at least 15 dB under the data-mode residual over the first 60 symbols of the silence. On loops 1, 2 and 5 it was 37.0 to 51.5 dB under, and the detector rose 17 to 31 decisions into its 64-decision budget (``make model-link MODEL_LINK_ARGS="+silence=master"``, ten runs on the design before this round's merge). Loop 4 held data mode too briefly in those runs to measure, loop3 reached none, and no distribution over many resets was taken. A drop of the far-end level by 12 dB within a few tens of symbols that is not a silence marks every beat until loss of signal 8,192 symbols later and a retrain (cause 4). No top-level impulse-train run was made.
 * At the reset entry guard (``CFG_MON0.ENTRY_GUARD`` 3, 2.5 dB) PAM-32 on loop5 reaches no data mode, because its SNR before the switch (about 43 dB) stays below the entry threshold (model link, ``+loop=loop5 +const=4``). Software must write the guard to 0 for PAM-32 on a short loop, which gave data mode at 144,883 symbols with the margin dips of the PAM-32 line above (R88). PAM-8 on loop 1 with the guard still shows 9, 6 and 3 margin dips at the master at seeds 1 to 3 in its first 10,000 symbols of data, from an MSE rise of about 2.3 dB after the switch (``make model-link MODEL_LINK_ARGS="+const=2 +seed=N +settle=0"``).
