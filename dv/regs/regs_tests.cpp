@@ -21,6 +21,8 @@ constexpr int kSoftResetCycles = 4;
 constexpr uint32_t kCounterMax = 65535;
 constexpr int kPgaLatency = 7;  // strobes between a code change and the sample it applies to
 constexpr int kAfeRateDelay = 8;  // quiet receive symbols before o_afe_rate follows
+constexpr uint64_t kNoDecisionSymbols = 23;  // receive symbols after a reset with no decision yet
+constexpr uint64_t kFirstDecisionBound = 64;  // receive symbols after a reset by which GAIN has changed
 
 constexpr int kDacMax = 8191;
 constexpr int kDacMin = -8192;
@@ -150,6 +152,8 @@ class RegsTest {
   void parser_matches_header();
   void first_access_after_hard_reset();
   void reset_values();
+  void gain_from_reset();
+  void gain_until_first_decision(const char* reset, uint64_t strobes_at_reset, uint64_t first_cycle);
   void read_reset_cause();
   void access_types();
   void unmapped_addresses();
@@ -336,6 +340,55 @@ void RegsTest::reset_values() {
   const uint32_t phase = read_ok(GDF_PHASE_OFFSET, "PHASE");
   check(phase == 0, "PHASE 0x%08X after reset, no step has been acknowledged", phase);
   check(!bench.top().o_irq, "o_irq high after reset");
+}
+
+// GAIN FROM A RESET TO THE FIRST DECISION
+// GAIN reads 0 from a hard or a soft reset until the first decision, and then
+// the newest decision's g and c[-1], which are CFG_DFE.G_INIT and 0 in the
+// quiet state. The 24th residual after a reset starts the first decision, and
+// the canceller gives one residual a receive symbol, so no decision comes in
+// the first 23 receive symbols after a reset.
+void RegsTest::gain_from_reset() {
+  hard_reset("GAIN from a reset");
+  gain_until_first_decision("hard", 0, 0);
+
+  // A soft reset, with the first read's access phase in the first cycle after it
+  const uint64_t strobes_at_reset = bench.adc_strobes();
+  const Transfer reset = bench.write(GDF_CTRL_OFFSET, GDF_CTRL_SOFT_RESET_MASK, 0xF, 0);
+  expect_transfer(reset, false, 1, "CTRL.SOFT_RESET");
+  gain_until_first_decision("soft", strobes_at_reset, reset.setup_cycle + 2 + kSoftResetCycles);
+}
+
+// Reads GAIN back to back from the first cycle after a reset (first_cycle, or
+// right away if 0) until it changes, and checks that it changes once, to the
+// first decision's g and c[-1], neither too early nor too late.
+void RegsTest::gain_until_first_decision(const char* reset, uint64_t strobes_at_reset, uint64_t first_cycle) {
+  const uint32_t g_init = field_get(GDF_CFG_DFE_RESET, GDF_CFG_DFE_G_INIT_MASK);
+  check(g_init != 0, "CFG_DFE.G_INIT resets to 0, so GAIN.G cannot show the first decision");
+  const int idle = first_cycle ? static_cast<int>(first_cycle - 1 - bench.cycle()) : 0;
+  const Transfer first = bench.read(GDF_GAIN_OFFSET, idle);
+  expect_transfer(first, false, 1, std::string("GAIN read after the ") + reset + " reset");
+  if (first_cycle) {
+    check(first.setup_cycle + 1 == first_cycle, "GAIN read not placed at the first cycle after the %s reset", reset);
+  }
+  check(first.data == 0, "GAIN 0x%08X in the first cycles after the %s reset, 0 until the first decision", first.data,
+        reset);
+
+  uint32_t gain = first.data;
+  uint64_t symbols = (bench.adc_strobes() - strobes_at_reset) / 4;
+  while (gain == first.data && symbols < kFirstDecisionBound) {
+    gain = read_ok(GDF_GAIN_OFFSET, std::string("GAIN after the ") + reset + " reset");
+    symbols = (bench.adc_strobes() - strobes_at_reset) / 4;
+  }
+  check(gain != first.data, "GAIN 0x%08X unchanged %llu receive symbols after the %s reset", gain,
+        static_cast<unsigned long long>(symbols), reset);
+  check(symbols >= kNoDecisionSymbols, "GAIN changed %llu receive symbols after the %s reset, before the 24th residual",
+        static_cast<unsigned long long>(symbols), reset);
+  check(field_get(gain, GDF_GAIN_G_MASK) == g_init, "GAIN.G 0x%X at the first decision after the %s reset, expected "
+        "G_INIT 0x%X", field_get(gain, GDF_GAIN_G_MASK), reset, g_init);
+  check(field_get(gain, GDF_GAIN_CM1_MASK) == 0, "GAIN.CM1 0x%X at the first decision after the %s reset",
+        field_get(gain, GDF_GAIN_CM1_MASK), reset);
+  std::printf("GAIN changed %llu receive symbols after the %s reset\n", static_cast<unsigned long long>(symbols), reset);
 }
 
 void RegsTest::read_reset_cause() {
@@ -813,7 +866,7 @@ void RegsTest::soft_reset() {
   check(status_field("CAUSE") != reset_cause_, "the retrain after the soft reset left the reset cause");
   clear_irq_status();
 
-  // SAT_EC_STEP is left to regs_reset, which fails on it
+  // SAT_EC_STEP is left to regs_reset
   for (uint32_t n = 0; n < sat.count; ++n) {
     if (n == GDF_SAT_EC_STEP) continue;
     const uint32_t count = read_ok(sat.address(n), "SAT_COUNT after the soft reset");
@@ -829,6 +882,7 @@ int RegsTest::run(const std::string& name) {
   if (name == "regs_reset") {
     first_access_after_hard_reset();
     reset_values();
+    gain_from_reset();
   } else if (name == "regs_access") {
     read_reset_cause();
     access_types();
