@@ -1,9 +1,11 @@
 Mutants
 =======
 
-The mutant table ``dv/mutants/mutants.tsv`` holds 30 one-line faults, each with the old and new text of its line and the test that must catch it.
+The mutant table ``dv/mutants/mutants.tsv`` holds 31 one-line faults, each with the old and new text of its line and the test that must catch it.
+These are deliberate test bugs, applied only to copies of the RTL.
 ``dv/mutants/draw.py`` draws the lines with ``shuf`` from a fixed random source, two or three a unit, half in control logic, and picks each fault from a fixed list of operators.
 A unit is drawn once, when it first appears in ``dv/mutants/units.txt``, so later draws only add rows, and the table is committed before any run.
+Row m33 was not drawn: it is a fault that passed every test in CI until ``regs_reset`` was given the check that catches it.
 
 ``make mutants`` applies each row to its own copy of the RTL and runs its test on it (``MUTANT_IDS="m29 m30"`` runs chosen rows).
 A row passes when its test fails on the copy.
@@ -33,6 +35,25 @@ The register file's two rows were drawn with the register tests, after those tes
      - ``1'b1`` to ``1'b0``
      - ``regs_apply``
      - killed: the register file's own assertion on the constellation apply fires at the first apply
+
+Equalizer row from outside the draw
+-----------------------------------
+
+.. list-table::
+   :header-rows: 1
+
+   * - row
+     - line
+     - fault
+     - test
+     - result
+   * - m33
+     - ``gdf_dfe.sv`` 401, reset value of ``o_g``
+     - ``'0`` to ``'1``
+     - ``regs_reset``
+     - killed: ``GAIN`` reads 0x0000FFFF in the first cycles after the hard and after the soft reset, where it must read zero until the first decision
+
+The same check catches c[-1] reset to all ones (``o_cm1``, line 400, on a copy of the RTL): ``GAIN`` then reads 0xFFFF0000.
 
 Survivors of the equalizer
 --------------------------

@@ -24,7 +24,7 @@ Every transfer is checked for its wait states (one, two for a read of the snapsh
    * - test
      - what it checks
    * - ``regs_reset``
-     - ID in the first cycle after reset and at every byte offset, every saturation counter zero after a full-scale ADC square during reset, the reset value of every register and array entry from the header, reserved bits of the hardware registers, the quiet state, ``AGC.PGA_CODE`` against ``o_pga_code``, g at ``G_INIT`` with c[-1] and the phase count at zero
+     - ID in the first cycle after reset and at every byte offset, every saturation counter zero after a full-scale ADC square during reset, the reset value of every register and array entry from the header, reserved bits of the hardware registers, the quiet state, ``AGC.PGA_CODE`` against ``o_pga_code``, g at ``G_INIT`` with c[-1] and the phase count at zero, then ``GAIN`` read back to back from the first cycles after a hard and after a soft reset: zero until the first decision, which comes no earlier than the 23rd receive symbol and within 64, and then g at ``G_INIT`` and c[-1] at zero
    * - ``regs_access``
      - every RW register with five patterns and all 16 strobe patterns against a model, the constellation code above 4 stored as 4, refused writes to RO and RC registers, W1P reads, W1C writes of ones, every unmapped word (read and write, random byte offset, with and without idle cycles) and every RW register unchanged after them, then 2,000 random back-to-back and waited transfers against the model
    * - ``regs_irq``
@@ -48,30 +48,25 @@ Run with ``make test-regs_reset`` and the other five targets on one seed.
      - checks
      - result
    * - ``regs_reset``
-     - 1,094
-     - fails on ``SAT_COUNT[18]``, see below
+     - 2,431
+     - pass, ``GAIN`` changes 26 receive symbols after the hard and after the soft reset
    * - ``regs_access``
-     - 18,422
+     - 24,752
      - pass
    * - ``regs_irq``
-     - 1,581
+     - 2,443
      - pass
    * - ``regs_apply``
-     - 367
+     - 369
      - pass
    * - ``regs_sat``
      - 8,527
-     - pass, 2,855 clamped DAC words and 67,660 clamped DC-free samples counted
+     - pass, 2,853 clamped DAC words and 67,660 clamped DC-free samples counted
    * - ``regs_soft_reset``
-     - 455
+     - 470
      - pass
 
-The five passing tests alone cover every line and every branch of the register file (241 lines, 53 branches) in ``make coverage-report``.
-
-Where the design and the interface document differ, the document decides.
-
-* ``SAT_COUNT[18]`` (SAT_EC_STEP) reads 148 a few hundred cycles after a hard reset, in the quiet state with the ADC input at zero, where no step tap exists to saturate.
-  The counter must count only its own event.
+Where the design and the interface document differ, the document decides; this run finds no such difference.
 
 Limits
 ------
