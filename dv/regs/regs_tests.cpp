@@ -21,8 +21,9 @@ constexpr int kSoftResetCycles = 4;
 constexpr uint32_t kCounterMax = 65535;
 constexpr int kPgaLatency = 7;  // strobes between a code change and the sample it applies to
 constexpr int kAfeRateDelay = 8;  // quiet receive symbols before o_afe_rate follows
-constexpr uint64_t kNoDecisionSymbols = 23;  // receive symbols after a reset with no decision yet
-constexpr uint64_t kFirstDecisionBound = 64;  // receive symbols after a reset by which GAIN has changed
+constexpr int kFirstDecisionSample = 92;      // the 24th selected sample after the first one
+constexpr uint64_t kFirstDecisionCycles = 13 + 33 + 21;  // its strobe to the decision: front end, canceller, equalizer
+constexpr uint64_t kGainWatchdogSymbols = 64;  // margin, far past the first decision
 
 constexpr int kDacMax = 8191;
 constexpr int kDacMin = -8192;
@@ -121,7 +122,10 @@ class RegsTest {
       std::printf("FAIL: register header: %s\n", error.c_str());
       std::exit(1);
     }
-    bench.on_adc_strobe = [this](uint64_t index, int code, int sample) { dc.sample(index, code, sample); };
+    bench.on_adc_strobe = [this](uint64_t index, int code, int sample) {
+      dc.sample(index, code, sample);
+      if (record_strobes_) strobe_cycles_.push_back(bench.cycle());
+    };
     bench.on_dac_word = [this](int word) {
       if (word == kDacMax || word == kDacMin) ++dac_clamped;
     };
@@ -153,7 +157,7 @@ class RegsTest {
   void first_access_after_hard_reset();
   void reset_values();
   void gain_from_reset();
-  void gain_until_first_decision(const char* reset, uint64_t strobes_at_reset, uint64_t first_cycle);
+  void gain_until_first_decision(const char* reset, const Transfer& first);
   void read_reset_cause();
   void access_types();
   void unmapped_addresses();
@@ -176,6 +180,8 @@ class RegsTest {
   uint64_t failures_ = 0;
   uint32_t reset_cause_ = 0;
   uint32_t software_cause_ = 0;
+  bool record_strobes_ = false;
+  std::vector<uint64_t> strobe_cycles_;
 };
 
 // CHECKS
@@ -345,50 +351,71 @@ void RegsTest::reset_values() {
 // GAIN FROM A RESET TO THE FIRST DECISION
 // GAIN reads 0 from a hard or a soft reset until the first decision, and then
 // the newest decision's g and c[-1], which are CFG_DFE.G_INIT and 0 in the
-// quiet state. The 24th residual after a reset starts the first decision, and
-// the canceller gives one residual a receive symbol, so no decision comes in
-// the first 23 receive symbols after a reset.
+// quiet state. The ADC samples are numbered from the end of the reset, the
+// 24th selected one starts the first decision, and the decision follows its
+// strobe by a fixed latency, so the cycle of the first decision is known.
 void RegsTest::gain_from_reset() {
-  hard_reset("GAIN from a reset");
-  gain_until_first_decision("hard", 0, 0);
+  record_strobes_ = true;
+  strobe_cycles_.clear();
+  dc.reset();
+  dac_clamped = 0;
+  const Transfer hard = bench.hard_reset(8, GDF_GAIN_OFFSET);
+  reset_model();
+  gain_until_first_decision("hard", hard);
 
   // A soft reset, with the first read's access phase in the first cycle after it
-  const uint64_t strobes_at_reset = bench.adc_strobes();
   const Transfer reset = bench.write(GDF_CTRL_OFFSET, GDF_CTRL_SOFT_RESET_MASK, 0xF, 0);
   expect_transfer(reset, false, 1, "CTRL.SOFT_RESET");
-  gain_until_first_decision("soft", strobes_at_reset, reset.setup_cycle + 2 + kSoftResetCycles);
+  const uint64_t first_after = reset.setup_cycle + 2 + kSoftResetCycles;
+  const Transfer soft = bench.read(GDF_GAIN_OFFSET, static_cast<int>(first_after - 1 - bench.cycle()));
+  check(soft.setup_cycle + 1 == first_after, "GAIN read not placed at the first cycle after the soft reset");
+  gain_until_first_decision("soft", soft);
+  record_strobes_ = false;
 }
 
-// Reads GAIN back to back from the first cycle after a reset (first_cycle, or
-// right away if 0) until it changes, and checks that it changes once, to the
-// first decision's g and c[-1], neither too early nor too late.
-void RegsTest::gain_until_first_decision(const char* reset, uint64_t strobes_at_reset, uint64_t first_cycle) {
+// Reads GAIN back to back after the first read until it changes. A read whose
+// access phase starts before the first decision must read 0, and one that
+// starts in its cycle or later must read the first decision's g and c[-1].
+void RegsTest::gain_until_first_decision(const char* reset, const Transfer& first) {
+  const uint64_t first_cycle = first.setup_cycle + 1;
   const uint32_t g_init = field_get(GDF_CFG_DFE_RESET, GDF_CFG_DFE_G_INIT_MASK);
+  const uint32_t phase = field_get(GDF_CFG_RXFE_RESET, GDF_CFG_RXFE_SAMPLE_PHASE_MASK);
   check(g_init != 0, "CFG_DFE.G_INIT resets to 0, so GAIN.G cannot show the first decision");
-  const int idle = first_cycle ? static_cast<int>(first_cycle - 1 - bench.cycle()) : 0;
-  const Transfer first = bench.read(GDF_GAIN_OFFSET, idle);
-  expect_transfer(first, false, 1, std::string("GAIN read after the ") + reset + " reset");
-  if (first_cycle) {
-    check(first.setup_cycle + 1 == first_cycle, "GAIN read not placed at the first cycle after the %s reset", reset);
-  }
-  check(first.data == 0, "GAIN 0x%08X in the first cycles after the %s reset, 0 until the first decision", first.data,
+  expect_transfer(first, false, 1, std::string("GAIN read in the first cycle after the ") + reset + " reset");
+  check(first.data == 0, "GAIN 0x%08X in the first cycle after the %s reset, 0 until the first decision", first.data,
         reset);
 
-  uint32_t gain = first.data;
-  uint64_t symbols = (bench.adc_strobes() - strobes_at_reset) / 4;
-  while (gain == first.data && symbols < kFirstDecisionBound) {
-    gain = read_ok(GDF_GAIN_OFFSET, std::string("GAIN after the ") + reset + " reset");
-    symbols = (bench.adc_strobes() - strobes_at_reset) / 4;
+  // Reads until the change, and the last read before it
+  size_t start = 0;
+  while (start < strobe_cycles_.size() && strobe_cycles_[start] < first_cycle) ++start;
+  uint64_t before_cycle = first_cycle;
+  Transfer t = first;
+  while (t.data == first.data && strobe_cycles_.size() < start + 4 * kGainWatchdogSymbols) {
+    before_cycle = t.setup_cycle + 1;
+    t = bench.read(GDF_GAIN_OFFSET);
+    expect_transfer(t, false, 1, std::string("GAIN after the ") + reset + " reset");
   }
-  check(gain != first.data, "GAIN 0x%08X unchanged %llu receive symbols after the %s reset", gain,
-        static_cast<unsigned long long>(symbols), reset);
-  check(symbols >= kNoDecisionSymbols, "GAIN changed %llu receive symbols after the %s reset, before the 24th residual",
-        static_cast<unsigned long long>(symbols), reset);
-  check(field_get(gain, GDF_GAIN_G_MASK) == g_init, "GAIN.G 0x%X at the first decision after the %s reset, expected "
-        "G_INIT 0x%X", field_get(gain, GDF_GAIN_G_MASK), reset, g_init);
-  check(field_get(gain, GDF_GAIN_CM1_MASK) == 0, "GAIN.CM1 0x%X at the first decision after the %s reset",
-        field_get(gain, GDF_GAIN_CM1_MASK), reset);
-  std::printf("GAIN changed %llu receive symbols after the %s reset\n", static_cast<unsigned long long>(symbols), reset);
+  const uint64_t change_cycle = t.setup_cycle + 1;
+  check(t.data != first.data, "GAIN 0x%08X unchanged %llu receive symbols after the %s reset", t.data,
+        static_cast<unsigned long long>(kGainWatchdogSymbols), reset);
+
+  // The cycle of the first decision from the strobes after the reset
+  const size_t sample = start + phase + kFirstDecisionSample;
+  check(sample < strobe_cycles_.size(), "no 24th selected sample after the %s reset", reset);
+  if (sample < strobe_cycles_.size()) {
+    const uint64_t decision = strobe_cycles_[sample] + kFirstDecisionCycles;
+    check(change_cycle >= decision, "GAIN changed in cycle %llu after the %s reset, before the first decision in %llu",
+          static_cast<unsigned long long>(change_cycle), reset, static_cast<unsigned long long>(decision));
+    check(before_cycle < decision, "GAIN still 0 in cycle %llu after the %s reset, the first decision was in %llu",
+          static_cast<unsigned long long>(before_cycle), reset, static_cast<unsigned long long>(decision));
+    std::printf("GAIN after the %s reset: last zero read %lld cycles before the first decision, first new read %lld "
+                "after\n", reset, static_cast<long long>(decision - before_cycle),
+                static_cast<long long>(change_cycle - decision));
+  }
+  check(field_get(t.data, GDF_GAIN_G_MASK) == g_init, "GAIN.G 0x%X at the first decision after the %s reset, "
+        "expected G_INIT 0x%X", field_get(t.data, GDF_GAIN_G_MASK), reset, g_init);
+  check(field_get(t.data, GDF_GAIN_CM1_MASK) == 0, "GAIN.CM1 0x%X at the first decision after the %s reset",
+        field_get(t.data, GDF_GAIN_CM1_MASK), reset);
 }
 
 void RegsTest::read_reset_cause() {
