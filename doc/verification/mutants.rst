@@ -1,11 +1,11 @@
 Mutants
 =======
 
-The mutant table ``dv/mutants/mutants.tsv`` holds 31 one-line faults, each with the old and new text of its line and the test that must catch it.
+The mutant table ``dv/mutants/mutants.tsv`` holds 32 one-line faults, each with the old and new text of its line and the test that must catch it.
 These are deliberate test bugs, applied only to copies of the RTL.
 ``dv/mutants/draw.py`` draws the lines with ``shuf`` from a fixed random source, two or three a unit, half in control logic, and picks each fault from a fixed list of operators.
 A unit is drawn once, when it first appears in ``dv/mutants/units.txt``, so later draws only add rows, and the table is committed before any run.
-Row m33 was not drawn: it is a fault that passed every test in CI until ``regs_reset`` was given the check that catches it.
+Rows m33 and m34 were not drawn. They were added with the check of ``GAIN`` after a reset in ``regs_reset``, which kills them.
 
 ``make mutants`` applies each row to its own copy of the RTL and runs its test on it (``MUTANT_IDS="m29 m30"`` runs chosen rows).
 A row passes when its test fails on the copy.
@@ -36,8 +36,8 @@ The register file's two rows were drawn with the register tests, after those tes
      - ``regs_apply``
      - killed: the register file's own assertion on the constellation apply fires at the first apply
 
-Equalizer row from outside the draw
------------------------------------
+Equalizer rows from outside the draw
+------------------------------------
 
 .. list-table::
    :header-rows: 1
@@ -51,9 +51,12 @@ Equalizer row from outside the draw
      - ``gdf_dfe.sv`` 401, reset value of ``o_g``
      - ``'0`` to ``'1``
      - ``regs_reset``
-     - killed: ``GAIN`` reads 0x0000FFFF in the first cycles after the hard and after the soft reset, where it must read zero until the first decision
-
-The same check catches c[-1] reset to all ones (``o_cm1``, line 400, on a copy of the RTL): ``GAIN`` then reads 0xFFFF0000.
+     - killed: ``GAIN`` reads 0x0000FFFF in the first cycle after the hard and after the soft reset, where it must read zero until the first decision
+   * - m34
+     - ``gdf_dfe.sv`` 400, reset value of ``o_cm1``
+     - ``'0`` to ``'1``
+     - ``regs_reset``
+     - killed: ``GAIN`` reads 0xFFFF0000 in the first cycle after the hard and after the soft reset
 
 Survivors of the equalizer
 --------------------------
@@ -105,3 +108,4 @@ m08 survived ``tlm_ted`` and is waived, and its eqy proof passed in the same run
 m31 was added later and survives ``tlm_agc``. It is the second waiver, and ``make mutant-m31`` passes on its miter proof.
 Every catching test passed on the unchanged RTL first.
 In the CI run on the release RTL (``.ci/run``, commit 5463f85) all 30 rows ran, 28 were killed, and m08 and m31 survived with their proofs passing.
+``MUTANT_IDS="m33 m34" make mutants`` killed both new rows in ``regs_reset``.

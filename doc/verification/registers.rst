@@ -24,7 +24,7 @@ Every transfer is checked for its wait states (one, two for a read of the snapsh
    * - test
      - what it checks
    * - ``regs_reset``
-     - ID in the first cycle after reset and at every byte offset, every saturation counter zero after a full-scale ADC square during reset, the reset value of every register and array entry from the header, reserved bits of the hardware registers, the quiet state, ``AGC.PGA_CODE`` against ``o_pga_code``, g at ``G_INIT`` with c[-1] and the phase count at zero, then ``GAIN`` read back to back from the first cycles after a hard and after a soft reset: zero until the first decision, which comes no earlier than the 23rd receive symbol and within 64, and then g at ``G_INIT`` and c[-1] at zero
+     - ID in the first cycle after reset and at every byte offset, every saturation counter zero after a full-scale ADC square during reset, the reset value of every register and array entry from the header, reserved bits of the hardware registers, the quiet state, ``AGC.PGA_CODE`` against ``o_pga_code``, g at ``G_INIT`` with c[-1] and the phase count at zero, then ``GAIN`` read back to back from the first cycle after a hard and after a soft reset, zero in every read before the first decision and g at ``G_INIT`` with c[-1] at zero in the first read after it (the decision is placed 67 cycles after the strobe of the 24th selected sample, from the front end's, canceller's and equalizer's latencies)
    * - ``regs_access``
      - every RW register with five patterns and all 16 strobe patterns against a model, the constellation code above 4 stored as 4, refused writes to RO and RC registers, W1P reads, W1C writes of ones, every unmapped word (read and write, random byte offset, with and without idle cycles) and every RW register unchanged after them, then 2,000 random back-to-back and waited transfers against the model
    * - ``regs_irq``
@@ -48,8 +48,8 @@ Run with ``make test-regs_reset`` and the other five targets on one seed.
      - checks
      - result
    * - ``regs_reset``
-     - 2,431
-     - pass, ``GAIN`` changes 26 receive symbols after the hard and after the soft reset
+     - 2,434
+     - pass
    * - ``regs_access``
      - 24,752
      - pass
