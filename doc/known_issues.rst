@@ -39,6 +39,7 @@ Missed targets
 * Reference loops 2 to 4 at their own rates, on the release RTL with each rate's beta table (``make link-loop2``, ``link-loop3``, ``link-loop4``, seed 1). No long loop meets every target. Loop2 reaches data mode at 192,181 and 192,126 symbols and holds it with no wrong beat, but gives 24.66 and 25.92 dB against the model's 28.65 dB, marks 25,157 of the slave's beats and 261 of the master's suspect, and the master's RMS jitter is 2.55/128 UI. Its echo return loss enhancement meets the target (51.9 and 54.9 dB). Loop3 reaches data mode at 196,807 (master) and 196,747 symbols (slave) at 24.26 and 27.27 dB against the model's 28.47 dB (52.8 and 55.6 dB of echo return loss enhancement over the 28,000 and 30,000 symbols before the retrain, no wrong beat, 1,819 of the master's and 14,163 of the slave's beats marked suspect), and the master retrains on its margin (cause 5) at about 235,000 symbols, with no second data mode before the run's end. Loop4 reaches data mode at 173,068 and 173,021 symbols and holds it with no retrain and no suspect or wrong beat, with 63.2 and 57.5 dB of echo return loss enhancement and 0.76/128 UI of RMS jitter at both ends. The slave gives 29.98 dB against the model's 29.59 dB, and the master 30.26 dB, 0.67 dB above it, so the SNR check fails on the master. The receiver model adds residual echo at exactly the 50 dB target of echo return loss enhancement, which on this loop lies only 2.4 dB below the other noise at the slicer, while the cancellers reach 63.2 and 57.5 dB. At each end's measured figure the model gives 31.54 and 31.22 dB at its MMSE-optimal phase, so the link lies 1.2 to 1.3 dB below the model there, which the check does not show. A check against the model at each end's own echo return loss enhancement, with 50 dB as the floor only, is not built. The bisection with the models (Channel, noise and receiver models, section Data-mode loss on the long loops, ``make model-link-fit``) splits the loss into three parts: the tracking point, which lies 0.70 to 0.99 dB below the model's MMSE-optimal phase on loops 2 to 4 and for which no path to the MMSE-optimal phase is built; each end's equalizer, which leaves its receive-alone stage unconverged and converges in full duplex only at gear 3, so that c[-1] holds the phase 5 to 11 steps early (0.3 to 2.5 dB); and the master's own phase steps, each of which takes its echo return loss enhancement from about 58 to 47 dB on loop4. The front end, residual echo, clipping, jitter, word lengths, the FFE's length and the FBF's span cost at most 0.3 dB together. Re-acquiring at gear 2 at the start of full duplex was reviewed and withdrawn (R135 to R138). On the model link at seeds 1 to 3 (sequencer's restart rules, before the canceller's dither stage), loop2 at seed 3 reached no data mode, loop3 at seed 2 and loop4 at seed 3 only in the second activation.
 * Data constellations past PAM-4 on the short loops (``make link-extended``, outside CI, release RTL). PAM-8 on loop 1 holds data mode straight and crossed with no beat suspect, at 33.69 and 33.88 dB (``test-link_pam8``) and 33.71 and 33.93 dB (``test-link_crossed_pam8``), but with 49.0 and 49.4 dB and 47.9 and 48.7 dB of echo return loss enhancement over their 50,000 and 20,000 symbols, below the 50 dB target, which these tests print and do not gate. PAM-16 on loop5 holds straight and crossed (``test-link_pam16``: 43.48 and 43.32 dB, ``test-link_crossed_pam16``: 43.60 and 43.11 dB), 1.1 to 1.5 dB below the model's 44.65 dB, with 40.3 to 41.1 dB of echo return loss enhancement, and the crossed run marks 103 of the master's beats suspect. PAM-32 reaches no data mode at the reset entry guard (see the failing checks). On loop5 in PAM-16 the model link gives 43.57 and 43.43 dB, 44.0 dB with an ideal canceller, and 45.4 to 45.6 dB from the decisions with the line noise off as well, against 44.99 dB for the equalizer alone (``make dfe-channel``), so about 1.1 dB lies outside the canceller (front end, x scale, timing or the +2.25/128 UI phase offset) and was not split further (model link on the design before the canceller's dither stage).
 * The larger constellations' level steps (``test-link_agc_step_master_pam16`` and ``test-link_agc_drop_master_pam16``, see the failing checks).
+* The half-hour aim for CI. On a fresh clone of commit 7d0d539 ``make ci`` took 2,477 s and 16,535 processor seconds (``.ci/run``), against 1,402 s and 9,379 processor seconds for the same checks but mutant rows m33 and m34 on commit a5d1a15 (Continuous integration, section Wall time).
 
 Design weaknesses
 -----------------

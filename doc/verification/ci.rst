@@ -97,8 +97,12 @@ Wall time
 ---------
 
 The target is 1,800 s for ``make ci`` on an 8-core machine.
-The last run, on a fresh clone of commit a5d1a15 (the release RTL), took 1,402 s and closed with 140 passed, 0 failed, with ``test-link_ppm_plus``, ``test-ec_data_mode`` and ``coverage-points`` known.
+The last run, on a fresh clone of commit 7d0d539 (the release RTL with the check of ``GAIN`` after a reset and mutant rows m33 and m34), took 2,477 s and missed the target.
+It closed with 142 passed, 0 failed, with ``test-link_ppm_plus``, ``test-ec_data_mode`` and ``coverage-points`` known.
+Its checks ran 6.7 at once on average and used 16,535 processor seconds, of which the two new mutant rows took 341.
+The run before it, on a fresh clone of commit a5d1a15, ran the same checks but those two rows in 1,402 s and closed with 140 passed, 0 failed and the same three known.
 Its checks ran 6.7 at once on average and used 9,379 processor seconds.
+Both runs were bound by their total work, and why the same checks took 1.7 times the processor seconds in the last run was not looked into.
 The run before it, on commit 5463f85 with two model runs at low priority beside it, took 1,366 s and used 8,464 processor seconds, with the same checks failing but a cover point line of the known-issues list that named one bin fewer than the run hit.
 An earlier run, on a fresh clone of commit fb1e27a, took 3,872 s with the sign-off runs sharing the machine at loads of 20 to 30 and closed with 127 passed, 6 failed, of which the harness faults were fixed (``tlm_mon``'s wall-time limit, the replay harness's quiet time at rate step 2, and the register tests' wait for phase 1).
 The run before that, on an earlier merged design, took 1,311 s (116 checks passed, 0 failed, 9 failing checks known).

@@ -108,4 +108,4 @@ m08 survived ``tlm_ted`` and is waived, and its eqy proof passed in the same run
 m31 was added later and survives ``tlm_agc``. It is the second waiver, and ``make mutant-m31`` passes on its miter proof.
 Every catching test passed on the unchanged RTL first.
 In the CI run on the release RTL (``.ci/run``, commit 5463f85) all 30 rows ran, 28 were killed, and m08 and m31 survived with their proofs passing.
-``MUTANT_IDS="m33 m34" make mutants`` killed both new rows in ``regs_reset``.
+In the CI run on commit 7d0d539 all 32 rows ran, 30 were killed, m33 and m34 among them, and m08 and m31 survived with their proofs passing.

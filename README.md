@@ -43,7 +43,8 @@ Still missed:
 - loop 4, where the master reads 0.67 dB above the model's figure, which assumes 50 dB of echo return loss enhancement where the cancellers reach 57 to 63 dB, and 1.2 to 1.3 dB below the model at the measured enhancement;
 - echo return loss enhancement below 50 dB for the slave with the crystals at +50 and -50 ppm (49.9 dB, with its canceller still settling), in PAM-8 (47.9 to 49.4 dB) and in PAM-16 on loop5 (40.3 to 41.1 dB);
 - PAM-32 on the short loop, which needs software to lower the entry guard, and the larger constellations' level steps;
-- the equivalence proof of the monitor's routed netlist, which gave no answer.
+- the equivalence proof of the monitor's routed netlist, which gave no answer;
+- the half-hour CI run, which took 2,477 s in the last run on a fresh clone.
 
 These failures and every missed target are listed in `doc/known_issues.rst`, and the CI run prints its three failing checks among them as known.
 
@@ -76,8 +77,8 @@ Every figure below was measured on the RTL of this release (commit 876658a) unle
 | whole block layout, slow and fast corners | no negative slack, every net routed, no DRC | setup 0.450 and 2.544 ns, hold 0.366 and 0.126 ns, every net routed, no router DRC, 308,381 cells | `make pnr UNIT=gdf_top` |
 | unit layouts and their equivalence, slow and fast corners | no negative slack, no DRC, equal to the RTL | every unit lays out with positive slack at both corners and no router DRC, and every routed netlist but that of `gdf_mon` is proved equal to its RTL; the four units that the release changes (`gdf_seq`, `gdf_dfe`, `gdf_stream`, `gdf_tloop`) were laid out and proved again on it, the others are unchanged since the runs that the physical notes name; `gdf_mon`'s proof gave no answer in 1,800 s (2 compare points undecided), so it fails (`doc/physical.rst`, section Release sign-off) | `make pnr UNIT=...`, `make equiv UNIT=...` |
 | line and branch coverage, every unit, the passing tests of `make ci` | 90% | 93.8% or more a unit, 99.4% of lines and 99.1% of branches in all (check `coverage` passes); 92 of 120 cover point bins (check `coverage-points` fails, listed) | `.ci/run` (`make coverage-report`) |
-| mutants | every one killed or proved equivalent | 28 of the 30 killed, and m08 and m31 proved equivalent and waived | `.ci/run` (goals `mutant-m01` to `mutant-m32` of `make ci`) |
-| CI run on this 8-core machine, fresh clone | half an hour | `make ci` took 1,402 s on commit a5d1a15: 140 passed, 0 failed, 3 failing checks known (`doc/verification/ci.rst`) | `.ci/run` |
+| mutants | every one killed or proved equivalent | 30 of the 32 killed, and m08 and m31 proved equivalent and waived | `.ci/run` (goals `mutant-m01` to `mutant-m34` of `make ci`) |
+| CI run on this 8-core machine, fresh clone | half an hour | missed in the last run: `make ci` took 2,477 s on commit 7d0d539, 142 passed, 0 failed, 3 failing checks known; the run before, on commit a5d1a15, took 1,402 s (`doc/verification/ci.rst`) | `.ci/run` |
 
 The schedule and timing of the CI run are in `doc/verification/ci.rst`. The layout, equivalence and gate-level figures are in `doc/physical.rst`, the proofs and coverage in `doc/verification/formal.rst`, the register tests in `doc/verification/registers.rst`, the mutant table in `doc/verification/mutants.rst`, and the loop model and the double-precision bounds in `doc/verification/channel.rst`.
 
